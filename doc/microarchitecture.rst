@@ -1,0 +1,365 @@
+Microarchitecture
+=================
+
+This document describes how the slice is built inside: the units, the ports
+between them, the tag pipeline's stage contract and the design decisions that
+the units share. What is visible at the block's own ports and registers is in
+the interface specification (``interface.rst``).
+
+Every unit runs on ``clk_i`` and is reset by the active-low asynchronous
+``rst_ni``. Every size comes from one parameter ``Cfg`` of type
+``rl_pkg::rl_cfg_t``. Inter-unit fields in ``rl_pkg`` are sized for the large
+build, and a smaller build ties the unused upper bits to zero.
+
+Units
+-----
+
+.. code-block:: none
+
+                 +-------------------------------------------------------+
+   mesh links -->| rl_mesh_port                                          |
+                 +---+-------------+------------+------------------+-----+
+                     | requests    | snoops     | data-out (P8)    | fwd
+                 +---v-------------v---+    +---+------------------v-+
+                 | rl_home             |--->| rl_tag_pipe            |
+                 | trackers, arbiter   |<---|  rl_xlate  rl_repl     |
+                 +---+-------------+---+ P5 |  rl_snoop_filter       |
+                     |             ^        |  rl_data_array         |
+                 +---v------+  +---+----+   |  rl_pipe_decode        |
+                 |rl_mem_if |  |rl_binv_|<--+--+---------------------+
+   AXI <---------|  WB buf  |  | buf    |      ^ slot 7
+                 +----^-----+  +--------+   +--+--------------+
+                      +---------------------| rl_migrate      |
+                                            | evict buffer    |
+                                            +--^--------------+
+   APB  ---> rl_regs ------------------------->+      rl_profile <-- P5 events
+
+.. list-table:: Units and their files
+   :header-rows: 1
+
+   * - Module
+     - Contains
+   * - ``rl_mesh_port``
+     - link queues, credits, completion and data flit formation, data-out
+       booking and forwarding
+   * - ``rl_home``
+     - trackers, reservations, request queue, per-address order, issue
+       arbiter, line buffers, MESI flows; ``rl_pipe_decode`` (the P4 action
+       decode) belongs to it
+   * - ``rl_tag_pipe``
+     - slot frame, stage registers, LLC tag array and its SECDED, compare,
+       bypass, busy-way mask, uncorrectable marks; instantiates ``rl_xlate``,
+       ``rl_repl`` (LLC), ``rl_snoop_filter``, ``rl_data_array`` and
+       ``rl_pipe_decode``
+   * - ``rl_xlate``
+     - domain CAM, LLC and filter chunk maps, owner tables, occupancy bits,
+       closed blocks and closing domains, register-port table access
+   * - ``rl_repl``
+     - 3-bit PLRU per set per block, per-domain 16-bit LFSRs, victim pick
+   * - ``rl_snoop_filter``
+     - filter array and its SECDED, compare, victim (its own ``rl_repl``)
+   * - ``rl_binv_buf``
+     - back-invalidation entries (shared and migration reserve), BACK_INV
+       snoops, their responses and data, dirty-data passes
+   * - ``rl_data_array``
+     - way-banked data RAM, (72,64) SECDED, write queue
+   * - ``rl_mem_if``
+     - AXI4 manager, write-back buffer, ID pools, same-line ordering
+   * - ``rl_migrate``
+     - command execution, window schedule in slot 7, eviction buffer, domain
+       flush, register-port table access
+   * - ``rl_profile``
+     - per-domain counters in two banks, interval timer, snapshots
+   * - ``rl_regs``
+     - APB4 slave, register map, command queue, budgets, reservations, error
+       logs, interrupt
+
+Initialization
+--------------
+
+Each unit that owns RAMs sweeps them after reset and raises its
+``init_done_o``: the tag pipeline (tags, filter, both PLRU arrays, chunk maps
+through ``rl_xlate``) and ``rl_profile`` (counters). ``rl_llc_top`` ANDs them
+into ``init_done``. The mesh port hands out credits, and the register file
+serves table, command and profile accesses, only once ``init_done`` is high.
+No sweep waits on another. The longest sweep is the number of rows of the
+deepest array, one row a cycle (2,048 cycles in the large build).
+
+Tag pipeline stage contract
+---------------------------
+
+A free-running counter numbers the cycles of the frame 0 to 7. The operation
+that enters at P0 in count 7 is the migration engine's (``mig_op_t``), valid
+or not. In counts 0 to 6 the pipeline takes the home's ``pipe_op_t`` when
+``op_valid`` and ``op_ready`` are both high. ``op_ready`` is low in count 7
+and in the cycle after the data array asks for a write-queue bubble.
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - operation enters (home or migration engine)
+   * - P1
+     - domain CAM, chunk-map RAM read (LLC and filter); table access of slot 7
+   * - P2
+     - map entries out, physical set formed, owner rows read, tag, filter and
+       PLRU RAM reads issued
+   * - P3
+     - RAM rows out, SECDED correction, bypass from the writes of older
+       operations, ``xlate_res_t`` registered
+   * - P4
+     - owner-masked compare, busy-way mask, victim pick, ``pipe_lookup_t``
+       formed, ``rl_pipe_decode`` gives ``pipe_action_t``; booking released
+       if no data; line-buffer read for a data write issued
+   * - P5
+     - tag, filter and PLRU writes, data RAM access or write-queue push,
+       back-invalidation push, ``pipe_result_t`` to the tracker, profile
+       event, occupancy set
+   * - P6
+     - data RAM out
+   * - P7
+     - data SECDED correction; dirty victim line to the write-back buffer;
+       moved line to the migration engine
+   * - P8
+     - line and its completion fields to the mesh port
+   * - P9, P10
+     - the two beats on the data-out link
+
+The bypass covers the three older operations whose writes (P5) have not yet
+reached the RAM output of a younger read (P2 to P4). The busy-way mask of a
+P4 lookup holds the ways of its set that an older operation allocated and that
+have a queued write in the write queue. A tracker that has read a line holds
+no LLC way.
+
+Home and pipeline
+-----------------
+
+.. list-table:: rl_home to rl_tag_pipe
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``op_valid``, ``op``
+     - ``pipe_op_t``
+     - operation offered at P0
+   * - ``op_ready``
+     - logic
+     - the pipeline takes it in this cycle
+   * - ``result``
+     - ``pipe_result_t``
+     - every pass comes back at P5 with its lookup and the action taken;
+       ``result.op.id`` names a tracker or (bit 7 set) a back-invalidation
+       entry
+   * - ``lbuf_rd_en``, ``lbuf_rd_id``
+     - logic, ``home_id_t``
+     - P4 read of the line that a data-writing pass writes
+   * - ``lbuf_rd_data``
+     - ``line_t``
+     - that line at P5, from the home's line buffers or the back-invalidation
+       buffer
+
+``rl_pipe_decode`` is a combinational module inside P4 with inputs
+``pipe_op_t`` and ``pipe_lookup_t`` and output ``pipe_action_t``. Its
+policy is the MESI table of the interface specification. The pipeline carries
+out whatever the action says and enforces two mechanism rules of its own: at
+most one data RAM access at P5 (a write that meets a read or victim read goes
+to the write queue), and no write at all for a pass whose status is
+``ResClosed``, ``ResNoWay``, ``ResNoBuffer`` or an error.
+
+Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
+or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
+credits at issue (``books_data``). The home never issues two booked operations
+in adjacent cycles. The pipeline raises ``unbook`` at P4 when the action has
+no ``data_read_core``.
+
+Migration slot
+--------------
+
+In every count 7 the pipeline samples ``mig_op`` from the migration engine.
+Kinds (``mig_kind_e``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Effect
+   * - ``MigClose`` / ``MigOpen``
+     - close or open ``block_a`` and ``block_b`` at P1; a lookup that reads a
+       closed block gets ``llc_closed`` or ``sf_closed``
+   * - ``MigRowRead``
+     - read the row ``set`` of the array ``sf``; the corrected row
+       (``mig_row_t``) comes back at P4 with ``mig_row_valid``
+   * - ``MigMoveRead``
+     - LLC only: read the line at (``set``, ``way``) through the corrector and
+       invalidate its tag; takes and cancels a queued write of that way; the
+       line (``mig_line_t``) comes back at P7
+   * - ``MigMoveWrite``
+     - LLC only: write ``entry`` and the line on ``mig_line`` (sampled at P5)
+       to (``set``, ``way``)
+   * - ``MigRowWrite``
+     - filter: write ``entry`` into every way of ``way_mask`` of ``set``;
+       LLC: invalidate the ways of ``way_mask``
+   * - ``MigCommit``
+     - at P1, at once: the map entry (if ``map_write``), the owners of
+       ``block_a`` and ``block_b``, occupancy clears, and open both blocks
+   * - ``MigOwnerWrite``
+     - write ``owner_a`` to ``block_a`` if its occupancy bit is clear,
+       otherwise refuse (``tbl_rsp.error``); reopen ``block_a`` either way
+   * - ``MigDomainClose``
+     - mark ``domain`` closing: its reads get ``domain_closed``
+   * - ``MigDomainClear``
+     - clear the domain's CAM entry, closing mark and uncorrectable marks
+
+A register-port table access (``tbl``) may ride in the same slot as any
+window operation, because the window touches the tables only at commit. Its
+response ``tbl_rsp`` comes back at P3.
+
+Other unit boundaries
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+   * - mesh port
+     - home
+     - ``req_valid``, ``req`` (``mesh_req_t``), ``req_free`` (credit return)
+   * - home, binv buffer
+     - mesh port
+     - ``snp_valid``/``snp_ready``/``snp`` each (``mesh_snp_t``)
+   * - home
+     - mesh port
+     - ``cmp_valid``/``cmp_ready``/``cmp`` (``mesh_cmp_out_t``)
+   * - mesh port
+     - home, binv buffer
+     - ``rsp_valid``/``rsp_ready``/``rsp`` (``mesh_cmp_in_t``), split on
+       ``home_id`` bit 7; ``din_valid``/``din`` (``mesh_dat_in_t``), no
+       backpressure because the buffer was reserved before the home asked
+   * - home
+     - mesh port
+     - ``book`` (at issue), ``can_book`` (two unreserved data credits);
+       ``fwd_valid``/``fwd_ready``/``fwd`` (``dout_line_t``)
+   * - tag pipeline
+     - mesh port
+     - ``unbook`` (P4), ``dout_valid``/``dout`` (P8, ``dout_line_t``)
+   * - home
+     - mem_if
+     - ``rd_req_valid``/``rd_req_ready``/``rd_req`` (``mem_rd_req_t``);
+       ``rd_beat_valid``/``rd_beat`` (``mem_rd_beat_t``, no backpressure)
+   * - tag pipeline
+     - mem_if
+     - ``vwb_valid``/``vwb`` (P7 dirty victim, ``mem_wr_req_t``, always taken
+       because the pipeline counts ``wbb_free`` before P5)
+   * - home, binv buffer, migrate
+     - mem_if
+     - ``wr_valid``/``wr_ready``/``wr`` (``mem_wr_req_t``) each; the
+       eviction buffer's drain is the migrate port
+   * - mem_if
+     - migrate
+     - ``evb_query_addr``, ``evb_query_hit`` (a read waits behind a line
+       still in the eviction buffer)
+   * - tag pipeline
+     - binv buffer
+     - ``binv_push_valid``/``binv_push`` (``binv_push_t``, P5),
+       ``binv_avail`` (a shared entry is free, counting pushes in flight)
+   * - migrate
+     - binv buffer
+     - ``mig_push_valid``/``mig_push`` (displaced filter entries, reserve),
+       ``reserve_free`` (every reserve entry free)
+   * - binv buffer
+     - home
+     - ``binv_op_valid``/``binv_op_ready``/``binv_op`` (dirty-data pass,
+       issued through the home's arbiter); ``binv_query_addr``,
+       ``binv_query_hit`` (per-address order), ``binv_freed`` (wake)
+   * - regs
+     - migrate
+     - ``cmd_valid``/``cmd_ready``/``cmd`` (``mig_cmd_t``), ``cmd_done``,
+       ``cmd_status``; ``tbl_req``/``tbl_ready``/``tbl_rsp``
+   * - xlate
+     - migrate
+     - ``owner_query_chunk``, ``owner_query_sf`` to ``owner_query_row``
+       (the four ``owner_entry_t`` of the chunk); ``cam_entries``
+   * - home
+     - migrate
+     - ``domain_busy`` (a bit a domain with an active tracker),
+       ``commit`` from the pipeline wakes closed passes
+   * - regs
+     - home
+     - ``reservation`` (a count a domain)
+   * - tag pipeline
+     - profile
+     - ``prof_event`` (``prof_event_t``, P5)
+   * - regs
+     - profile
+     - ``prof_enable``, ``prof_interval``, ``snap_rd_*``; ``interval_end``
+   * - every unit
+     - regs
+     - ``err_event_t`` each
+
+Settled decisions
+-----------------
+
+These amend the plan, and the interface specification states their visible
+effect.
+
+#. A migration closes its two blocks at once, with no drain. The hold time is
+   one constant: the close slot, the window schedule in the migration slot
+   and the commit slot. The spacing of the frame is the pipeline flush,
+   because every operation that read the old tables before the close slot
+   has passed P5 before the first window row read reaches P2. Any pass that
+   looks up a closed block is turned back to its tracker and replayed after
+   the commit (the tracker sleeps on ``commit``). A miss reserves no LLC way,
+   the line is allocated only by the fill pass. A fill whose block is closed
+   sends its data to the requester only. Write-back and back-invalidation
+   data for a closed block waits in its tracker or entry until the commit.
+   The window's source read takes any queued write of that way and cancels
+   it. Trackers never keep a way number across passes.
+#. A tracker does not protect an LLC way once it has read the line's data and
+   has no queued write to it. The busy-way mask holds only queued writes and
+   allocations still in the pipeline. A later filter-only pass accepts an LLC
+   miss.
+#. An owner write from the register port is two-phase: ``MigClose`` of the
+   block, then at least one frame later ``MigOwnerWrite``, which checks the
+   occupancy bit and writes or refuses. The occupancy bit is set by the tag
+   write of the allocating pass at P5.
+#. The uncorrectable mark is kept per array, domain and chunk offset. Any
+   lookup or window row read that finds an uncorrectable entry in a way owned
+   by the domain sets it. While it is set, the domain's misses at that offset
+   in that array complete with an error. Only FLUSH_DOMAIN clears it. The bad
+   way is invalidated when its block is released by an owner change.
+#. Each unit sweeps its own RAMs after reset, in parallel.
+
+Window constants
+----------------
+
+The LLC window runs ``llc_window_slots`` migration slots: the close slot,
+for each of the ``BlockSets`` chunk offsets a source row read, a destination
+row read and two slots for each of the ``ColumnWays`` ways (move read, move
+write), and the commit slot. The filter window runs ``sf_window_slots``: the
+close slot, four slots an offset (two row reads, destination row write, source
+row write) and the commit slot. A command starts only in a migration slot, so
+the hold time in cycles is eight times the slot count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - LLC slots
+     - LLC hold (cycles)
+     - Filter slots
+     - Filter hold (cycles)
+   * - large, small
+     - 162
+     - 1,296
+     - 66
+     - 528
+   * - proof
+     - 14
+     - 112
+     - 10
+     - 80
