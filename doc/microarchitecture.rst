@@ -200,8 +200,9 @@ Kinds (``mig_kind_e``):
      - LLC only: write ``entry`` and the line on ``mig_line`` (sampled at P5)
        to (``set``, ``way``)
    * - ``MigRowWrite``
-     - filter: write ``entry`` into every way of ``way_mask`` of ``set``;
-       LLC: invalidate the ways of ``way_mask``
+     - filter: write ``mig_wrow[w]`` (a ``mig_row_t`` sampled at P5, like
+       ``mig_line``) into each way ``w`` of ``way_mask`` of ``set``; LLC:
+       invalidate the ways of ``way_mask``
    * - ``MigCommit``
      - at P1, at once: the map entry (if ``map_write``), the owners of
        ``block_a`` and ``block_b``, occupancy clears, and open both blocks

@@ -104,6 +104,8 @@ package rl_pkg;
   localparam int unsigned MigrationSlot = 7;
   localparam int unsigned ReadHitLatency = 9;
   localparam int unsigned NumProfileGroups = 4;
+  // Per domain: all accesses, all misses, then accesses and misses of each group
+  localparam int unsigned NumProfCounters = 2 + 2 * NumProfileGroups;
   localparam int unsigned MeshCreditWidth = 5;
   localparam int unsigned TxnWidth = 8;
 
@@ -225,15 +227,6 @@ package rl_pkg;
     return 2 + cfg.NumCores + sf_chunk_width(cfg) + sf_tag_width(cfg);
   endfunction
 
-  // SECDED check bits for a data width (Hamming bits plus overall parity)
-  function automatic int unsigned secded_check_width(int unsigned data_width);
-    int unsigned hamming;
-    hamming = 1;
-    while ((1 << hamming) < data_width + hamming + 1) begin
-      hamming++;
-    end
-    return hamming + 1;
-  endfunction
 
   // Migration slots: close, per offset two row reads and two slots a way, commit
   function automatic int unsigned llc_window_slots(rl_cfg_t cfg);
@@ -471,6 +464,12 @@ package rl_pkg;
     DataSrcTracker = 2'd1,
     DataSrcBinv    = 2'd2
   } data_src_e;
+
+  // pipe_op_t.flags bits
+  localparam int unsigned PopFlagPoison = 0;
+  localparam int unsigned PopFlagSnoopDone = 1;
+  localparam int unsigned PopFlagKeepShared = 2;
+  localparam int unsigned PopFlagExclusive = 3;
 
   typedef struct packed {
     logic       valid;
@@ -848,5 +847,21 @@ package rl_pkg;
     way_idx_t   way;
     line_addr_t addr;
   } err_event_t;
+
+  // ---------------------------------------------------------------------------
+  // Observation port for verification and performance monitors
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic       issue_valid;
+    logic       issue_first;
+    pipe_kind_e issue_kind;
+    req_op_e    issue_req;
+    core_id_t   issue_core;
+    txn_id_t    issue_txn;
+    domain_id_t issue_domain;
+    logic       llc_blocks_closed;
+    logic       sf_blocks_closed;
+  } obs_t;
 
 endpackage
