@@ -1,0 +1,51 @@
+# Rurutu-LLC build and check targets
+
+BUILDS    ?= large small
+BUILD_DIR ?= build
+PYTHON    ?= python3
+
+include tools/tools.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall --top-module
+SLANG_LINT     = slang -q --top
+
+.PHONY: all lint test elab model clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+help:
+	@echo "make lint   Verilator -Wall and slang on every build"
+	@echo "make test   unit and top-level tests in the simulator and Verilator"
+	@echo "make elab   synthesis elaboration check on every build"
+	@echo "make model  protocol model checks (outside CI)"
+
+lint: $(BUILDS:%=lint-%)
+
+lint-%:
+	@echo "== lint $* (Verilator)"
+	$(VERILATOR_LINT) rl_llc_$* -f rtl/rl_$*.f
+	@echo "== lint $* (slang)"
+	$(SLANG_LINT) rl_llc_$* -f rtl/rl_$*.f
+
+test:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
+	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) $(TEST_ARGS)
+
+elab: $(BUILDS:%=elab-%)
+
+elab-%:
+	@echo "== elab $*"
+	@mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CMD) --top rl_llc_$* -f rtl/rl_$*.f > $(BUILD_DIR)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD_DIR)/elab/$*.log; exit 1; }
+	@tail -n 5 $(BUILD_DIR)/elab/$*.log
+
+model:
+	$(MAKE) -C dv/murphi BUILD_DIR=$(abspath $(BUILD_DIR))/murphi
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+comma := ,
+empty :=
+space := $(empty) $(empty)

@@ -1,0 +1,20 @@
+# Rurutu-LLC timing constraints (units: ps)
+
+set clock_period 3000
+set input_max 900
+set input_min 100
+set output_max 900
+set output_min 100
+
+# Create the block clock
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# Constrain every port with separate minimum and maximum delays
+set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# The reset is asserted asynchronously and released by a synchronizer outside the block
+set_false_path -from [get_ports rst_ni]
