@@ -121,7 +121,7 @@ package rl_pkg;
   localparam int unsigned MaxChunkWidth = 7;
   localparam int unsigned MaxColumnWidth = 2;
   localparam int unsigned MaxOffsetWidth = 4;
-  localparam int unsigned MaxTagWidth = LineAddrWidth - 9;
+  localparam int unsigned MaxTagWidth = LineAddrWidth - 3;
   localparam int unsigned MaxTrackerWidth = 6;
   localparam int unsigned HomeIdWidth = 8;
   localparam int unsigned MaxBinvWidth = 7;

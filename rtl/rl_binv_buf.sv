@@ -1,0 +1,617 @@
+// Back-invalidation buffer
+
+module rl_binv_buf
+  import rl_pkg::*;
+#(
+    parameter  rl_cfg_t     Cfg        = RlCfgLarge,
+    localparam int unsigned Entries    = Cfg.BinvShared + Cfg.BinvReserve,
+    localparam int unsigned IndexWidth = $clog2(Entries)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Shared field types are sized for the large build, and a pass result carries much that
+    // this buffer does not need
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // Pushes
+    input  logic                          push_valid_i,
+    input  binv_push_t                    push_i,
+    output logic       [MaxBinvWidth-1:0] push_id_o,
+    output logic                          binv_avail_o,
+    input  logic                          mig_push_valid_i,
+    input  binv_push_t                    mig_push_i,
+    output logic                          reserve_free_o,
+
+    // Snoops and their answers
+    output logic         snp_valid_o,
+    input  logic         snp_ready_i,
+    output mesh_snp_t    snp_o,
+    input  logic         rsp_valid_i,
+    output logic         rsp_ready_o,
+    input  mesh_cmp_in_t rsp_i,
+    input  logic         din_valid_i,
+    input  mesh_dat_in_t din_i,
+
+    // Dirty-data pass
+    output logic         op_valid_o,
+    input  logic         op_ready_i,
+    output pipe_op_t     op_o,
+    input  logic         lbuf_rd_en_i,
+    input  home_id_t     lbuf_rd_id_i,
+    output line_t        lbuf_rd_data_o,
+    input  logic         result_valid_i,
+    input  pipe_result_t result_i,
+    input  logic         commit_i,
+
+    // Memory write
+    output logic        wr_valid_o,
+    input  logic        wr_ready_i,
+    output mem_wr_req_t wr_o,
+
+    // Order and wakes
+    input  line_addr_t query_addr_i,
+    output logic       query_hit_o,
+    output logic       freed_o,
+    output line_addr_t tracker_query_addr_o,
+    input  logic       tracker_query_hit_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned Shared = Cfg.BinvShared;
+  localparam int unsigned Cores = Cfg.NumCores;
+  localparam int unsigned CoreWidth = core_width(Cfg);
+  localparam int unsigned BeatCountWidth = 2;
+  localparam logic [BeatCountWidth-1:0] LineBeats = 2'd2;
+
+  typedef logic [Entries-1:0] entries_t;
+  typedef logic [Cores-1:0] cores_t;
+  typedef logic [IndexWidth-1:0] index_t;
+
+  typedef enum logic [2:0] {
+    StateFree    = 3'd0,
+    StateSnoop   = 3'd1,
+    StateIssue   = 3'd2,
+    StateIssued  = 3'd3,
+    StateClosed  = 3'd4,
+    StateMemory  = 3'd5,
+    StateWriting = 3'd6
+  } state_e;
+
+  // Lowest requester after the last one served, else the lowest of all. The mask depends only on
+  // the register of the last pick, so the pick itself is the register's next value.
+  function automatic logic [IndexWidth:0] pick_round_robin(entries_t request, index_t last);
+    logic   found;
+    index_t index;
+    found = 1'b0;
+    index = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (request[entry]) begin
+        found = 1'b1;
+        index = index_t'(entry);
+      end
+    end
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (request[entry] && (entry > int'(last))) begin
+        index = index_t'(entry);
+      end
+    end
+    return {found, index};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  state_e                          state_q      [Entries];
+  line_addr_t                      addr_q       [Entries];
+  domain_id_t                      domain_q     [Entries];
+  cores_t                          to_send_q    [Entries];
+  cores_t                          pending_q    [Entries];
+  logic                            dirty_q      [Entries];
+  logic       [BeatCountWidth-1:0] beats_q      [Entries];
+  logic                            commit_seen_q[Entries];
+
+  entries_t                        is_free;
+  entries_t                        wants_snoop;
+  entries_t                        wants_issue;
+  entries_t                        wants_memory;
+  entries_t                        answered;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      is_free[entry] = (state_q[entry] == StateFree);
+      wants_snoop[entry] = (state_q[entry] == StateSnoop) && (to_send_q[entry] != '0);
+      wants_issue[entry] = (state_q[entry] == StateIssue);
+      wants_memory[entry] = (state_q[entry] == StateMemory);
+      answered[entry] = (state_q[entry] == StateSnoop) && (to_send_q[entry] == '0) &&
+          (pending_q[entry] == '0) && (beats_q[entry] == (dirty_q[entry] ? LineBeats : '0));
+    end
+  end
+
+  // Find the lowest free entry of each pool
+  logic   shared_found;
+  index_t shared_index;
+  logic   reserve_found;
+  index_t reserve_index;
+
+  always_comb begin
+    shared_found  = 1'b0;
+    shared_index  = '0;
+    reserve_found = 1'b0;
+    reserve_index = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (is_free[entry] && (entry < Shared)) begin
+        shared_found = 1'b1;
+        shared_index = index_t'(entry);
+      end
+      if (is_free[entry] && (entry >= Shared)) begin
+        reserve_found = 1'b1;
+        reserve_index = index_t'(entry);
+      end
+    end
+  end
+
+  logic [Shared-1:0] free_shared;
+
+  assign free_shared = is_free[Shared-1:0];
+  assign push_id_o = MaxBinvWidth'(shared_index);
+
+  // Keep one entry for the push now at P5
+  assign binv_avail_o = (free_shared != '0) &&
+      (!push_valid_i || ((free_shared & (free_shared - 1'b1)) != '0));
+  assign reserve_free_o = &is_free[Entries-1:Shared];
+
+  // ---------------------------------------------------------------------------
+  // Snoop issue
+  // ---------------------------------------------------------------------------
+
+  logic                      serve_valid_q;
+  index_t                    serve_index_q;
+  index_t                    serve_last_q;
+  cores_t                    serve_vector;
+  logic                      snp_valid_q;
+  mesh_snp_t                 snp_q;
+  logic                      send_now;
+  logic                      serve_blocked;
+  logic      [CoreWidth-1:0] send_core;
+  logic      [ IndexWidth:0] serve_pick;
+
+  // Serve one entry until its last snoop is out, then take the next one in turn
+  assign serve_vector = to_send_q[serve_index_q];
+  assign tracker_query_addr_o = addr_q[serve_index_q];
+
+  // Hold the snoops of a line while a tracker of it is active, because a BACK_INV could
+  // overtake that tracker's grant on another link. The entry yields to the next one meanwhile.
+  assign serve_blocked = serve_valid_q && tracker_query_hit_i;
+  assign send_now = serve_valid_q && !serve_blocked && (serve_vector != '0) &&
+      (!snp_valid_q || snp_ready_i);
+  assign serve_pick = pick_round_robin(wants_snoop, serve_last_q);
+
+  always_comb begin
+    send_core = '0;
+    for (int core = Cores - 1; core >= 0; core--) begin
+      if (serve_vector[core]) begin
+        send_core = CoreWidth'(core);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_valid_q <= 1'b0;
+      serve_index_q <= '0;
+      serve_last_q  <= index_t'(Entries - 1);
+      snp_valid_q   <= 1'b0;
+    end else begin
+      if (!serve_valid_q || serve_blocked || (serve_vector == '0)) begin
+        serve_valid_q <= serve_pick[IndexWidth];
+        serve_index_q <= serve_pick[IndexWidth-1:0];
+        if (serve_pick[IndexWidth]) begin
+          serve_last_q <= serve_pick[IndexWidth-1:0];
+        end
+      end
+      if (send_now) begin
+        snp_valid_q <= 1'b1;
+      end else if (snp_ready_i) begin
+        snp_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_now) begin
+      snp_q <= '{
+          op: SnpBackInv,
+          addr: addr_q[serve_index_q],
+          core: core_id_t'(send_core),
+          home_id: {1'b1, (HomeIdWidth - 1)'(serve_index_q)}
+      };
+    end
+  end
+
+  assign snp_valid_o = snp_valid_q;
+  assign snp_o = snp_q;
+
+  // ---------------------------------------------------------------------------
+  // Dirty-data pass
+  // ---------------------------------------------------------------------------
+
+  logic                  op_valid_q;
+  index_t                op_index_q;
+  index_t                issue_last_q;
+  logic   [IndexWidth:0] issue_pick;
+  logic                  issue_load;
+
+  assign issue_pick = pick_round_robin(wants_issue, issue_last_q);
+  assign issue_load = !op_valid_q && issue_pick[IndexWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q   <= 1'b0;
+      op_index_q   <= '0;
+      issue_last_q <= index_t'(Entries - 1);
+    end else if (issue_load) begin
+      op_valid_q   <= 1'b1;
+      op_index_q   <= issue_pick[IndexWidth-1:0];
+      issue_last_q <= issue_pick[IndexWidth-1:0];
+    end else if (op_ready_i) begin
+      op_valid_q <= 1'b0;
+    end
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o = '{
+          valid: op_valid_q,
+          kind: PopBinvData,
+          id: {1'b1, (HomeIdWidth - 1)'(op_index_q)},
+          req: ReqWriteback,
+          addr: addr_q[op_index_q],
+          domain: domain_q[op_index_q],
+          core: '0,
+          txn: '0,
+          first: 1'b0,
+          books_data: 1'b0,
+          dirty: 1'b1,
+          data_src: DataSrcBinv,
+          flags: '0
+      };
+
+  // Take the result of a pass
+  logic   result_take;
+  index_t result_index;
+
+  assign result_take = result_valid_i && result_i.op.valid && (result_i.op.kind == PopBinvData) &&
+      result_i.op.id[HomeIdBinvBit];
+  assign result_index = result_i.op.id[IndexWidth-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Line buffers and the memory write
+  // ---------------------------------------------------------------------------
+
+  logic                       lbuf_read;
+  logic                       memory_read;
+  logic                       memory_capture_q;
+  logic                       wr_valid_q;
+  index_t                     memory_index_q;
+  index_t                     memory_last_q;
+  logic        [IndexWidth:0] memory_pick;
+  beat_t                      beat0_rdata;
+  beat_t                      beat1_rdata;
+  logic                       din_take;
+  index_t                     din_index;
+  mem_wr_req_t                wr_q;
+
+  assign lbuf_read = lbuf_rd_en_i && lbuf_rd_id_i[HomeIdBinvBit];
+  assign memory_pick = pick_round_robin(wants_memory, memory_last_q);
+
+  // The pipeline's read owns the port, so the memory path reads only in a free cycle
+  assign memory_read = memory_pick[IndexWidth] && !lbuf_read && !memory_capture_q && !wr_valid_q;
+
+  assign din_take = din_valid_i && din_i.home_id[HomeIdBinvBit];
+  assign din_index = din_i.home_id[IndexWidth-1:0];
+
+  rl_ram_1r1w #(
+      .Depth(Entries),
+      .Width(BeatWidth)
+  ) u_beat0 (
+      .clk_i  (clk_i),
+      .re_i   (lbuf_read || memory_read),
+      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick[IndexWidth-1:0]),
+      .rdata_o(beat0_rdata),
+      .we_i   (din_take && !din_i.beat),
+      .wmask_i(1'b1),
+      .waddr_i(din_index),
+      .wdata_i(din_i.data)
+  );
+
+  rl_ram_1r1w #(
+      .Depth(Entries),
+      .Width(BeatWidth)
+  ) u_beat1 (
+      .clk_i  (clk_i),
+      .re_i   (lbuf_read || memory_read),
+      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick[IndexWidth-1:0]),
+      .rdata_o(beat1_rdata),
+      .we_i   (din_take && din_i.beat),
+      .wmask_i(1'b1),
+      .waddr_i(din_index),
+      .wdata_i(din_i.data)
+  );
+
+  assign lbuf_rd_data_o = {beat1_rdata, beat0_rdata};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      memory_capture_q <= 1'b0;
+      wr_valid_q       <= 1'b0;
+      memory_index_q   <= '0;
+      memory_last_q    <= index_t'(Entries - 1);
+    end else begin
+      memory_capture_q <= memory_read;
+      if (memory_read) begin
+        memory_index_q <= memory_pick[IndexWidth-1:0];
+        memory_last_q  <= memory_pick[IndexWidth-1:0];
+      end
+      if (memory_capture_q) begin
+        wr_valid_q <= 1'b1;
+      end else if (wr_ready_i) begin
+        wr_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (memory_capture_q) begin
+      wr_q <= '{
+          addr: addr_q[memory_index_q],
+          domain: domain_q[memory_index_q],
+          poison: 1'b0,
+          data: {beat1_rdata, beat0_rdata}
+      };
+    end
+  end
+
+  assign wr_valid_o = wr_valid_q;
+  assign wr_o = wr_q;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+
+  logic     rsp_take;
+  index_t   rsp_index;
+  entries_t freed;
+  logic     freed_q;
+
+  assign rsp_ready_o = 1'b1;
+  assign rsp_take = rsp_valid_i && rsp_i.home_id[HomeIdBinvBit];
+  assign rsp_index = rsp_i.home_id[IndexWidth-1:0];
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    localparam bit IsShared = (entry < Shared);
+
+    logic   push_here;
+    logic   rsp_here;
+    logic   din_here;
+    logic   result_here;
+    cores_t push_sharers;
+    cores_t rsp_core;
+
+    assign push_here = IsShared ? (push_valid_i && (shared_index == index_t'(entry))) :
+        (mig_push_valid_i && (reserve_index == index_t'(entry)));
+    assign push_sharers = IsShared ? push_i.sharers[Cores-1:0] : mig_push_i.sharers[Cores-1:0];
+    assign rsp_here = rsp_take && (rsp_index == index_t'(entry));
+    assign din_here = din_take && (din_index == index_t'(entry));
+    assign result_here = result_take && (result_index == index_t'(entry));
+    assign rsp_core = cores_t'(1) << rsp_i.core[CoreWidth-1:0];
+    assign freed[entry] = ((state_q[entry] == StateSnoop) && answered[entry] && !dirty_q[entry]) ||
+        (result_here && result_i.action.data_write) ||
+        ((state_q[entry] == StateWriting) && wr_valid_q && wr_ready_i &&
+         (memory_index_q == index_t'(entry)));
+
+    // Address and domain of the line
+    always_ff @(posedge clk_i) begin
+      if (push_here) begin
+        addr_q[entry]   <= IsShared ? push_i.addr : mig_push_i.addr;
+        domain_q[entry] <= IsShared ? push_i.domain : mig_push_i.domain;
+      end
+    end
+
+    // Snoops to send and answers to collect
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        to_send_q[entry] <= '0;
+        pending_q[entry] <= '0;
+        dirty_q[entry]   <= 1'b0;
+        beats_q[entry]   <= '0;
+      end else if (push_here) begin
+        to_send_q[entry] <= push_sharers;
+        pending_q[entry] <= push_sharers;
+        dirty_q[entry]   <= 1'b0;
+        beats_q[entry]   <= '0;
+      end else begin
+        if (send_now && (serve_index_q == index_t'(entry))) begin
+          to_send_q[entry][send_core] <= 1'b0;
+        end
+        if (rsp_here) begin
+          pending_q[entry] <= pending_q[entry] & ~rsp_core;
+          if (rsp_i.op == RspData) begin
+            dirty_q[entry] <= 1'b1;
+          end
+        end
+        if (din_here) begin
+          beats_q[entry] <= beats_q[entry] + 1'b1;
+        end
+      end
+    end
+
+    // Walk the entry through snoop, pass and memory write
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[entry]       <= StateFree;
+        commit_seen_q[entry] <= 1'b0;
+      end else begin
+        if (commit_i) begin
+          commit_seen_q[entry] <= 1'b1;
+        end
+        unique case (state_q[entry])
+          StateFree: begin
+            if (push_here) begin
+              state_q[entry] <= StateSnoop;
+            end
+          end
+          StateSnoop: begin
+            if (answered[entry]) begin
+              state_q[entry] <= dirty_q[entry] ? StateIssue : StateFree;
+            end
+          end
+          StateIssue: begin
+            if (issue_load && (issue_pick[IndexWidth-1:0] == index_t'(entry))) begin
+              state_q[entry]       <= StateIssued;
+              commit_seen_q[entry] <= 1'b0;
+            end
+          end
+          StateIssued: begin
+            if (result_here) begin
+              if (result_i.action.data_write) begin
+                state_q[entry] <= StateFree;
+              end else if (result_i.action.status == ResClosed) begin
+                // A commit since the pass left may already have reopened the block
+                state_q[entry] <= (commit_seen_q[entry] || commit_i) ? StateIssue : StateClosed;
+              end else if ((result_i.action.status == ResNoBuffer) ||
+                           (result_i.action.status == ResNoWay)) begin
+                state_q[entry] <= StateIssue;
+              end else begin
+                state_q[entry] <= StateMemory;
+              end
+            end
+          end
+          StateClosed: begin
+            if (commit_i) begin
+              state_q[entry] <= StateIssue;
+            end
+          end
+          StateMemory: begin
+            if (memory_read && (memory_pick[IndexWidth-1:0] == index_t'(entry))) begin
+              state_q[entry] <= StateWriting;
+            end
+          end
+          StateWriting: begin
+            if (freed[entry]) begin
+              state_q[entry] <= StateFree;
+            end
+          end
+          default: begin
+            state_q[entry] <= StateFree;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Wake the home one cycle after the entry is free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+    end else begin
+      freed_q <= freed != '0;
+    end
+  end
+
+  assign freed_o = freed_q;
+
+  // Find a busy entry of the queried line
+  always_comb begin
+    query_hit_o = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (!is_free[entry] && (addr_q[entry] == query_addr_i)) begin
+        query_hit_o = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Waive SYNCASYNCNET because rst_ni only disables these assertions
+  // verilator lint_off SYNCASYNCNET
+
+  // Hold each offer until it is taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snp_valid_o && !snp_ready_i |=> snp_valid_o && $stable(
+      snp_o
+  ))
+  else $error("rl_binv_buf: snoop dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid_o && !op_ready_i |=> op_valid_o && $stable(
+      op_o
+  ))
+  else $error("rl_binv_buf: pass dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+      wr_o
+  ))
+  else $error("rl_binv_buf: memory write dropped before it was taken");
+
+  // Push only into a free entry of the right pool
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> shared_found)
+  else $error("rl_binv_buf: push with every shared entry busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mig_push_valid_i |-> reserve_found)
+  else $error("rl_binv_buf: migration push with every reserve entry busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !push_i.reserve)
+  else $error("rl_binv_buf: pipeline push marked for the reserve");
+
+  // Answers come only from snooped sharers
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take |-> state_q[rsp_index] == StateSnoop &&
+      pending_q[rsp_index][rsp_i.core[CoreWidth-1:0]] &&
+      !to_send_q[rsp_index][rsp_i.core[CoreWidth-1:0]])
+  else
+    $error("rl_binv_buf: answer from core %0d that entry %0d did not snoop", rsp_i.core, rsp_index);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take |-> rsp_i.op == RspNoCopy || (rsp_i.op == RspData && !rsp_i.keep_shared))
+  else $error("rl_binv_buf: answer %0d to a back-invalidation", rsp_i.op);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take && rsp_i.op == RspData |-> !dirty_q[rsp_index])
+  else $error("rl_binv_buf: second dirty answer for entry %0d", rsp_index);
+
+  // Data only for an entry collecting answers, at most one line
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      din_take |-> state_q[din_index] == StateSnoop && beats_q[din_index] < LineBeats)
+  else $error("rl_binv_buf: data beat for entry %0d out of turn", din_index);
+
+  // A pass result and a line read belong to an issued pass
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_take |-> state_q[result_index] == StateIssued)
+  else $error("rl_binv_buf: result for entry %0d with no pass out", result_index);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbuf_read |-> state_q[lbuf_rd_id_i[IndexWidth-1:0]] == StateIssued)
+  else $error("rl_binv_buf: line read of entry %0d with no pass out", lbuf_rd_id_i[IndexWidth-1:0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbuf_read |-> 32'(lbuf_rd_id_i[IndexWidth-1:0]) < Entries)
+  else $error("rl_binv_buf: line read beyond the last entry");
+
+  // Keep the entry state consistent
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (to_send_q[entry] & ~pending_q[entry]) == '0)
+    else $error("rl_binv_buf: entry %0d has a snoop to send that was answered", entry);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[entry] != StateSnoop |-> to_send_q[entry] == '0 && pending_q[entry] == '0)
+    else $error("rl_binv_buf: entry %0d left the snoop state with answers due", entry);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[entry] == StateWriting |-> memory_index_q == index_t'(entry))
+    else $error("rl_binv_buf: entry %0d writing but not the memory path's", entry);
+  end
+
+  // The pass and memory registers name entries in their states
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid_q |-> state_q[op_index_q] == StateIssued)
+  else $error("rl_binv_buf: pass register names entry %0d that is not issued", op_index_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      memory_capture_q || wr_valid_q |-> state_q[memory_index_q] == StateWriting)
+  else $error("rl_binv_buf: memory write of entry %0d that is not writing", memory_index_q);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
