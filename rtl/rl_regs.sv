@@ -1,0 +1,690 @@
+// Register file
+
+module rl_regs
+  import rl_pkg::*;
+#(
+    parameter rl_cfg_t Cfg = RlCfgLarge,
+    parameter type apb_req_t = rl_pkg::apb_req_t,
+    parameter type apb_rsp_t = rl_pkg::apb_rsp_t,
+    parameter int unsigned NumErrSources = 9,
+    localparam int unsigned HoldWidth = 16,
+    localparam int unsigned IntervalWidth = 32,
+    localparam int unsigned SnapWidth = 32,
+    localparam int unsigned CounterIndexWidth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // APB4. Registers are written as whole words, so PSTRB and PPROT are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t apb_rsp_o,
+    output logic     irq_o,
+
+    // Migration engine
+    output logic                        cmd_valid_o,
+    input  logic                        cmd_ready_i,
+    output mig_cmd_t                    cmd_o,
+    input  logic                        cmd_done_i,
+    input  cmd_status_e                 cmd_status_i,
+    output tbl_req_t                    tbl_req_o,
+    input  logic                        tbl_ready_i,
+    input  tbl_rsp_t                    tbl_rsp_i,
+    input  logic                        mig_busy_i,
+    input  logic                        window_active_i,
+    input  logic        [HoldWidth-1:0] hold_cycles_i,
+
+    // Tracker reservations
+    output logic [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation_o,
+
+    // Profiling
+    output logic                               prof_enable_o,
+    output logic       [    IntervalWidth-1:0] prof_interval_o,
+    output logic                               snap_rd_valid_o,
+    output domain_id_t                         snap_rd_domain_o,
+    output logic       [CounterIndexWidth-1:0] snap_rd_counter_o,
+    input  logic                               snap_rd_ready_i,
+    input  logic                               snap_rd_rsp_valid_i,
+    input  logic       [        SnapWidth-1:0] snap_rd_data_i,
+    input  logic                               interval_end_i,
+
+    // Error events, one port a source
+    input err_event_t [NumErrSources-1:0] err_events_i
+);
+
+  localparam int unsigned DomainWidth = domain_width(Cfg);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned TagWidth = 8;
+  localparam int unsigned BudgetWidth = 16;
+  localparam int unsigned ErrCountWidth = 16;
+  localparam int unsigned ErrIndexes = 16;
+  localparam int unsigned ReserveWidth = MaxTrackerWidth;
+  localparam int unsigned ReserveSumWidth = ReserveWidth + 2;
+  localparam int unsigned NumCounters = NumProfCounters;
+  localparam logic [IntervalWidth-1:0] MinInterval = 64;
+  localparam logic [IntervalWidth-1:0] ResetInterval = 32'h0010_0000;
+  localparam logic [31:0] IdValue = 32'h524C_0100;
+
+  // Register offsets
+  localparam logic [ApbAddrWidth-1:0] OffId = 16'h0000;
+  localparam logic [ApbAddrWidth-1:0] OffCfgSets = 16'h0004;
+  localparam logic [ApbAddrWidth-1:0] OffCfgWays = 16'h0008;
+  localparam logic [ApbAddrWidth-1:0] OffCfgDomains = 16'h000C;
+  localparam logic [ApbAddrWidth-1:0] OffCfgWindow = 16'h0010;
+  localparam logic [ApbAddrWidth-1:0] OffCfgBuffers = 16'h0014;
+  localparam logic [ApbAddrWidth-1:0] OffStatus = 16'h0020;
+  localparam logic [ApbAddrWidth-1:0] OffHold = 16'h0024;
+  localparam logic [ApbAddrWidth-1:0] OffIrqStatus = 16'h0030;
+  localparam logic [ApbAddrWidth-1:0] OffIrqEnable = 16'h0034;
+  localparam logic [ApbAddrWidth-1:0] OffTblIndex = 16'h0040;
+  localparam logic [ApbAddrWidth-1:0] OffTblData = 16'h0044;
+  localparam logic [ApbAddrWidth-1:0] OffCmdCtrl = 16'h0050;
+  localparam logic [ApbAddrWidth-1:0] OffCmdSrc = 16'h0054;
+  localparam logic [ApbAddrWidth-1:0] OffCmdDst = 16'h0058;
+  localparam logic [ApbAddrWidth-1:0] OffCmdStatus = 16'h005C;
+  localparam logic [ApbAddrWidth-1:0] OffCmdResult = 16'h0060;
+  localparam logic [ApbAddrWidth-1:0] OffProfCtrl = 16'h0070;
+  localparam logic [ApbAddrWidth-1:0] OffProfInterval = 16'h0074;
+  localparam logic [ApbAddrWidth-1:0] OffProfStatus = 16'h0078;
+  localparam logic [ApbAddrWidth-1:0] OffErrMask = 16'h0080;
+  localparam logic [ApbAddrWidth-1:0] OffErrBase = 16'h0100;
+  localparam logic [ApbAddrWidth-1:0] OffBudgetBase = 16'h0400;
+  localparam logic [ApbAddrWidth-1:0] OffReserveBase = 16'h0600;
+  localparam logic [ApbAddrWidth-1:0] OffSnapBase = 16'h1000;
+  localparam int unsigned ErrStride = 16;
+  localparam int unsigned SnapStride = 64;
+
+  // Interrupt bits
+  localparam int unsigned IrqCmdDone = 0;
+  localparam int unsigned IrqProfile = 1;
+  localparam int unsigned IrqError = 2;
+  localparam int unsigned IrqBits = 3;
+
+  typedef enum logic [4:0] {
+    RegNone,
+    RegId,
+    RegCfgSets,
+    RegCfgWays,
+    RegCfgDomains,
+    RegCfgWindow,
+    RegCfgBuffers,
+    RegStatus,
+    RegHold,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegTblIndex,
+    RegTblData,
+    RegCmdCtrl,
+    RegCmdSrc,
+    RegCmdDst,
+    RegCmdStatus,
+    RegCmdResult,
+    RegProfCtrl,
+    RegProfInterval,
+    RegProfStatus,
+    RegErrMask,
+    RegErr,
+    RegBudget,
+    RegReserve,
+    RegSnap
+  } reg_e;
+
+  typedef enum logic [1:0] {
+    ApbIdle,
+    ApbTable,
+    ApbSnap
+  } apb_state_e;
+
+  typedef struct packed {
+    tbl_sel_e    sel;
+    slot_id_t    slot;
+    chunk_idx_t  index;
+    column_idx_t column;
+  } tbl_index_t;
+
+  // Bus state
+  apb_state_e                                             state_q;
+  logic                                                   pready_q;
+  logic                                                   pslverr_q;
+  logic        [     ApbDataWidth-1:0]                    prdata_q;
+  logic                                                   access;
+  logic                                                   write;
+  logic        [     ApbAddrWidth-1:0]                    offset;
+  logic        [     ApbDataWidth-1:0]                    wdata;
+
+  // Decoded access
+  reg_e                                                   decoded;
+  logic        [      DomainWidth-1:0]                    reg_domain;
+  logic        [                  3:0]                    reg_kind;
+  logic        [                  1:0]                    reg_word;
+  logic        [CounterIndexWidth-1:0]                    reg_counter;
+
+  // Response of a one-cycle access
+  logic                                                   respond;
+  logic                                                   respond_error;
+  logic        [     ApbDataWidth-1:0]                    respond_data;
+  logic                                                   waiting;
+
+  // Registers
+  logic        [          IrqBits-1:0]                    irq_status_q;
+  logic        [          IrqBits-1:0]                    irq_enable_q;
+  tbl_index_t                                             tbl_index_q;
+  logic        [                 15:0]                    tbl_data_q;
+  logic                                                   tbl_write_q;
+  logic                                                   tbl_sent_q;
+  logic        [     ApbDataWidth-1:0]                    cmd_ctrl_q;
+  logic        [     ApbDataWidth-1:0]                    cmd_src_q;
+  logic        [     ApbDataWidth-1:0]                    cmd_dst_q;
+  logic                                                   prof_enable_q;
+  logic        [    IntervalWidth-1:0]                    prof_interval_q;
+  logic        [                 15:0]                    intervals_q;
+  logic        [      NumErrKinds-1:0]                    err_mask_q;
+  logic        [   Cfg.NumDomains-1:0][ ReserveWidth-1:0] reserve_q;
+  logic        [  ReserveSumWidth-1:0]                    reserve_sum_q;
+  logic                                                   snap_sent_q;
+  logic        [      DomainWidth-1:0]                    reg_domain_snap_q;
+  logic        [CounterIndexWidth-1:0]                    reg_counter_snap_q;
+
+  // Command queue
+  logic                                                   cmd_push;
+  mig_cmd_t                                               cmd_push_value;
+  logic                                                   cmd_full;
+  logic                                                   result_pop;
+  logic                                                   result_valid;
+  cmd_status_e                                            result_status;
+  cmd_kind_e                                              result_kind;
+  domain_id_t                                             result_domain;
+  logic        [         TagWidth-1:0]                    result_tag;
+  logic                                                   result_pushed;
+  logic        [  QueueCountWidth-1:0]                    queued;
+  logic        [  QueueCountWidth-1:0]                    results;
+  logic        [         TagWidth-1:0]                    next_tag;
+  logic                                                   budget_we;
+  logic        [   Cfg.NumDomains-1:0][  BudgetWidth-1:0] budget;
+
+  // Error logs
+  err_event_t  [    NumErrSources+1:0]                    log_events;
+  err_event_t                                             reg_error_q;
+  err_event_t                                             budget_error_q;
+  logic                                                   budget_reject;
+  domain_id_t                                             budget_reject_domain;
+  logic        [      NumErrKinds-1:0]                    err_clear;
+  logic        [      NumErrKinds-1:0][ErrCountWidth-1:0] err_count;
+  logic        [      NumErrKinds-1:0]                    err_logged;
+  err_event_t  [      NumErrKinds-1:0]                    err_first;
+  logic                                                   err_irq_event;
+  logic        [       ErrIndexes-1:0][ErrCountWidth-1:0] err_count_all;
+  logic        [       ErrIndexes-1:0]                    err_logged_all;
+  err_event_t  [       ErrIndexes-1:0]                    err_first_all;
+
+  assign write = apb_req_i.pwrite;
+  assign offset = {apb_req_i.paddr[ApbAddrWidth-1:2], 2'b00};
+  assign wdata = apb_req_i.pwdata;
+  assign access = apb_req_i.psel && apb_req_i.penable && !pready_q && (state_q == ApbIdle);
+
+  // Pad the logs to every kind index, so an unused index reads zero
+  assign err_count_all = (ErrIndexes * ErrCountWidth)'(err_count);
+  assign err_logged_all = ErrIndexes'(err_logged);
+  assign err_first_all = (ErrIndexes * $bits(err_event_t))'(err_first);
+
+  // Decode the offset
+  // Only the index bits of the distance into a register array are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    logic [ApbAddrWidth-1:0] relative;
+    decoded     = RegNone;
+    reg_domain  = '0;
+    reg_kind    = '0;
+    reg_word    = '0;
+    reg_counter = '0;
+    relative    = '0;
+    unique case (offset)
+      OffId:           decoded = RegId;
+      OffCfgSets:      decoded = RegCfgSets;
+      OffCfgWays:      decoded = RegCfgWays;
+      OffCfgDomains:   decoded = RegCfgDomains;
+      OffCfgWindow:    decoded = RegCfgWindow;
+      OffCfgBuffers:   decoded = RegCfgBuffers;
+      OffStatus:       decoded = RegStatus;
+      OffHold:         decoded = RegHold;
+      OffIrqStatus:    decoded = RegIrqStatus;
+      OffIrqEnable:    decoded = RegIrqEnable;
+      OffTblIndex:     decoded = RegTblIndex;
+      OffTblData:      decoded = RegTblData;
+      OffCmdCtrl:      decoded = RegCmdCtrl;
+      OffCmdSrc:       decoded = RegCmdSrc;
+      OffCmdDst:       decoded = RegCmdDst;
+      OffCmdStatus:    decoded = RegCmdStatus;
+      OffCmdResult:    decoded = RegCmdResult;
+      OffProfCtrl:     decoded = RegProfCtrl;
+      OffProfInterval: decoded = RegProfInterval;
+      OffProfStatus:   decoded = RegProfStatus;
+      OffErrMask:      decoded = RegErrMask;
+      default: begin
+        if ((offset >= OffErrBase) && (offset < OffErrBase + ApbAddrWidth'(ErrStride * NumErrKinds))) begin
+          relative = offset - OffErrBase;
+          decoded  = RegErr;
+          reg_kind = relative[7:4];
+          reg_word = relative[3:2];
+        end else if ((offset >= OffBudgetBase) &&
+                     (offset < OffBudgetBase + ApbAddrWidth'(4 * Cfg.NumDomains))) begin
+          relative   = offset - OffBudgetBase;
+          decoded    = RegBudget;
+          reg_domain = relative[DomainWidth+1:2];
+        end else if ((offset >= OffReserveBase) &&
+                     (offset < OffReserveBase + ApbAddrWidth'(4 * Cfg.NumDomains))) begin
+          relative   = offset - OffReserveBase;
+          decoded    = RegReserve;
+          reg_domain = relative[DomainWidth+1:2];
+        end else if ((offset >= OffSnapBase) &&
+                     (offset < OffSnapBase + ApbAddrWidth'(SnapStride * Cfg.NumDomains))) begin
+          relative    = offset - OffSnapBase;
+          reg_domain  = relative[DomainWidth+5:6];
+          reg_counter = relative[5:2];
+          if (int'(reg_counter) < NumCounters) begin
+            decoded = RegSnap;
+          end
+        end
+      end
+    endcase
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Check a reservation write against the tracker count
+  logic [ReserveSumWidth-1:0] reserve_new_sum;
+  logic                       reserve_ok;
+  assign reserve_new_sum = reserve_sum_q - ReserveSumWidth'(reserve_q[reg_domain])
+                         + ReserveSumWidth'(wdata[ReserveWidth-1:0]);
+  assign reserve_ok = (reserve_new_sum <= ReserveSumWidth'(Cfg.NumTrackers));
+
+  // Answer reads and plain writes in one cycle, start table and snapshot accesses
+  tbl_index_t index_write;
+  assign index_write = '{
+          sel: tbl_sel_e'(wdata[2:0]),
+          slot: slot_id_t'(wdata[7:4]),
+          index: chunk_idx_t'(wdata[14:8]),
+          column: column_idx_t'(wdata[17:16])
+      };
+
+  logic needs_init;
+  assign needs_init = (decoded == RegTblIndex && write) || (decoded == RegTblData && write)
+                   || (decoded == RegCmdCtrl && write) || (decoded == RegSnap && !write);
+  assign waiting = needs_init && !init_done_i;
+
+  always_comb begin
+    respond       = access && !waiting;
+    respond_error = 1'b0;
+    respond_data  = '0;
+    unique case (decoded)
+      RegId: respond_data = IdValue;
+      RegCfgSets: respond_data = {16'(Cfg.SfSets), 16'(Cfg.LlcSets)};
+      RegCfgWays:
+      respond_data = {8'(Cfg.ColumnWays), 8'(Cfg.BlockSets), 8'(Cfg.SfWays), 8'(Cfg.LlcWays)};
+      RegCfgDomains:
+      respond_data = {8'(Cfg.NumTrackers), 8'(Cfg.NumCores), 8'(Cfg.NumSlots), 8'(Cfg.NumDomains)};
+      RegCfgWindow: respond_data = {16'(sf_window_slots(Cfg)), 16'(llc_window_slots(Cfg))};
+      RegCfgBuffers:
+      respond_data = {
+        8'(QueueDepth), 8'(Cfg.BinvReserve), 8'(Cfg.BinvShared), 8'(Cfg.EvictEntries)
+      };
+      RegStatus:
+      respond_data = {27'd0, result_valid, cmd_full, window_active_i, mig_busy_i, init_done_i};
+      RegHold: respond_data = 32'(hold_cycles_i);
+      RegIrqStatus: respond_data = 32'(irq_status_q);
+      RegIrqEnable: respond_data = 32'(irq_enable_q);
+      RegTblIndex:
+      respond_data = {
+        14'd0, tbl_index_q.column, 1'b0, tbl_index_q.index, tbl_index_q.slot, 1'b0, tbl_index_q.sel
+      };
+      RegTblData: respond_data = 32'(tbl_data_q);
+      RegCmdCtrl: respond_data = cmd_ctrl_q;
+      RegCmdSrc: respond_data = cmd_src_q;
+      RegCmdDst: respond_data = cmd_dst_q;
+      RegCmdStatus: respond_data = {8'd0, next_tag, 4'd0, 4'(results), 4'd0, 4'(queued)};
+      RegCmdResult: begin
+        if (result_valid) begin
+          respond_data = {
+            1'b1, 7'd0, result_tag, 2'd0, result_domain, 2'd0, result_kind, 1'b0, result_status
+          };
+        end
+      end
+      RegProfCtrl: respond_data = 32'(prof_enable_q);
+      RegProfInterval: respond_data = prof_interval_q;
+      RegProfStatus: respond_data = 32'(intervals_q);
+      RegErrMask: respond_data = 32'(err_mask_q);
+      RegErr: begin
+        unique case (reg_word)
+          2'd0: respond_data = 32'(err_count_all[reg_kind]);
+          2'd1:
+          respond_data = {
+            err_logged_all[reg_kind],
+            1'b0,
+            err_first_all[reg_kind].domain,
+            4'd0,
+            err_first_all[reg_kind].way,
+            5'd0,
+            err_first_all[reg_kind].set
+          };
+          2'd2: respond_data = err_first_all[reg_kind].addr[31:0];
+          default: respond_data = 32'(err_first_all[reg_kind].addr[LineAddrWidth-1:32]);
+        endcase
+      end
+      RegBudget: respond_data = 32'(budget[reg_domain]);
+      RegReserve: respond_data = 32'(reserve_q[reg_domain]);
+      default: respond_data = '0;
+    endcase
+
+    // Refuse writes that break a rule and accesses to no register
+    if (write) begin
+      unique case (decoded)
+        RegIrqStatus, RegIrqEnable, RegTblData, RegCmdSrc, RegCmdDst, RegProfCtrl, RegErrMask,
+        RegBudget:
+        respond_error = 1'b0;
+        RegTblIndex: respond_error = (int'(wdata[2:0]) > int'(TblSfOwner));
+        RegCmdCtrl: respond_error = cmd_full || (wdata[1:0] == 2'd3);
+        RegProfInterval: respond_error = (wdata < MinInterval);
+        RegErr: respond_error = (reg_word != 2'd0);
+        RegReserve: respond_error = !reserve_ok;
+        default: respond_error = 1'b1;
+      endcase
+    end else begin
+      respond_error = (decoded == RegNone);
+    end
+
+    // Table accesses and snapshot reads answer later
+    if ((decoded == RegTblIndex && write && !respond_error) || (decoded == RegTblData && write) ||
+        (decoded == RegSnap && !write)) begin
+      respond = 1'b0;
+    end
+  end
+
+  // Run the bus and the register writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ApbIdle;
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      prdata_q        <= '0;
+      irq_enable_q    <= '0;
+      tbl_index_q     <= '{sel: TblCam, default: '0};
+      tbl_data_q      <= '0;
+      tbl_write_q     <= 1'b0;
+      tbl_sent_q      <= 1'b0;
+      cmd_ctrl_q      <= '0;
+      cmd_src_q       <= '0;
+      cmd_dst_q       <= '0;
+      prof_enable_q   <= 1'b0;
+      prof_interval_q <= ResetInterval;
+      err_mask_q      <= '1;
+      reserve_q       <= '0;
+      reserve_sum_q   <= '0;
+      snap_sent_q     <= 1'b0;
+    end else begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+
+      if (respond) begin
+        pready_q  <= 1'b1;
+        pslverr_q <= respond_error;
+        prdata_q  <= write ? '0 : respond_data;
+      end
+
+      if (respond && write && !respond_error) begin
+        unique case (decoded)
+          RegIrqEnable:    irq_enable_q <= wdata[IrqBits-1:0];
+          RegCmdCtrl:      cmd_ctrl_q <= wdata;
+          RegCmdSrc:       cmd_src_q <= wdata;
+          RegCmdDst:       cmd_dst_q <= wdata;
+          RegProfCtrl:     prof_enable_q <= wdata[0];
+          RegProfInterval: prof_interval_q <= wdata;
+          RegErrMask:      err_mask_q <= wdata[NumErrKinds-1:0];
+          RegReserve: begin
+            reserve_q[reg_domain] <= wdata[ReserveWidth-1:0];
+            reserve_sum_q         <= reserve_new_sum;
+          end
+          default:         ;
+        endcase
+      end
+
+      unique case (state_q)
+        ApbIdle: begin
+          if (access && !waiting && write && (decoded == RegTblIndex) && !respond_error) begin
+            tbl_index_q <= index_write;
+            tbl_write_q <= 1'b0;
+            tbl_sent_q  <= 1'b0;
+            state_q     <= ApbTable;
+          end else if (access && !waiting && write && (decoded == RegTblData)) begin
+            tbl_data_q  <= wdata[15:0];
+            tbl_write_q <= 1'b1;
+            tbl_sent_q  <= 1'b0;
+            state_q     <= ApbTable;
+          end else if (access && !waiting && !write && (decoded == RegSnap)) begin
+            snap_sent_q <= 1'b0;
+            state_q     <= ApbSnap;
+          end
+        end
+        ApbTable: begin
+          if (tbl_ready_i && !tbl_sent_q) begin
+            tbl_sent_q <= 1'b1;
+          end
+          if (tbl_sent_q && tbl_rsp_i.valid) begin
+            if (!tbl_write_q) begin
+              tbl_data_q <= tbl_rsp_i.rdata;
+            end
+            pready_q  <= 1'b1;
+            pslverr_q <= tbl_rsp_i.error;
+            prdata_q  <= '0;
+            state_q   <= ApbIdle;
+          end
+        end
+        ApbSnap: begin
+          if (snap_rd_ready_i) begin
+            snap_sent_q <= 1'b1;
+          end
+          if (snap_sent_q && snap_rd_rsp_valid_i) begin
+            pready_q <= 1'b1;
+            prdata_q <= snap_rd_data_i;
+            state_q  <= ApbIdle;
+          end
+        end
+        default: state_q <= ApbIdle;
+      endcase
+    end
+  end
+
+  assign apb_rsp_o = '{pready: pready_q, prdata: prdata_q, pslverr: pslverr_q};
+
+  // Table request to the migration engine
+  assign tbl_req_o = '{
+          valid: (state_q == ApbTable) && !tbl_sent_q,
+          write: tbl_write_q,
+          sel: tbl_index_q.sel,
+          slot: tbl_index_q.slot,
+          index: tbl_index_q.index,
+          column: tbl_index_q.column,
+          wdata: tbl_data_q
+      };
+
+  // Snapshot request to the profile unit
+  assign snap_rd_valid_o = (state_q == ApbSnap) && !snap_sent_q;
+  assign snap_rd_domain_o = domain_id_t'(reg_domain_snap_q);
+  assign snap_rd_counter_o = reg_counter_snap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_domain_snap_q  <= '0;
+      reg_counter_snap_q <= '0;
+    end else if (access && (decoded == RegSnap)) begin
+      reg_domain_snap_q  <= reg_domain;
+      reg_counter_snap_q <= reg_counter;
+    end
+  end
+
+  // Push a command built from the three command registers
+  assign cmd_push = respond && write && !respond_error && (decoded == RegCmdCtrl);
+  assign cmd_push_value = '{
+          kind: cmd_kind_e'(wdata[1:0]),
+          sf: wdata[2],
+          free_src: wdata[3],
+          domain: domain_id_t'(wdata[13:8]),
+          src_new_owner: domain_id_t'(wdata[21:16]),
+          group: group_t'(wdata[25:24]),
+          src_chunk: chunk_idx_t'(cmd_src_q[6:0]),
+          src_column: column_idx_t'(cmd_src_q[9:8]),
+          lchunk: chunk_idx_t'(cmd_src_q[22:16]),
+          dst_chunk: chunk_idx_t'(cmd_dst_q[6:0]),
+          dst_column: column_idx_t'(cmd_dst_q[9:8])
+      };
+  assign result_pop = respond && !write && (decoded == RegCmdResult);
+  assign budget_we = respond && write && (decoded == RegBudget);
+
+  rl_regs_cmdq #(
+      .Cfg       (Cfg),
+      .QueueDepth(QueueDepth)
+  ) u_cmdq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_i),
+      .push_i         (cmd_push),
+      .push_cmd_i     (cmd_push_value),
+      .full_o         (cmd_full),
+      .cmd_valid_o    (cmd_valid_o),
+      .cmd_ready_i    (cmd_ready_i),
+      .cmd_o          (cmd_o),
+      .cmd_done_i     (cmd_done_i),
+      .cmd_status_i   (cmd_status_i),
+      .result_pop_i   (result_pop),
+      .result_valid_o (result_valid),
+      .result_status_o(result_status),
+      .result_kind_o  (result_kind),
+      .result_domain_o(result_domain),
+      .result_tag_o   (result_tag),
+      .result_pushed_o(result_pushed),
+      .reject_o       (budget_reject),
+      .reject_domain_o(budget_reject_domain),
+      .queued_o       (queued),
+      .results_o      (results),
+      .next_tag_o     (next_tag),
+      .budget_we_i    (budget_we),
+      .budget_domain_i(domain_id_t'(reg_domain)),
+      .budget_wdata_i (wdata[BudgetWidth-1:0]),
+      .budget_o       (budget)
+  );
+
+  // Log refused accesses as register errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_error_q <= '0;
+    end else begin
+      reg_error_q <= '0;
+      reg_error_q.valid <= (respond && respond_error)
+                        || ((state_q == ApbTable) && tbl_sent_q && tbl_rsp_i.valid && tbl_rsp_i.error);
+      reg_error_q.kind <= ErrRegister;
+      reg_error_q.addr <= line_addr_t'(apb_req_i.paddr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_error_q <= '0;
+    end else begin
+      budget_error_q        <= '0;
+      budget_error_q.valid  <= budget_reject;
+      budget_error_q.kind   <= ErrRegister;
+      budget_error_q.domain <= budget_reject_domain;
+      budget_error_q.addr   <= line_addr_t'(OffCmdCtrl);
+    end
+  end
+
+  assign log_events = {budget_error_q, reg_error_q, err_events_i};
+
+  always_comb begin
+    err_clear = '0;
+    if (respond && write && (decoded == RegErr) && (reg_word == 2'd0) &&
+        (int'(reg_kind) < NumErrKinds)) begin
+      err_clear[reg_kind] = 1'b1;
+    end
+  end
+
+  rl_regs_errlog #(
+      .NumSources(NumErrSources + 2)
+  ) u_errlog (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .events_i   (log_events),
+      .clear_i    (err_clear),
+      .irq_mask_i (err_mask_q),
+      .count_o    (err_count),
+      .logged_o   (err_logged),
+      .first_o    (err_first),
+      .irq_event_o(err_irq_event)
+  );
+
+  // Raise interrupt status and count intervals. An event in the same cycle as a clear keeps
+  // its bit set, so no event is lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      intervals_q  <= '0;
+    end else begin
+      logic [IrqBits-1:0] raised;
+      logic [IrqBits-1:0] cleared;
+      raised = '0;
+      raised[IrqCmdDone] = result_pushed;
+      raised[IrqProfile] = interval_end_i;
+      raised[IrqError] = err_irq_event;
+      cleared = (respond && write && (decoded == RegIrqStatus)) ? wdata[IrqBits-1:0] : '0;
+      irq_status_q <= (irq_status_q & ~cleared) | raised;
+      if (interval_end_i) begin
+        intervals_q <= intervals_q + 1'b1;
+      end
+    end
+  end
+
+  assign irq_o           = |(irq_status_q & irq_enable_q);
+  assign prof_enable_o   = prof_enable_q;
+  assign prof_interval_o = prof_interval_q;
+
+  for (genvar domain = 0; domain < Cfg.NumDomains; domain++) begin : g_reservation
+    assign reservation_o[domain] = reserve_q[domain];
+  end
+
+`ifndef SYNTHESIS
+  // Waive SYNCASYNCNET because rst_ni only disables these assertions
+  // verilator lint_off SYNCASYNCNET
+
+  // Reservations never exceed the trackers
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(reserve_sum_q) <= Cfg.NumTrackers)
+  else $error("rl_regs: reservations sum to %0d", reserve_sum_q);
+
+  // PREADY is a single-cycle pulse inside an access phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pready_q |-> apb_req_i.psel && apb_req_i.penable)
+  else $error("rl_regs: PREADY outside an access phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_q |=> !pready_q)
+  else $error("rl_regs: PREADY held for two cycles");
+
+  // APB master holds its request until PREADY
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_req_i.psel && apb_req_i.penable && !pready_q |=>
+                   apb_req_i.psel && apb_req_i.penable && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ))
+  else $error("rl_regs: APB request changed before PREADY");
+
+  // Table request held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tbl_req_o.valid && !tbl_ready_i |=> tbl_req_o.valid && $stable(
+      tbl_req_o
+  ))
+  else $error("rl_regs: table request withdrawn");
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
