@@ -26,6 +26,8 @@ package rl_pkg;
     int unsigned WqAgeLimit;
   } rl_cfg_t;
 
+  // Each build elaborates one of the three instances
+  /* verilator lint_off UNUSEDPARAM */
   localparam rl_cfg_t RlCfgLarge = '{
       LlcSets: 2048,
       LlcWays: 16,
@@ -86,6 +88,7 @@ package rl_pkg;
       ReqQueueDepth: 4,
       WqAgeLimit: 8
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Fixed sizes
@@ -97,9 +100,7 @@ package rl_pkg;
   localparam int unsigned LineWidth = 512;
   localparam int unsigned BeatWidth = 256;
   localparam int unsigned WordWidth = 64;
-  localparam int unsigned WordCheckWidth = 8;
   localparam int unsigned WordsPerLine = LineWidth / WordWidth;
-  localparam int unsigned LineEccWidth = WordsPerLine * (WordWidth + WordCheckWidth);
   localparam int unsigned FrameSlots = 8;
   localparam int unsigned MigrationSlot = 7;
   localparam int unsigned ReadHitLatency = 9;
