@@ -99,7 +99,7 @@ module rl_xlate
   assign mig_owner_write = p1_mig_op_i.valid && (p1_mig_op_i.kind == MigOwnerWrite);
   assign mig_domain_close = p1_mig_op_i.valid && (p1_mig_op_i.kind == MigDomainClose);
   assign mig_domain_clear = p1_mig_op_i.valid && (p1_mig_op_i.kind == MigDomainClear);
-  assign tbl_valid = p1_mig_op_i.valid && tbl.valid;
+  assign tbl_valid = tbl.valid;
 
   // ---------------------------------------------------------------------------
   // Domain CAM
