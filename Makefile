@@ -21,7 +21,7 @@ help:
 
 lint: $(BUILDS:%=lint-%)
 
-lint-%:
+$(BUILDS:%=lint-%): lint-%:
 	@echo "== lint $* (Verilator)"
 	$(VERILATOR_LINT) rl_llc_$* -f rtl/rl_$*.f
 	@echo "== lint $* (slang)"
@@ -33,7 +33,7 @@ test:
 
 elab: $(BUILDS:%=elab-%)
 
-elab-%:
+$(BUILDS:%=elab-%): elab-%:
 	@echo "== elab $*"
 	@mkdir -p $(BUILD_DIR)/elab
 	$(ELAB_CMD) --top rl_llc_$* -f rtl/rl_$*.f > $(BUILD_DIR)/elab/$*.log 2>&1 \

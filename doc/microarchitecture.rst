@@ -215,8 +215,9 @@ Kinds (``mig_kind_e``):
      - clear the domain's CAM entry, closing mark and uncorrectable marks
 
 A register-port table access (``tbl``) may ride in the same slot as any
-window operation, because the window touches the tables only at commit. Its
-response ``tbl_rsp`` comes back at P3.
+window operation, because the window touches the tables only at commit. It
+carries its own valid bit, so a slot may hold a table access alone while
+``mig_op.valid`` is low. Its response ``tbl_rsp`` comes back at P3.
 
 Other unit boundaries
 ---------------------

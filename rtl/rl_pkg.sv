@@ -863,6 +863,8 @@ package rl_pkg;
     domain_id_t issue_domain;
     logic       llc_blocks_closed;
     logic       sf_blocks_closed;
+    logic       llc_any_closed;
+    logic       sf_any_closed;
   } obs_t;
 
 endpackage

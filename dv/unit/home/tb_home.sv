@@ -1,0 +1,1248 @@
+// Home engine testbench
+
+module tb_home;
+  import rl_pkg::*;
+
+  // Run the small build unless told otherwise
+`ifdef RL_LARGE
+  localparam rl_cfg_t Cfg = RlCfgLarge;
+`else
+  localparam rl_cfg_t Cfg = RlCfgSmall;
+`endif
+  localparam int unsigned Cores = Cfg.NumCores;
+  localparam int unsigned Domains = Cfg.NumDomains;
+  localparam int unsigned Lines = 64;
+  localparam int unsigned MemoryLatency = 20;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned BinvSlots = 4;
+
+  // Line index of the test addresses
+  function automatic int line_index(line_addr_t addr);
+    return int'(addr[5:0]);
+  endfunction
+
+  function automatic line_addr_t line_addr(int index);
+    return line_addr_t'(32'h1000 + index);
+  endfunction
+
+  // Memory's initial line, a pattern of the index
+  function automatic line_t initial_line(int index);
+    line_t line;
+    for (int word = 0; word < 16; word++) begin
+      line[word*32+:32] = 32'hA500_0000 | (index << 8) | word;
+    end
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "FAIL watchdog after %0d cycles", cycle);
+    end
+  end
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $display("Error: check failed at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                                             req_valid;
+  mesh_req_t                                        req;
+  logic                                             req_free;
+  logic                                             snp_valid;
+  mesh_snp_t                                        snp;
+  logic                                             cmp_valid;
+  mesh_cmp_out_t                                    cmp;
+  logic                                             rsp_valid;
+  logic                                             rsp_ready;
+  mesh_cmp_in_t                                     rsp;
+  logic                                             din_valid;
+  mesh_dat_in_t                                     din;
+  logic                                             book;
+  logic                                             can_book;
+  logic                                             fwd_valid;
+  dout_line_t                                       fwd;
+  logic                                             op_valid;
+  logic                                             op_ready;
+  pipe_op_t                                         op;
+  logic                                             result_valid;
+  pipe_result_t                                     result;
+  logic                                             lbuf_rd_en;
+  home_id_t                                         lbuf_rd_id;
+  line_t                                            lbuf_rd_data;
+  logic                                             commit;
+  logic                                             snp_ready;
+  logic                                             cmp_ready;
+  logic                                             fwd_ready;
+  logic                                             rd_req_ready;
+  logic                                             wr_ready;
+  line_addr_t                                       line_probe;
+  logic                                             wq_done_valid;
+  home_id_t                                         wq_done_id;
+  logic                                             binv_op_ready;
+  line_addr_t                                       binv_query_addr;
+  logic                                             binv_query_hit;
+  logic                                             binv_freed;
+  logic                                             binv_line_busy;
+  logic                                             sf_victim_busy;
+  logic                                             rd_req_valid;
+  mem_rd_req_t                                      rd_req;
+  logic                                             rd_beat_valid;
+  mem_rd_beat_t                                     rd_beat;
+  logic                                             wr_valid;
+  mem_wr_req_t                                      wr;
+  logic          [Domains-1:0][MaxTrackerWidth-1:0] reservation;
+  logic          [Domains-1:0]                      domain_busy;
+  err_event_t                                       err_event;
+
+  rl_home #(
+      .Cfg(Cfg)
+  ) u_home (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .req_valid_i      (req_valid),
+      .req_i            (req),
+      .req_free_o       (req_free),
+      .snp_valid_o      (snp_valid),
+      .snp_ready_i      (snp_ready),
+      .snp_o            (snp),
+      .cmp_valid_o      (cmp_valid),
+      .cmp_ready_i      (cmp_ready),
+      .cmp_o            (cmp),
+      .rsp_valid_i      (rsp_valid),
+      .rsp_ready_o      (rsp_ready),
+      .rsp_i            (rsp),
+      .din_valid_i      (din_valid),
+      .din_i            (din),
+      .book_o           (book),
+      .can_book_i       (can_book),
+      .fwd_valid_o      (fwd_valid),
+      .fwd_ready_i      (fwd_ready),
+      .fwd_o            (fwd),
+      .op_valid_o       (op_valid),
+      .op_ready_i       (op_ready),
+      .op_o             (op),
+      .result_valid_i   (result_valid),
+      .result_i         (result),
+      .lbuf_rd_en_i     (lbuf_rd_en),
+      .lbuf_rd_id_i     (lbuf_rd_id),
+      .lbuf_rd_data_o   (lbuf_rd_data),
+      .commit_i         (commit),
+      .wq_done_valid_i  (wq_done_valid),
+      .wq_done_id_i     (wq_done_id),
+      .binv_op_valid_i  (1'b0),
+      .binv_op_ready_o  (binv_op_ready),
+      .binv_op_i        ('0),
+      .binv_query_addr_o(binv_query_addr),
+      .binv_query_hit_i (binv_query_hit),
+      .binv_freed_i     (binv_freed),
+      .binv_line_addr_i (line_probe),
+      .binv_line_busy_o (binv_line_busy),
+      .sf_victim_addr_i (line_probe),
+      .sf_victim_busy_o (sf_victim_busy),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .rd_beat_valid_i  (rd_beat_valid),
+      .rd_beat_i        (rd_beat),
+      .wr_valid_o       (wr_valid),
+      .wr_ready_i       (wr_ready),
+      .wr_o             (wr),
+      .wbb_freed_i      (1'b0),
+      .reservation_i    (reservation),
+      .domain_busy_o    (domain_busy),
+      .err_event_o      (err_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state: LLC, filter, memory, cores
+  // ---------------------------------------------------------------------------
+
+  bit       llc_valid      [  Lines];
+  bit       llc_dirty      [  Lines];
+  line_t    llc_data       [  Lines];
+  bit       sf_valid       [  Lines];
+  bit       sf_excl        [  Lines];
+  sharers_t sf_sharers     [  Lines];
+  bit       closed         [  Lines];
+  line_t    memory         [  Lines];
+  line_t    golden         [  Lines];
+  int       memory_reads   [  Lines];
+  bit       read_error     [  Lines];
+  bit       nonresident    [Domains];
+  bit       closing        [Domains];
+  bit       sf_pressure;
+  bit       llc_pressure;
+  bit       binv_avail;
+
+  mesi_e    core_state     [  Cores] [Lines];
+  line_t    core_data      [  Cores] [Lines];
+  bit       core_wb        [  Cores] [Lines];
+  bit       core_wb_snooped[  Cores] [Lines];
+  line_t    core_wb_data   [  Cores] [Lines];
+  bit       hold_ack       [  Cores];
+
+  // Transactions of each core, by txn
+  bit       txn_done       [  Cores] [  256];
+  bit       txn_error      [  Cores] [  256];
+  bit       txn_poison     [  Cores] [  256];
+  bit       txn_data       [  Cores] [  256];
+  mesi_e    txn_state      [  Cores] [  256];
+  int       txn_issue      [  Cores] [  256];
+  int       txn_ack        [  Cores] [  256];
+  home_id_t txn_home       [  Cores] [  256];
+  bit       txn_ack_owed   [  Cores] [  256];
+
+  int       snoops_to      [  Cores];
+  core_id_t requester_of   [    256];
+  int       credits;
+  int       issues_of_kind [     16];
+
+  // ---------------------------------------------------------------------------
+  // Reference protocol table
+  // ---------------------------------------------------------------------------
+
+  // Filter entry write into the hit way or a victim way
+  function automatic pipe_action_t write_filter(pipe_action_t action, pipe_lookup_t lookup,
+                                                bit excl, sharers_t sharers);
+    action.sf_we          = 1'b1;
+    action.sf_way_sel     = lookup.sf_hit ? WaySelHit : WaySelVictim;
+    action.sf_new_valid   = sharers != '0;
+    action.sf_new_excl    = excl && sharers != '0;
+    action.sf_new_sharers = sharers;
+    action.sf_touch       = 1'b1;
+    action.sf_victim_binv = !lookup.sf_hit && lookup.sf_victim_valid;
+    action.sf_lfsr_step   = !lookup.sf_hit;
+    return action;
+  endfunction
+
+  // LLC line write, placed on a miss
+  function automatic pipe_action_t write_llc(pipe_action_t action, pipe_lookup_t lookup, bit dirty);
+    action.llc_tag_we    = 1'b1;
+    action.llc_way_sel   = lookup.llc_hit ? WaySelHit : WaySelVictim;
+    action.llc_new_valid = 1'b1;
+    action.llc_new_dirty = dirty || (lookup.llc_hit && lookup.llc_hit_dirty);
+    action.data_write    = 1'b1;
+    action.llc_touch     = 1'b1;
+    action.llc_lfsr_step = !lookup.llc_hit;
+    action.victim_wb     = !lookup.llc_hit && lookup.llc_victim_valid && lookup.llc_victim_dirty;
+    return action;
+  endfunction
+
+  function automatic pipe_action_t reference_action(pipe_op_t pass, pipe_lookup_t lookup);
+    pipe_action_t action;
+    sharers_t     me;
+    sharers_t     listed;
+    sharers_t     others;
+    bit           after_snoop;
+    bit           filter_room;
+    res_status_e  filter_full;
+    bit           upgrade_row;
+    bit           shared_row;
+    bit           needs_snoop;
+    bit           new_excl;
+    sharers_t     new_list;
+    mesi_e        new_grant;
+    bit           partition_error;
+
+    action = '0;
+    action.status = ResDone;
+    me = sharers_t'(1) << pass.core;
+    listed = lookup.sf_hit ? lookup.sf_hit_sharers : '0;
+    others = listed & ~me;
+    after_snoop = pass.flags[PopFlagSnoopDone];
+    filter_room     = lookup.sf_hit ||
+        (lookup.sf_victim_ok && (!lookup.sf_victim_valid || lookup.binv_avail));
+    filter_full = lookup.sf_victim_ok ? ResNoBuffer : ResNoWay;
+    partition_error = lookup.err_no_slot || lookup.err_map || lookup.llc_unowned ||
+        lookup.sf_unowned;
+
+    unique case (pass.kind)
+      PopRead, PopUpgrade: begin
+        upgrade_row = (pass.kind == PopUpgrade) && ((listed & me) != '0);
+        shared_row  = !upgrade_row && (pass.req == ReqRdShared);
+        if (upgrade_row) begin
+          needs_snoop = others != '0;
+          new_excl    = 1'b1;
+          new_list    = me;
+          new_grant   = MesiM;
+        end else if (shared_row) begin
+          needs_snoop = lookup.sf_hit && lookup.sf_hit_excl && others != '0;
+          new_excl    = !after_snoop && others == '0;
+          new_list    = new_excl ? me : (listed | me);
+          new_grant   = new_excl ? MesiE : MesiS;
+        end else begin
+          needs_snoop = others != '0;
+          new_excl    = 1'b1;
+          new_list    = me;
+          new_grant   = MesiM;
+        end
+
+        if (lookup.err_no_slot) action.status = ResErrSlot;
+        else if (lookup.err_map) action.status = ResErrMap;
+        else if (lookup.llc_unowned || lookup.sf_unowned) action.status = ResErrOwner;
+        else if (lookup.domain_closed) action.status = ResErrClosing;
+        else if ((lookup.llc_marked && !lookup.llc_hit) || (lookup.sf_marked && !lookup.sf_hit))
+          action.status = ResErrPoison;
+        else if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
+        else if (needs_snoop && !after_snoop) action.status = ResSnoop;
+        else if (upgrade_row) begin
+          action        = write_filter(action, lookup, new_excl, new_list);
+          action.grant  = MesiM;
+          action.status = ResDone;
+        end else if (lookup.llc_hit) begin
+          action.grant          = new_grant;
+          action.data_read_core = 1'b1;
+          action.llc_way_sel    = WaySelHit;
+          action.llc_touch      = 1'b1;
+          if (filter_room) begin
+            action        = write_filter(action, lookup, new_excl, new_list);
+            action.status = ResDataSent;
+          end else begin
+            action.status = ResSfPending;
+          end
+        end else if (filter_room) begin
+          action        = write_filter(action, lookup, new_excl, new_list);
+          action.grant  = new_grant;
+          action.status = ResMiss;
+        end else begin
+          action.status = filter_full;
+        end
+      end
+
+      PopWriteback: begin
+        if (lookup.err_no_slot) action.status = ResErrSlot;
+        else if (lookup.err_map) action.status = ResErrMap;
+        else if (lookup.llc_unowned || lookup.sf_unowned) action.status = ResErrOwner;
+        else if (lookup.sf_marked && !lookup.sf_hit) action.status = ResErrPoison;
+        else if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
+        else if (lookup.sf_hit && lookup.sf_hit_excl && listed == me) action.status = ResPull;
+        else action.status = ResStale;
+      end
+
+      PopWbData: begin
+        if (partition_error) action.status = ResMiss;
+        else if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
+        else if (!lookup.llc_hit && (lookup.domain_closed || lookup.llc_marked))
+          action.status = ResMiss;
+        else action = write_llc(action, lookup, 1'b1);
+        if (!partition_error && action.status inside {ResDone, ResMiss} && (listed & me) != '0) begin
+          action = write_filter(action, lookup, 1'b0, others);
+        end
+      end
+
+      PopSnoopData: begin
+        if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
+        else if (!filter_room) action.status = filter_full;
+        else if (pass.req == ReqRdShared) begin
+          action       = write_llc(action, lookup, 1'b1);
+          action       = write_filter(action, lookup, 1'b0, listed | me);
+          action.grant = MesiS;
+        end else begin
+          action       = write_filter(action, lookup, 1'b1, me);
+          action.grant = MesiM;
+        end
+      end
+
+      PopSfUpdate: begin
+        if (lookup.sf_closed) action.status = ResClosed;
+        else if (!filter_room) action.status = filter_full;
+        else if (pass.flags[PopFlagExclusive]) action = write_filter(action, lookup, 1'b1, me);
+        else action = write_filter(action, lookup, 1'b0, listed | me);
+      end
+
+      PopFill: begin
+        if (partition_error || lookup.llc_closed || lookup.domain_closed || lookup.llc_hit ||
+            pass.flags[PopFlagPoison])
+          action.status = ResStale;
+        else action = write_llc(action, lookup, 1'b0);
+      end
+
+      default: action.status = ResDone;
+    endcase
+    return action;
+  endfunction
+
+  // Lookup of the model, as the pipeline forms it at P4
+  function automatic pipe_lookup_t model_lookup(pipe_op_t pass);
+    pipe_lookup_t lookup;
+    int           index;
+    index = line_index(pass.addr);
+    lookup = '0;
+    lookup.err_no_slot = (int'(pass.domain) >= Domains) || nonresident[int'(pass.domain)%Domains];
+    lookup.domain_closed = closing[int'(pass.domain)%Domains];
+    lookup.llc_closed = closed[index];
+    lookup.sf_closed = closed[index];
+    lookup.llc_hit = llc_valid[index];
+    lookup.llc_hit_dirty = llc_dirty[index];
+    lookup.llc_victim_ok = 1'b1;
+    lookup.llc_victim_valid = llc_pressure;
+    lookup.llc_victim_dirty = llc_pressure;
+    lookup.llc_victim_addr = line_addr(62);
+    lookup.sf_hit = sf_valid[index];
+    lookup.sf_hit_excl = sf_excl[index];
+    lookup.sf_hit_sharers = sf_sharers[index];
+    lookup.sf_victim_ok = 1'b1;
+    lookup.sf_victim_valid = sf_pressure;
+    lookup.sf_victim_addr = line_addr(63);
+    lookup.sf_victim_sharers = sf_pressure ? sharers_t'(1) : '0;
+    lookup.binv_avail = binv_avail;
+    lookup.wbb_avail = 1'b1;
+    lookup.wq_avail = 1'b1;
+    return lookup;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline stand-in
+  // ---------------------------------------------------------------------------
+
+  logic [2:0] frame;
+  pipe_op_t stage_1;
+  pipe_op_t stage_2;
+  pipe_op_t stage_3;
+  pipe_op_t stage_4;
+
+  assign op_ready = rst_n && (frame != 3'd7);
+
+  // Withhold data-out credits and stall the outbound links now and then
+  always @(posedge clk) begin
+    can_book     <= ($urandom_range(0, 3) != 0);
+    snp_ready    <= ($urandom_range(0, 3) != 0);
+    cmp_ready    <= ($urandom_range(0, 3) != 0);
+    fwd_ready    <= ($urandom_range(0, 3) != 0);
+    rd_req_ready <= ($urandom_range(0, 3) != 0);
+    wr_ready     <= ($urandom_range(0, 3) != 0);
+  end
+  assign lbuf_rd_en = stage_4.valid && (stage_4.data_src == DataSrcTracker);
+  assign lbuf_rd_id = stage_4.id;
+
+  // Independent decode of the same lookup, compared with the reference at P5
+  pipe_action_t decoded;
+
+  rl_pipe_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .op_i    (result.op),
+      .lookup_i(result.lookup),
+      .action_o(decoded)
+  );
+
+  typedef struct {
+    int       due;
+    core_id_t core;
+    txn_id_t  txn;
+    mesi_e    state;
+    home_id_t home_id;
+    line_t    data;
+  } delivery_t;
+
+  delivery_t dout_queue[$];
+
+  // Queued writes finish a fixed time after their pass
+  localparam int unsigned WriteQueueDelay = 40;
+
+  typedef struct {
+    int       due;
+    home_id_t id;
+  } queued_write_t;
+
+  queued_write_t wq_queue     [$];
+  int            last_wq_done;
+
+  always @(posedge clk) begin
+    if (rst_n && wq_queue.size() != 0 && wq_queue[0].due <= cycle) begin
+      wq_done_valid <= 1'b1;
+      wq_done_id    <= wq_queue[0].id;
+      last_wq_done = cycle;
+      void'(wq_queue.pop_front());
+    end else begin
+      wq_done_valid <= 1'b0;
+    end
+  end
+
+  int decode_compares;
+
+  task automatic compare_decode();
+    pipe_action_t expected;
+    expected = result.action;
+    decode_compares++;
+    if (decoded.status != expected.status || decoded.grant != expected.grant ||
+        decoded.data_read_core != expected.data_read_core || decoded.sf_we != expected.sf_we ||
+        (expected.sf_we && (decoded.sf_new_valid != expected.sf_new_valid ||
+                            decoded.sf_new_excl != expected.sf_new_excl ||
+                            decoded.sf_new_sharers != expected.sf_new_sharers)) ||
+        decoded.llc_tag_we != expected.llc_tag_we || decoded.data_write != expected.data_write ||
+        (expected.llc_tag_we && decoded.llc_new_dirty != expected.llc_new_dirty)) begin
+      errors++;
+      $display("Error: decode differs from the reference for kind %s: status %s/%s grant %s/%s",
+               result.op.kind.name(), decoded.status.name(), expected.status.name(),
+               decoded.grant.name(), expected.grant.name());
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame        <= '0;
+      stage_1      <= '0;
+      stage_2      <= '0;
+      stage_3      <= '0;
+      stage_4      <= '0;
+      result_valid <= 1'b0;
+      result       <= '0;
+    end else begin
+      int index;
+      pipe_lookup_t lookup;
+
+      frame <= frame + 1'b1;
+
+      // Carry out the pass at P5 first, so that the P4 lookup sees its writes
+      if (result_valid) begin
+        compare_decode();
+        index = line_index(result.op.addr);
+        if (result.action.data_read_core) begin
+          dout_queue.push_back('{cycle + 3, result.op.core, result.op.txn, result.action.grant,
+                               result.op.id, llc_data[index]});
+        end
+        if (result.action.sf_we) begin
+          sf_valid[index]   = result.action.sf_new_valid;
+          sf_excl[index]    = result.action.sf_new_excl;
+          sf_sharers[index] = result.action.sf_new_sharers;
+        end
+        if (result.action.llc_tag_we) begin
+          llc_valid[index] = result.action.llc_new_valid;
+          llc_dirty[index] = result.action.llc_new_dirty;
+        end
+        if (result.action.data_write) begin
+          llc_data[index] = lbuf_rd_data;
+          if (result.action.data_read_core || result.action.victim_wb) begin
+            wq_queue.push_back('{cycle + WriteQueueDelay, result.op.id});
+          end
+        end
+      end
+
+      // Look up at P4
+      if (stage_4.valid) begin
+        lookup = model_lookup(stage_4);
+        result_valid <= 1'b1;
+        result.op <= stage_4;
+        result.lookup <= lookup;
+        result.action <= reference_action(stage_4, lookup);
+      end else begin
+        result_valid <= 1'b0;
+        result <= '0;
+      end
+
+      stage_4 <= stage_3;
+      stage_3 <= stage_2;
+      stage_2 <= stage_1;
+      if (op_valid && op_ready) begin
+        stage_1 <= op;
+        issues_of_kind[op.kind]++;
+        requester_of[op.id] = op.core;
+        if (op.first && txn_issue[op.core][op.txn] < 0) begin
+          txn_issue[op.core][op.txn] = cycle;
+        end
+      end else begin
+        stage_1 <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Back-invalidation buffer stand-in
+  // ---------------------------------------------------------------------------
+
+  logic       binv_busy[BinvSlots];
+  line_addr_t binv_line[BinvSlots];
+
+  always_comb begin
+    binv_query_hit = 1'b0;
+    for (int slot = 0; slot < BinvSlots; slot++) begin
+      if (binv_busy[slot] && binv_line[slot] == binv_query_addr) begin
+        binv_query_hit = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cores, memory and mesh links
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int           due;
+    mesh_cmp_in_t flit;
+  } response_t;
+
+  typedef struct {
+    int           due;
+    mesh_dat_in_t flit;
+  } beat_in_t;
+
+  typedef struct {
+    int           due;
+    mem_rd_beat_t flit;
+  } memory_beat_t;
+
+  response_t    rsp_queue   [$];
+  beat_in_t     din_queue   [$];
+  memory_beat_t memory_queue[$];
+
+  task automatic send_line(input core_id_t core, input home_id_t home_id, input line_t data);
+    din_queue.push_back('{cycle + 3,
+                        '{home_id: home_id, core: core, beat: 1'b0, data: data[255:0]}});
+    din_queue.push_back('{cycle + 3,
+                        '{home_id: home_id, core: core, beat: 1'b1, data: data[511:256]}});
+  endtask
+
+  task automatic answer(input core_id_t core, input home_id_t home_id, input rsp_op_e answer_op,
+                        input bit keep);
+    rsp_queue.push_back('{cycle + 2,
+                        '{op: answer_op, core: core, home_id: home_id, keep_shared: keep}});
+  endtask
+
+  // Data grant to a core, from the pipeline or forwarded
+  task automatic deliver(input core_id_t core, input txn_id_t txn, input mesi_e state,
+                         input home_id_t home_id, input line_t data, input line_addr_t addr);
+    int index;
+    index = line_index(addr);
+    check(data == golden[index], $sformatf(
+          "core %0d txn %0d line %0d data differs from the latest value", core, txn, index));
+    core_state[core][index] = state;
+    core_data[core][index]  = data;
+    txn_data[core][txn]     = 1'b1;
+    txn_state[core][txn]    = state;
+    txn_home[core][txn]     = home_id;
+    txn_done[core][txn]     = 1'b1;
+    if (hold_ack[core]) begin
+      txn_ack_owed[core][txn] = 1'b1;
+    end else begin
+      answer(core, home_id, RspCompAck, 1'b0);
+      txn_ack[core][txn] = cycle;
+    end
+  endtask
+
+  // Requests in flight, to find the line of a data grant
+  line_addr_t txn_addr[Cores][256];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid     <= 1'b0;
+      din_valid     <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      rsp           <= '0;
+      din           <= '0;
+      rd_beat       <= '0;
+    end else begin
+      int index;
+
+      // Credits come back as queue entries free
+      if (req_free) begin
+        credits = credits + 1;
+      end
+
+      // Snoops: answer from the core's state at the time
+      if (snp_valid && snp_ready) begin
+        index = line_index(snp.addr);
+        snoops_to[snp.core]++;
+        check(snp.core != requester_of[snp.home_id], $sformatf(
+              "snoop of line %0d sent to its own requester %0d", index, snp.core));
+        if (core_wb[snp.core][index] && !core_wb_snooped[snp.core][index]) begin
+          core_wb_snooped[snp.core][index] = 1'b1;
+          answer(snp.core, snp.home_id, RspData, 1'b0);
+          send_line(snp.core, snp.home_id, core_wb_data[snp.core][index]);
+        end else if (core_state[snp.core][index] == MesiM) begin
+          answer(snp.core, snp.home_id, RspData, snp.op == SnpShared);
+          send_line(snp.core, snp.home_id, core_data[snp.core][index]);
+          core_state[snp.core][index] = (snp.op == SnpShared) ? MesiS : MesiI;
+        end else if (core_state[snp.core][index] != MesiI && snp.op == SnpShared) begin
+          answer(snp.core, snp.home_id, RspShared, 1'b0);
+          core_state[snp.core][index] = MesiS;
+        end else begin
+          answer(snp.core, snp.home_id, RspNoCopy, 1'b0);
+          core_state[snp.core][index] = MesiI;
+        end
+      end
+
+      // Completions
+      if (cmp_valid && cmp_ready) begin
+        index = line_index(txn_addr[cmp.core][cmp.txn]);
+        unique case (cmp.op)
+          CmpGrant: begin
+            check(cmp.state == MesiM, "dataless grant without state M");
+            core_state[cmp.core][index]  = MesiM;
+            txn_state[cmp.core][cmp.txn] = MesiM;
+            txn_done[cmp.core][cmp.txn]  = 1'b1;
+            if (hold_ack[cmp.core]) begin
+              txn_ack_owed[cmp.core][cmp.txn] = 1'b1;
+              txn_home[cmp.core][cmp.txn] = cmp.home_id;
+            end else begin
+              answer(cmp.core, cmp.home_id, RspCompAck, 1'b0);
+              txn_ack[cmp.core][cmp.txn] = cycle;
+            end
+          end
+          CmpWbPull: begin
+            send_line(cmp.core, cmp.home_id, core_wb_data[cmp.core][index]);
+          end
+          CmpWbDone: begin
+            core_wb[cmp.core][index] = 1'b0;
+            core_wb_snooped[cmp.core][index] = 1'b0;
+            txn_done[cmp.core][cmp.txn] = 1'b1;
+          end
+          default: begin
+            core_wb[cmp.core][index] = 1'b0;
+            txn_error[cmp.core][cmp.txn] = 1'b1;
+            txn_done[cmp.core][cmp.txn] = 1'b1;
+          end
+        endcase
+      end
+
+      // Forwarded lines and read hits
+      if (fwd_valid && fwd_ready) begin
+        txn_poison[fwd.core][fwd.txn] = fwd.poison;
+        deliver(fwd.core, fwd.txn, fwd.state, fwd.home_id, fwd.data, txn_addr[fwd.core][fwd.txn]);
+      end
+      if (dout_queue.size() != 0 && dout_queue[0].due <= cycle) begin
+        deliver(dout_queue[0].core, dout_queue[0].txn, dout_queue[0].state, dout_queue[0].home_id,
+                dout_queue[0].data, txn_addr[dout_queue[0].core][dout_queue[0].txn]);
+        void'(dout_queue.pop_front());
+      end
+
+      // Memory
+      if (rd_req_valid && rd_req_ready) begin
+        index = line_index(rd_req.addr);
+        memory_reads[index]++;
+        memory_queue.push_back('{cycle + MemoryLatency,
+                               '{
+                                   tracker: rd_req.tracker,
+                                   beat: 1'b0,
+                                   error: read_error[index],
+                                   data: memory[index][255:0]
+                               }
+                               });
+        memory_queue.push_back('{cycle + MemoryLatency + 1,
+                               '{
+                                   tracker: rd_req.tracker,
+                                   beat: 1'b1,
+                                   error: read_error[index],
+                                   data: memory[index][511:256]
+                               }
+                               });
+      end
+      if (wr_valid && wr_ready) begin
+        memory[line_index(wr.addr)] = wr.data;
+      end
+
+      // Drive one flit a cycle on each inbound link
+      if (rsp_queue.size() != 0 && rsp_queue[0].due <= cycle) begin
+        rsp_valid <= 1'b1;
+        rsp       <= rsp_queue[0].flit;
+        void'(rsp_queue.pop_front());
+      end else begin
+        rsp_valid <= 1'b0;
+      end
+      if (din_queue.size() != 0 && din_queue[0].due <= cycle) begin
+        din_valid <= 1'b1;
+        din       <= din_queue[0].flit;
+        void'(din_queue.pop_front());
+      end else begin
+        din_valid <= 1'b0;
+      end
+      if (memory_queue.size() != 0 && memory_queue[0].due <= cycle) begin
+        rd_beat_valid <= 1'b1;
+        rd_beat       <= memory_queue[0].flit;
+        void'(memory_queue.pop_front());
+      end else begin
+        rd_beat_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------
+
+  txn_id_t next_txn[Cores];
+
+  mesh_req_t request_queue[$];
+
+  // Send queued requests, one a cycle while a credit is held
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req       <= '0;
+    end else if (request_queue.size() != 0 && credits > 0) begin
+      credits = credits - 1;
+      req_valid <= 1'b1;
+      req       <= request_queue.pop_front();
+    end else begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  task automatic send_request(input int core, input req_op_e request_op, input int index,
+                              input int domain, output txn_id_t txn);
+    txn = next_txn[core];
+    next_txn[core]++;
+    txn_done[core][txn]  = 1'b0;
+    txn_error[core][txn] = 1'b0;
+    txn_data[core][txn]  = 1'b0;
+    txn_issue[core][txn] = -1;
+    txn_ack[core][txn]   = -1;
+    txn_addr[core][txn]  = line_addr(index);
+    request_queue.push_back('{op: request_op, addr: line_addr(index),
+                            domain: domain_id_t'(domain), core: core_id_t'(core), txn: txn});
+    @(posedge clk);
+  endtask
+
+  task automatic wait_done(input int core, input txn_id_t txn, input string name);
+    int start;
+    start = cycle;
+    while (!txn_done[core][txn] && cycle - start < 2000) @(posedge clk);
+    check(txn_done[core][txn], $sformatf("%s: core %0d txn %0d did not complete", name, core, txn));
+    // Let the CompAck reach the tracker
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic release_acks(input int core);
+    hold_ack[core] = 1'b0;
+    for (int txn = 0; txn < 256; txn++) begin
+      if (txn_ack_owed[core][txn]) begin
+        txn_ack_owed[core][txn] = 1'b0;
+        answer(core_id_t'(core), txn_home[core][txn], RspCompAck, 1'b0);
+        txn_ack[core][txn] = cycle;
+      end
+    end
+  endtask
+
+  // Core writes its M copy
+  task automatic core_write(input int core, input int index, input logic [31:0] value);
+    check(core_state[core][index] == MesiM, $sformatf(
+          "core %0d writes line %0d without M", core, index));
+    core_data[core][index] = {16{value}};
+    golden[index] = {16{value}};
+  endtask
+
+  task automatic expect_filter(input int index, input bit valid, input bit excl,
+                               input sharers_t sharers, input string name);
+    check(sf_valid[index] == valid, $sformatf("%s: filter valid %0d", name, sf_valid[index]));
+    if (valid) begin
+      check(sf_excl[index] == excl, $sformatf("%s: filter exclusive %0d", name, sf_excl[index]));
+      check(sf_sharers[index] == sharers, $sformatf(
+            "%s: filter sharers %h, expected %h", name, sf_sharers[index], sharers));
+    end
+  endtask
+
+  initial begin
+    txn_id_t txn;
+    txn_id_t second;
+    txn_id_t late;
+    txn_id_t held   [12];
+    int      count;
+    int      issued;
+
+    rst_n        = 1'b0;
+    commit       = 1'b0;
+    binv_freed   = 1'b0;
+    reservation  = '0;
+    credits      = Cfg.ReqQueueDepth;
+    sf_pressure  = 1'b0;
+    llc_pressure = 1'b0;
+    last_wq_done = -1;
+    binv_avail   = 1'b1;
+    errors       = 0;
+    cycle        = 0;
+    for (int index = 0; index < Lines; index++) begin
+      memory[index] = initial_line(index);
+      golden[index] = memory[index];
+      llc_valid[index] = 1'b0;
+      llc_dirty[index] = 1'b0;
+      llc_data[index] = '0;
+      sf_valid[index] = 1'b0;
+      sf_excl[index] = 1'b0;
+      sf_sharers[index] = '0;
+      closed[index] = 1'b0;
+      memory_reads[index] = 0;
+      read_error[index] = 1'b0;
+    end
+    for (int core = 0; core < Cores; core++) begin
+      next_txn[core]  = '0;
+      hold_ack[core]  = 1'b0;
+      snoops_to[core] = 0;
+      for (int index = 0; index < Lines; index++) begin
+        core_state[core][index] = MesiI;
+        core_wb[core][index] = 1'b0;
+        core_wb_snooped[core][index] = 1'b0;
+      end
+      for (int t = 0; t < 256; t++) begin
+        txn_ack_owed[core][t] = 1'b0;
+      end
+    end
+    for (int domain = 0; domain < Domains; domain++) begin
+      nonresident[domain] = 1'b0;
+      closing[domain] = 1'b0;
+    end
+    for (int slot = 0; slot < BinvSlots; slot++) begin
+      binv_busy[slot] = 1'b0;
+      binv_line[slot] = '0;
+    end
+    for (int kind = 0; kind < 16; kind++) begin
+      issues_of_kind[kind] = 0;
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    $display("[%0d] RD_SHARED, filter miss, LLC miss: memory data, grant E", cycle);
+    send_request(0, ReqRdShared, 1, 1, txn);
+    wait_done(0, txn, "rd_shared miss");
+    check(txn_state[0][txn] == MesiE, "rd_shared miss: grant is not E");
+    check(memory_reads[1] == 1, "rd_shared miss: memory not read once");
+    check(llc_valid[1] && !llc_dirty[1] && llc_data[1] == golden[1],
+          "rd_shared miss: no clean fill");
+    expect_filter(1, 1, 1, 8'b0000_0001, "rd_shared miss");
+
+    $display("[%0d] RD_SHARED, exclusive at another core: SNP_SHARED, grant S", cycle);
+    send_request(1, ReqRdShared, 1, 1, txn);
+    wait_done(1, txn, "rd_shared owner E");
+    check(snoops_to[0] == 1, "rd_shared owner E: owner not snooped once");
+    check(txn_state[1][txn] == MesiS, "rd_shared owner E: grant is not S");
+    expect_filter(1, 1, 0, 8'b0000_0011, "rd_shared owner E");
+
+    $display("[%0d] RD_SHARED, shared: LLC data, grant S, sharer added", cycle);
+    send_request(2, ReqRdShared, 1, 1, txn);
+    wait_done(2, txn, "rd_shared shared");
+    check(txn_state[2][txn] == MesiS, "rd_shared shared: grant is not S");
+    check(memory_reads[1] == 1, "rd_shared shared: memory read again");
+    expect_filter(1, 1, 0, 8'b0000_0111, "rd_shared shared");
+
+    $display("[%0d] RD_UNIQUE, others listed: SNP_INV to each, grant M", cycle);
+    send_request(3, ReqRdUnique, 1, 1, txn);
+    wait_done(3, txn, "rd_unique others");
+    check(snoops_to[0] == 2 && snoops_to[1] == 1 && snoops_to[2] == 1,
+          "rd_unique others: sharers not snooped once each");
+    check(txn_state[3][txn] == MesiM, "rd_unique others: grant is not M");
+    expect_filter(1, 1, 1, 8'b0000_1000, "rd_unique others");
+    core_write(3, 1, 32'h3333_0001);
+
+    $display("[%0d] RD_SHARED, modified at another core: DATA forwarded and written dirty", cycle);
+    send_request(4, ReqRdShared, 1, 1, txn);
+    wait_done(4, txn, "rd_shared owner M");
+    check(txn_state[4][txn] == MesiS, "rd_shared owner M: grant is not S");
+    check(llc_valid[1] && llc_dirty[1] && llc_data[1] == golden[1],
+          "rd_shared owner M: snoop data not written dirty into the LLC");
+    expect_filter(1, 1, 0, 8'b0001_1000, "rd_shared owner M");
+
+    $display("[%0d] UPGRADE from a sharer: SNP_INV, dataless grant M", cycle);
+    send_request(4, ReqUpgrade, 1, 1, txn);
+    wait_done(4, txn, "upgrade sharer");
+    check(!txn_data[4][txn] && txn_state[4][txn] == MesiM, "upgrade sharer: no dataless grant M");
+    expect_filter(1, 1, 1, 8'b0001_0000, "upgrade sharer");
+    core_write(4, 1, 32'h4444_0001);
+
+    $display("[%0d] WRITEBACK from the owner: pull, LLC dirty, entry removed", cycle);
+    core_wb[4][1] = 1'b1;
+    core_wb_data[4][1] = core_data[4][1];
+    core_state[4][1] = MesiI;
+    send_request(4, ReqWriteback, 1, 1, txn);
+    wait_done(4, txn, "writeback owner");
+    check(!txn_error[4][txn], "writeback owner: error completion");
+    check(llc_valid[1] && llc_dirty[1] && llc_data[1] == golden[1],
+          "writeback owner: data not in the LLC");
+    expect_filter(1, 0, 0, '0, "writeback owner");
+
+    $display("[%0d] WRITEBACK from a core that is not the owner: pulled and dropped", cycle);
+    core_wb[5][1] = 1'b1;
+    core_wb_data[5][1] = {16{32'hDEAD_0005}};
+    send_request(5, ReqWriteback, 1, 1, txn);
+    wait_done(5, txn, "writeback stale");
+    check(!txn_error[5][txn], "writeback stale: error completion");
+    check(llc_data[1] == golden[1], "writeback stale: stale data reached the LLC");
+
+    $display("[%0d] UPGRADE from a core that is not a sharer: handled as RD_UNIQUE", cycle);
+    send_request(5, ReqUpgrade, 2, 1, txn);
+    wait_done(5, txn, "upgrade not sharer");
+    check(txn_data[5][txn] && txn_state[5][txn] == MesiM,
+          "upgrade not sharer: no data with grant M");
+    check(memory_reads[2] == 1, "upgrade not sharer: memory not read");
+    expect_filter(2, 1, 1, 8'b0010_0000, "upgrade not sharer");
+
+    $display("[%0d] RD_UNIQUE, no other holder, LLC hit: grant M", cycle);
+    send_request(6, ReqRdUnique, 1, 1, txn);
+    wait_done(6, txn, "rd_unique hit");
+    check(txn_data[6][txn] && txn_state[6][txn] == MesiM, "rd_unique hit: no data with grant M");
+    expect_filter(1, 1, 1, 8'b0100_0000, "rd_unique hit");
+    core_write(6, 1, 32'h6666_0001);
+
+    $display("[%0d] RD_UNIQUE, modified at another core: owner's data, not written", cycle);
+    send_request(7, ReqRdUnique, 1, 1, txn);
+    wait_done(7, txn, "rd_unique owner M");
+    check(txn_state[7][txn] == MesiM, "rd_unique owner M: grant is not M");
+    check(llc_data[1] != golden[1], "rd_unique owner M: owner's data written into the LLC");
+    expect_filter(1, 1, 1, 8'b1000_0000, "rd_unique owner M");
+
+    $display("[%0d] Read hit without a back-invalidation entry: data now, filter later", cycle);
+    llc_valid[3] = 1'b1;
+    llc_data[3]  = golden[3];
+    sf_pressure  = 1'b1;
+    binv_avail   = 1'b0;
+    send_request(0, ReqRdShared, 3, 1, txn);
+    wait_done(0, txn, "filter pending");
+    check(txn_state[0][txn] == MesiE, "filter pending: grant is not E");
+    issued = issues_of_kind[PopSfUpdate];
+    repeat (60) @(posedge clk);
+    check(issues_of_kind[PopSfUpdate] == issued,
+          "filter pending: filter update polled while asleep");
+    check(issued >= 1, "filter pending: no filter update pass");
+    line_probe = line_addr(3);
+    #1;
+    check(!binv_line_busy && sf_victim_busy,
+          "line query: a tracker asleep for a free entry must not hold back-invalidations");
+    expect_filter(3, 0, 0, '0, "filter pending before a free entry");
+    binv_avail = 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b0;
+    repeat (20) @(posedge clk);
+    expect_filter(3, 1, 1, 8'b0000_0001, "filter pending after a free entry");
+    sf_pressure = 1'b0;
+
+    $display("[%0d] Requests of a domain without a resident slot: ERROR", cycle);
+    nonresident[5] = 1'b1;
+    send_request(1, ReqRdShared, 4, 5, txn);
+    wait_done(1, txn, "no slot read");
+    check(txn_error[1][txn], "no slot read: no error completion");
+    core_wb[1][5] = 1'b1;
+    core_wb_data[1][5] = {16{32'h1111_0005}};
+    send_request(1, ReqWriteback, 5, 5, txn);
+    fork
+      begin
+        int start;
+        start = cycle;
+        while (!(err_event.valid && err_event.kind == ErrWbNonResident) && cycle - start < 200) begin
+          @(posedge clk);
+        end
+        check(err_event.valid && err_event.kind == ErrWbNonResident && err_event.addr == line_addr(5
+              ), "no slot writeback: no error event with the line address");
+      end
+    join
+    wait_done(1, txn, "no slot writeback");
+    check(txn_error[1][txn], "no slot writeback: no error completion");
+    check(llc_data[5] == '0 && memory[5] == initial_line(5), "no slot writeback: data was kept");
+    nonresident[5] = 1'b0;
+
+    $display("[%0d] Pass that finds its block closed sleeps until the commit", cycle);
+    closed[6] = 1'b1;
+    issued = issues_of_kind[PopRead];
+    send_request(2, ReqRdShared, 6, 1, txn);
+    repeat (80) @(posedge clk);
+    check(issues_of_kind[PopRead] == issued + 1, "closed: pass issued again before the commit");
+    check(!txn_done[2][txn], "closed: request completed inside the window");
+    closed[6] = 1'b0;
+    commit <= 1'b1;
+    @(posedge clk);
+    commit <= 1'b0;
+    wait_done(2, txn, "closed replay");
+    check(issues_of_kind[PopRead] == issued + 2,
+          "closed: not issued exactly once after the commit");
+    check(txn_state[2][txn] == MesiE, "closed replay: grant is not E");
+
+    $display("[%0d] Two requests to one line run in arrival order", cycle);
+    hold_ack[3] = 1'b1;
+    send_request(3, ReqRdUnique, 7, 1, txn);
+    send_request(4, ReqRdUnique, 7, 2, second);
+    repeat (100) @(posedge clk);
+    check(txn_done[3][txn], "order: first request not served");
+    check(txn_issue[4][second] < 0, "order: second request issued before the first's CompAck");
+    line_probe = line_addr(7);
+    #1;
+    check(binv_line_busy && sf_victim_busy, "line query: line of an active tracker not busy");
+    line_probe = line_addr(11);
+    #1;
+    check(!binv_line_busy && !sf_victim_busy, "line query: idle line busy");
+    release_acks(3);
+    wait_done(4, second, "order second");
+    check(txn_issue[4][second] > txn_ack[3][txn], "order: second issued before the CompAck");
+    check(txn_state[4][second] == MesiM, "order: second grant is not M");
+
+    $display(
+        "[%0d] A read meets the owner's write-back: answered from the buffer, write-back dropped",
+        cycle);
+    send_request(0, ReqRdUnique, 8, 1, txn);
+    wait_done(0, txn, "race setup");
+    core_write(0, 8, 32'h0000_0808);
+    core_wb[0][8] = 1'b1;
+    core_wb_data[0][8] = core_data[0][8];
+    core_state[0][8] = MesiI;
+    send_request(1, ReqRdShared, 8, 1, txn);
+    send_request(0, ReqWriteback, 8, 1, second);
+    wait_done(1, txn, "race read");
+    check(txn_state[1][txn] == MesiS, "race: read grant is not S");
+    wait_done(0, second, "race writeback");
+    check(!txn_error[0][second], "race: write-back error completion");
+    check(llc_valid[8] && llc_dirty[8] && llc_data[8] == golden[8],
+          "race: LLC lost the owner's data");
+    expect_filter(8, 1, 0, 8'b0000_0011, "race");
+
+    $display("[%0d] UPGRADE behind a back-invalidation of its line: handled as RD_UNIQUE", cycle);
+    send_request(2, ReqRdShared, 9, 1, txn);
+    wait_done(2, txn, "binv setup 1");
+    send_request(3, ReqRdShared, 9, 1, txn);
+    wait_done(3, txn, "binv setup 2");
+    binv_busy[0] = 1'b1;
+    binv_line[0] = line_addr(9);
+    send_request(2, ReqUpgrade, 9, 1, second);
+    repeat (60) @(posedge clk);
+    check(txn_issue[2][second] < 0, "binv: UPGRADE issued while its line is back-invalidated");
+    line_probe = line_addr(9);
+    #1;
+    check(sf_victim_busy && !binv_line_busy,
+          "line query: a tracker waiting for a back-invalidation must hold its filter entry only");
+    sf_valid[9] = 1'b0;
+    core_state[2][9] = MesiI;
+    core_state[3][9] = MesiI;
+    binv_busy[0] = 1'b0;
+    binv_freed <= 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b0;
+    wait_done(2, second, "binv upgrade");
+    check(txn_data[2][second] && txn_state[2][second] == MesiM, "binv: UPGRADE got no data with M");
+    expect_filter(9, 1, 1, 8'b0000_0100, "binv upgrade");
+
+    $display("[%0d] A fill that waits in the write queue holds its line until it is written",
+             cycle);
+    llc_pressure = 1'b1;
+    send_request(5, ReqRdUnique, 10, 1, txn);
+    wait_done(5, txn, "queued fill");
+    send_request(6, ReqRdShared, 10, 1, second);
+    wait_done(6, second, "after queued fill");
+    check(last_wq_done > 0 && txn_issue[6][second] > last_wq_done, $sformatf(
+          "queued fill: next request issued at %0d, queued write done at %0d",
+          txn_issue[6][second],
+          last_wq_done
+          ));
+    llc_pressure = 1'b0;
+
+    $display("[%0d] Memory read error: poisoned line to the requester, no fill", cycle);
+    read_error[11] = 1'b1;
+    send_request(1, ReqRdShared, 11, 1, txn);
+    wait_done(1, txn, "read error");
+    check(txn_poison[1][txn], "read error: line not poisoned");
+    check(!llc_valid[11], "read error: the LLC kept a poisoned fill");
+    read_error[11] = 1'b0;
+
+    $display("[%0d] Domain being flushed: write-back to memory, reads answered with ERROR", cycle);
+    send_request(2, ReqRdUnique, 12, 1, txn);
+    wait_done(2, txn, "closing setup");
+    core_write(2, 12, 32'h2222_0012);
+    llc_valid[12] = 1'b0;
+    closing[1] = 1'b1;
+    core_wb[2][12] = 1'b1;
+    core_wb_data[2][12] = core_data[2][12];
+    core_state[2][12] = MesiI;
+    send_request(2, ReqWriteback, 12, 1, txn);
+    wait_done(2, txn, "closing writeback");
+    check(!txn_error[2][txn], "closing: write-back answered with ERROR");
+    check(memory[12] == golden[12] && !llc_valid[12],
+          "closing: write-back data not sent to memory");
+    expect_filter(12, 0, 0, '0, "closing writeback");
+    send_request(3, ReqRdShared, 12, 1, txn);
+    wait_done(3, txn, "closing read");
+    check(txn_error[3][txn], "closing: read not answered with ERROR");
+    closing[1] = 1'b0;
+
+    $display("[%0d] Replayed first pass checks for a back-invalidation made inside the window",
+             cycle);
+    closed[13] = 1'b1;
+    send_request(4, ReqRdShared, 13, 1, txn);
+    repeat (40) @(posedge clk);
+    check(!txn_done[4][txn], "window: request completed inside the window");
+    binv_busy[1] = 1'b1;
+    binv_line[1] = line_addr(13);
+    closed[13] = 1'b0;
+    issued = issues_of_kind[PopRead];
+    commit <= 1'b1;
+    @(posedge clk);
+    commit <= 1'b0;
+    repeat (40) @(posedge clk);
+    check(issues_of_kind[PopRead] == issued,
+          "window: replay issued while its line is back-invalidated");
+    binv_busy[1] = 1'b0;
+    binv_freed <= 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b0;
+    wait_done(4, txn, "window replay");
+    check(txn_state[4][txn] == MesiE, "window replay: grant is not E");
+
+    $display("[%0d] Reservation and shared pool, out-of-order pick across domains", cycle);
+    reservation[1] = MaxTrackerWidth'(40);
+    repeat (4) @(posedge clk);
+    hold_ack[6] = 1'b1;
+    for (int k = 0; k < 12; k++) begin
+      send_request(6, ReqRdShared, 16 + k, 2, held[k]);
+    end
+    repeat (200) @(posedge clk);
+    count = 0;
+    for (int k = 0; k < 12; k++) begin
+      if (txn_done[6][held[k]]) count++;
+    end
+    check(count == 8, $sformatf("pool: domain 2 got %0d trackers, expected 8", count));
+    check(domain_busy[2], "pool: domain 2 not busy");
+    send_request(5, ReqRdShared, 40, 2, late);
+    send_request(7, ReqRdShared, 40, 1, second);
+    send_request(7, ReqRdShared, 30, 1, txn);
+    wait_done(7, txn, "reservation");
+    count = 0;
+    for (int k = 0; k < 12; k++) begin
+      if (txn_done[6][held[k]]) count++;
+    end
+    check(count == 8, "reservation: domain 2 gained a tracker beyond the pool");
+    check(txn_issue[7][second] < 0, "queue order: a request passed an older one to its line");
+    release_acks(6);
+    for (int k = 0; k < 12; k++) begin
+      wait_done(6, held[k], "pool release");
+    end
+    wait_done(5, late, "queue order older");
+    wait_done(7, second, "queue order younger");
+    check(txn_issue[7][second] > txn_ack[5][late],
+          "queue order: younger issued before the older's CompAck");
+    repeat (20) @(posedge clk);
+    check(domain_busy == '0, "pool: a domain still busy at the end");
+
+    issued = 0;
+    for (int kind = 0; kind < 16; kind++) begin
+      issued += issues_of_kind[kind];
+    end
+    check(decode_compares == issued && issued > 0, $sformatf(
+          "%0d of %0d passes compared with the decode", decode_compares, issued));
+    $display("[%0d] %0d passes agreed with the action decode", cycle, decode_compares);
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL %0d checks failed", errors);
+    end
+    $display("PASS tb_home after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,698 @@
+// Home coherence engine
+
+module rl_home
+  import rl_pkg::*;
+#(
+    parameter rl_cfg_t Cfg = RlCfgLarge,
+    localparam int unsigned Trackers = Cfg.NumTrackers,
+    localparam int unsigned TrackerWidth = tracker_width(Cfg),
+    localparam int unsigned DomainBits = domain_width(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Request link
+    input  logic      req_valid_i,
+    input  mesh_req_t req_i,
+    output logic      req_free_o,
+
+    // Snoops
+    output logic      snp_valid_o,
+    input  logic      snp_ready_i,
+    output mesh_snp_t snp_o,
+
+    // Completions out
+    output logic          cmp_valid_o,
+    input  logic          cmp_ready_i,
+    output mesh_cmp_out_t cmp_o,
+
+    // Completions in
+    input  logic         rsp_valid_i,
+    output logic         rsp_ready_o,
+    input  mesh_cmp_in_t rsp_i,
+
+    // Data in, routed by home_id alone
+    input logic         din_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mesh_dat_in_t din_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Data-out booking and forwarding
+    output logic       book_o,
+    input  logic       can_book_i,
+    output logic       fwd_valid_o,
+    input  logic       fwd_ready_i,
+    output dout_line_t fwd_o,
+
+    // Tag pipeline
+    output logic         op_valid_o,
+    input  logic         op_ready_i,
+    output pipe_op_t     op_o,
+    input  logic         result_valid_i,
+    input  pipe_result_t result_i,
+    input  logic         lbuf_rd_en_i,
+    input  home_id_t     lbuf_rd_id_i,
+    output line_t        lbuf_rd_data_o,
+    input  logic         commit_i,
+    input  logic         wq_done_valid_i,
+    input  home_id_t     wq_done_id_i,
+
+    // Back-invalidation buffer
+    input  logic       binv_op_valid_i,
+    output logic       binv_op_ready_o,
+    input  pipe_op_t   binv_op_i,
+    output line_addr_t binv_query_addr_o,
+    input  logic       binv_query_hit_i,
+    input  logic       binv_freed_i,
+
+    // Lines with an active tracker: a migration's back-invalidation waits, a filter victim is refused
+    input  line_addr_t binv_line_addr_i,
+    output logic       binv_line_busy_o,
+    input  line_addr_t sf_victim_addr_i,
+    output logic       sf_victim_busy_o,
+
+    // Memory interface
+    output logic         rd_req_valid_o,
+    input  logic         rd_req_ready_i,
+    output mem_rd_req_t  rd_req_o,
+    input  logic         rd_beat_valid_i,
+    input  mem_rd_beat_t rd_beat_i,
+    output logic         wr_valid_o,
+    input  logic         wr_ready_i,
+    output mem_wr_req_t  wr_o,
+    input  logic         wbb_freed_i,
+
+    // Register file and migration engine
+    input  logic       [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation_i,
+    output logic       [Cfg.NumDomains-1:0]                      domain_busy_o,
+    output err_event_t                                           err_event_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Tracker signals
+  // ---------------------------------------------------------------------------
+
+  logic       [    Trackers-1:0] tracker_active;
+  logic       [    Trackers-1:0] tracker_holds_line;
+  line_addr_t [    Trackers-1:0] tracker_addr;
+  domain_id_t [    Trackers-1:0] tracker_domain;
+  logic       [    Trackers-1:0] alloc;
+  logic       [    Trackers-1:0] check_req;
+  logic       [    Trackers-1:0] check_gnt;
+  logic       [    Trackers-1:0] issue_req;
+  logic       [    Trackers-1:0] issue_allowed;
+  pipe_op_t   [    Trackers-1:0] issue_op;
+  logic       [    Trackers-1:0] issue_gnt;
+  logic       [    Trackers-1:0] result_here;
+  logic       [    Trackers-1:0] wq_done_here;
+  logic       [    Trackers-1:0] snp_req;
+  snp_op_e    [    Trackers-1:0] snp_op;
+  core_id_t   [    Trackers-1:0] snp_core;
+  logic       [    Trackers-1:0] snp_gnt;
+  logic       [    Trackers-1:0] rsp_here;
+  logic       [    Trackers-1:0] din_here;
+  logic       [    Trackers-1:0] beat_here;
+  logic       [    Trackers-1:0] rd_req;
+  logic       [    Trackers-1:0] rd_gnt;
+  logic       [    Trackers-1:0] cmp_req;
+  cmp_op_e    [    Trackers-1:0] cmp_op;
+  mesi_e      [    Trackers-1:0] cmp_state;
+  logic       [    Trackers-1:0] cmp_gnt;
+  logic       [    Trackers-1:0] out_req;
+  logic       [    Trackers-1:0] out_to_memory;
+  logic       [    Trackers-1:0] out_from_memory;
+  mesi_e      [    Trackers-1:0] out_state;
+  logic       [    Trackers-1:0] out_poison;
+  logic       [    Trackers-1:0] out_done;
+  logic       [    Trackers-1:0] retire_req;
+  logic       [    Trackers-1:0] retire_gnt;
+
+  logic                          space_freed;
+  logic                          retire_valid;
+  logic       [TrackerWidth-1:0] retire_index;
+
+  // A retiring tracker frees its line for a refused filter victim
+  assign space_freed = wq_done_valid_i || wbb_freed_i || binv_freed_i || retire_valid;
+
+  // Route responses, beats and results by tracker
+  for (genvar t = 0; t < Trackers; t++) begin : gen_route
+    localparam home_id_t Id = home_id_t'(t);
+    assign result_here[t] = result_valid_i && result_i.op.valid && (result_i.op.id == Id);
+    assign wq_done_here[t] = wq_done_valid_i && (wq_done_id_i == Id);
+    assign rsp_here[t] = rsp_valid_i && (rsp_i.home_id == Id);
+    assign din_here[t] = din_valid_i && (din_i.home_id == Id);
+    assign beat_here[t] = rd_beat_valid_i && (rd_beat_i.tracker == MaxTrackerWidth'(t));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request queue and reservations
+  // ---------------------------------------------------------------------------
+
+  logic      [Cfg.NumDomains-1:0] can_alloc;
+  logic                           tracker_free;
+  logic      [  TrackerWidth-1:0] alloc_index;
+  logic                           pick_valid;
+  mesh_req_t                      pick_req;
+
+  // Take the lowest idle tracker
+  always_comb begin
+    tracker_free = 1'b0;
+    alloc_index  = '0;
+    for (int t = Trackers - 1; t >= 0; t--) begin
+      if (!tracker_active[t]) begin
+        tracker_free = 1'b1;
+        alloc_index  = TrackerWidth'(t);
+      end
+    end
+  end
+
+  assign alloc = pick_valid ? (Trackers'(1) << alloc_index) : '0;
+
+  rl_home_queue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (req_valid_i),
+      .req_i           (req_i),
+      .req_free_o      (req_free_o),
+      .tracker_active_i(tracker_active),
+      .tracker_addr_i  (tracker_addr),
+      .retire_i        (retire_valid),
+      .retire_index_i  (retire_index),
+      .can_alloc_i     (can_alloc),
+      .tracker_free_i  (tracker_free),
+      .alloc_index_i   (alloc_index),
+      .pick_valid_o    (pick_valid),
+      .pick_req_o      (pick_req)
+  );
+
+  rl_home_resv #(
+      .Cfg(Cfg)
+  ) u_resv (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (pick_valid),
+      .alloc_domain_i (pick_req.domain[DomainBits-1:0]),
+      .retire_i       (retire_valid),
+      .retire_domain_i(tracker_domain[retire_index][DomainBits-1:0]),
+      .reservation_i  (reservation_i),
+      .can_alloc_o    (can_alloc),
+      .domain_busy_o  (domain_busy_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Trackers
+  // ---------------------------------------------------------------------------
+
+  for (genvar t = 0; t < Trackers; t++) begin : gen_tracker
+    rl_home_tracker #(
+        .Cfg  (Cfg),
+        .Index(t)
+    ) u_tracker (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .alloc_i          (alloc[t]),
+        .req_i            (pick_req),
+        .active_o         (tracker_active[t]),
+        .holds_line_o     (tracker_holds_line[t]),
+        .addr_o           (tracker_addr[t]),
+        .domain_o         (tracker_domain[t]),
+        .check_req_o      (check_req[t]),
+        .check_gnt_i      (check_gnt[t]),
+        .check_hit_i      (binv_query_hit_i),
+        .binv_freed_i     (binv_freed_i),
+        .issue_req_o      (issue_req[t]),
+        .issue_op_o       (issue_op[t]),
+        .issue_gnt_i      (issue_gnt[t]),
+        .result_valid_i   (result_here[t]),
+        .result_i         (result_i),
+        .commit_i         (commit_i),
+        .space_freed_i    (space_freed),
+        .wq_done_i        (wq_done_here[t]),
+        .snp_req_o        (snp_req[t]),
+        .snp_op_o         (snp_op[t]),
+        .snp_core_o       (snp_core[t]),
+        .snp_gnt_i        (snp_gnt[t]),
+        .rsp_valid_i      (rsp_here[t]),
+        .rsp_i            (rsp_i),
+        .din_valid_i      (din_here[t]),
+        .mem_beat_valid_i (beat_here[t]),
+        .mem_beat_error_i (rd_beat_i.error),
+        .rd_req_o         (rd_req[t]),
+        .rd_gnt_i         (rd_gnt[t]),
+        .cmp_req_o        (cmp_req[t]),
+        .cmp_op_o         (cmp_op[t]),
+        .cmp_state_o      (cmp_state[t]),
+        .cmp_gnt_i        (cmp_gnt[t]),
+        .out_req_o        (out_req[t]),
+        .out_to_memory_o  (out_to_memory[t]),
+        .out_from_memory_o(out_from_memory[t]),
+        .out_state_o      (out_state[t]),
+        .out_poison_o     (out_poison[t]),
+        .out_done_i       (out_done[t]),
+        .retire_req_o     (retire_req[t]),
+        .retire_gnt_i     (retire_gnt[t])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line queries
+  // ---------------------------------------------------------------------------
+
+  // A back-invalidation waits only for trackers that hold their line. A tracker that waits for
+  // that entry itself, or sleeps for a free entry, would otherwise deadlock with it.
+  always_comb begin
+    binv_line_busy_o = 1'b0;
+    sf_victim_busy_o = 1'b0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (tracker_holds_line[t] && tracker_addr[t] == binv_line_addr_i) begin
+        binv_line_busy_o = 1'b1;
+      end
+      if (tracker_active[t] && tracker_addr[t] == sf_victim_addr_i) begin
+        sf_victim_busy_o = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Back-invalidation order check, one tracker a cycle
+  // ---------------------------------------------------------------------------
+
+  logic [TrackerWidth-1:0] check_index;
+  logic                    check_valid;
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_check_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(check_req),
+      .advance_i(1'b1),
+      .grant_o  (check_gnt),
+      .valid_o  (check_valid),
+      .index_o  (check_index)
+  );
+
+  assign binv_query_addr_o = check_valid ? tracker_addr[check_index] : '0;
+
+  // ---------------------------------------------------------------------------
+  // Issue arbiter
+  // ---------------------------------------------------------------------------
+
+  logic                    booked_last;
+  logic                    binv_turn;
+  logic                    binv_selected;
+  logic [    Trackers-1:0] issue_grant;
+  logic                    issue_any;
+  logic [TrackerWidth-1:0] issue_index;
+
+  // Hold back a booking pass without two free data credits, or right after another booking
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      issue_allowed[t] = issue_req[t] && (!issue_op[t].books_data || (can_book_i && !booked_last));
+    end
+  end
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_issue_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_allowed),
+      .advance_i(op_ready_i && !binv_selected),
+      .grant_o  (issue_grant),
+      .valid_o  (issue_any),
+      .index_o  (issue_index)
+  );
+
+  // Alternate with the back-invalidation buffer when both wait
+  assign binv_selected = binv_op_valid_i && (binv_turn || !issue_any);
+  assign op_valid_o = binv_op_valid_i || issue_any;
+  assign op_o = binv_selected ? binv_op_i : issue_op[issue_index];
+  assign binv_op_ready_o = op_ready_i && binv_selected;
+  assign issue_gnt = (op_ready_i && !binv_selected) ? issue_grant : '0;
+  assign book_o = op_valid_o && op_ready_i && op_o.books_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      booked_last <= 1'b0;
+      binv_turn   <= 1'b0;
+    end else begin
+      booked_last <= book_o;
+      if (op_ready_i && op_valid_o) begin
+        binv_turn <= !binv_selected && binv_op_valid_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snoops
+  // ---------------------------------------------------------------------------
+
+  logic [    Trackers-1:0] snp_grant;
+  logic                    snp_any;
+  logic [TrackerWidth-1:0] snp_index;
+  logic                    snp_load;
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_snp_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(snp_req),
+      .advance_i(snp_load),
+      .grant_o  (snp_grant),
+      .valid_o  (snp_any),
+      .index_o  (snp_index)
+  );
+
+  assign snp_load = snp_any && (!snp_valid_o || snp_ready_i);
+  assign snp_gnt  = snp_load ? snp_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_o <= 1'b0;
+      snp_o       <= '0;
+    end else if (snp_load) begin
+      snp_valid_o   <= 1'b1;
+      snp_o.op      <= snp_op[snp_index];
+      snp_o.addr    <= tracker_addr[snp_index];
+      snp_o.core    <= snp_core[snp_index];
+      snp_o.home_id <= home_id_t'(snp_index);
+    end else if (snp_ready_i) begin
+      snp_valid_o <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completions out
+  // ---------------------------------------------------------------------------
+
+  logic [    Trackers-1:0] cmp_grant;
+  logic                    cmp_any;
+  logic [TrackerWidth-1:0] cmp_index;
+  logic                    cmp_load;
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_cmp_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(cmp_req),
+      .advance_i(cmp_load),
+      .grant_o  (cmp_grant),
+      .valid_o  (cmp_any),
+      .index_o  (cmp_index)
+  );
+
+  assign cmp_load = cmp_any && (!cmp_valid_o || cmp_ready_i);
+  assign cmp_gnt  = cmp_load ? cmp_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_o <= 1'b0;
+      cmp_o       <= '0;
+    end else if (cmp_load) begin
+      cmp_valid_o   <= 1'b1;
+      cmp_o.op      <= cmp_op[cmp_index];
+      cmp_o.core    <= issue_op[cmp_index].core;
+      cmp_o.txn     <= issue_op[cmp_index].txn;
+      cmp_o.state   <= cmp_state[cmp_index];
+      cmp_o.home_id <= home_id_t'(cmp_index);
+    end else if (cmp_ready_i) begin
+      cmp_valid_o <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory reads
+  // ---------------------------------------------------------------------------
+
+  logic [    Trackers-1:0] rd_grant;
+  logic                    rd_any;
+  logic [TrackerWidth-1:0] rd_index;
+  logic                    rd_load;
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_rd_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(rd_req),
+      .advance_i(rd_load),
+      .grant_o  (rd_grant),
+      .valid_o  (rd_any),
+      .index_o  (rd_index)
+  );
+
+  assign rd_load = rd_any && (!rd_req_valid_o || rd_req_ready_i);
+  assign rd_gnt  = rd_load ? rd_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      rd_req_o       <= '0;
+    end else if (rd_load) begin
+      rd_req_valid_o   <= 1'b1;
+      rd_req_o.addr    <= tracker_addr[rd_index];
+      rd_req_o.tracker <= MaxTrackerWidth'(rd_index);
+    end else if (rd_req_ready_i) begin
+      rd_req_valid_o <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line buffers
+  // ---------------------------------------------------------------------------
+
+  logic                     pipe_read;
+  logic  [TrackerWidth-1:0] pipe_index;
+  logic                     out_read;
+  logic  [TrackerWidth-1:0] out_index;
+  logic                     out_from_memory_sel;
+  logic                     lbuf_read;
+  logic  [TrackerWidth-1:0] lbuf_index;
+  logic                     lbuf_from_memory;
+  line_t                    lbuf_data;
+
+  assign pipe_read = lbuf_rd_en_i && !lbuf_rd_id_i[HomeIdBinvBit];
+  assign pipe_index = lbuf_rd_id_i[TrackerWidth-1:0];
+
+  // The pipeline read has a fixed stage, so the line-out read waits for a free cycle
+  assign lbuf_read = pipe_read || out_read;
+  assign lbuf_index = pipe_read ? pipe_index : out_index;
+  assign lbuf_from_memory = pipe_read ? out_from_memory[pipe_index] : out_from_memory_sel;
+
+  rl_home_lbuf #(
+      .Cfg(Cfg)
+  ) u_lbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mem_we_i        (rd_beat_valid_i),
+      .mem_beat_i      (rd_beat_i.beat),
+      .mem_index_i     (rd_beat_i.tracker[TrackerWidth-1:0]),
+      .mem_data_i      (rd_beat_i.data),
+      .din_we_i        (din_valid_i),
+      .din_beat_i      (din_i.beat),
+      .din_index_i     (din_i.home_id[TrackerWidth-1:0]),
+      .din_data_i      (din_i.data),
+      .rd_i            (lbuf_read),
+      .rd_index_i      (lbuf_index),
+      .rd_from_memory_i(lbuf_from_memory),
+      .rd_data_o       (lbuf_data)
+  );
+
+  assign lbuf_rd_data_o = lbuf_data;
+
+  // ---------------------------------------------------------------------------
+  // Line out to the requester or to memory
+  // ---------------------------------------------------------------------------
+
+  // Read one line while the previous one waits in the output register, so that a line can
+  // leave every other cycle. The read waits for a cycle without a pipeline read.
+  logic                    read_pending;
+  logic [TrackerWidth-1:0] read_index;
+  logic                    read_to_memory;
+  logic                    hold_valid;
+  logic [TrackerWidth-1:0] hold_index;
+  logic                    hold_to_memory;
+  logic [    Trackers-1:0] out_busy;
+  logic [    Trackers-1:0] out_eligible;
+  // The line-out engine uses the index of the winner only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    Trackers-1:0] out_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    out_any;
+  logic                    out_taken;
+
+  // Skip trackers whose line is already in the engine
+  assign out_busy = (read_pending ? (Trackers'(1) << read_index) : '0) |
+      (hold_valid ? (Trackers'(1) << hold_index) : '0);
+  assign out_eligible = out_req & ~out_busy;
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_out_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(out_eligible),
+      .advance_i(out_read),
+      .grant_o  (out_grant),
+      .valid_o  (out_any),
+      .index_o  (out_index)
+  );
+
+  assign out_from_memory_sel = out_from_memory[out_index];
+  assign out_taken = hold_valid && (hold_to_memory ? wr_ready_i : fwd_ready_i);
+  assign out_read = out_any && !pipe_read && !read_pending && (!hold_valid || out_taken);
+  assign out_done = out_taken ? (Trackers'(1) << hold_index) : '0;
+  assign fwd_valid_o = hold_valid && !hold_to_memory;
+  assign wr_valid_o = hold_valid && hold_to_memory;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending   <= 1'b0;
+      read_index     <= '0;
+      read_to_memory <= 1'b0;
+      hold_valid     <= 1'b0;
+      hold_index     <= '0;
+      hold_to_memory <= 1'b0;
+      fwd_o          <= '0;
+      wr_o           <= '0;
+    end else begin
+
+      // Read stage: take the fields with the read
+      read_pending <= out_read;
+      if (out_read) begin
+        read_index     <= out_index;
+        read_to_memory <= out_to_memory[out_index];
+        fwd_o.core     <= issue_op[out_index].core;
+        fwd_o.txn      <= issue_op[out_index].txn;
+        fwd_o.state    <= out_state[out_index];
+        fwd_o.home_id  <= home_id_t'(out_index);
+        fwd_o.poison   <= out_poison[out_index];
+        wr_o.addr      <= tracker_addr[out_index];
+        wr_o.domain    <= tracker_domain[out_index];
+        wr_o.poison    <= 1'b0;
+      end
+
+      // Output register: hold the line until it is taken
+      if (read_pending) begin
+        hold_valid     <= 1'b1;
+        hold_index     <= read_index;
+        hold_to_memory <= read_to_memory;
+        fwd_o.data     <= lbuf_data;
+        wr_o.data      <= lbuf_data;
+      end else if (out_taken) begin
+        hold_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retirement, one tracker a cycle
+  // ---------------------------------------------------------------------------
+
+  rl_home_arbiter #(
+      .Count(Trackers)
+  ) u_retire_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(retire_req),
+      .advance_i(1'b1),
+      .grant_o  (retire_gnt),
+      .valid_o  (retire_valid),
+      .index_o  (retire_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+
+  logic result_error;
+
+  assign result_error = result_valid_i && result_i.op.valid && !result_i.op.id[HomeIdBinvBit] &&
+      (result_i.action.status >= ResErrSlot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_event_o <= '0;
+    end else begin
+      err_event_o.valid <= result_error;
+      err_event_o.kind <= (result_i.op.req == ReqWriteback && result_i.action.status == ResErrSlot) ?
+          ErrWbNonResident : ErrRequest;
+      err_event_o.domain <= result_i.op.domain;
+      err_event_o.set <= '0;
+      err_event_o.way <= '0;
+      err_event_o.addr <= result_i.op.addr;
+    end
+  end
+
+  assign rsp_ready_o = 1'b1;
+
+`ifndef SYNTHESIS
+  // Waive SYNCASYNCNET because rst_ni only disables these assertions
+  // verilator lint_off SYNCASYNCNET
+
+  // Hold every offered flit until it is taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_valid_o && !snp_ready_i |=> snp_valid_o && $stable(
+      snp_o
+  ))
+  else $error("rl_home: snoop dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmp_valid_o && !cmp_ready_i |=> cmp_valid_o && $stable(
+      cmp_o
+  ))
+  else $error("rl_home: completion dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ))
+  else $error("rl_home: memory read dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(
+      fwd_o
+  ))
+  else $error("rl_home: forwarded line dropped before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+      wr_o
+  ))
+  else $error("rl_home: memory write dropped before it was taken");
+
+  // Never book in two adjacent cycles, and only with two free credits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)
+  else $error("rl_home: bookings in adjacent cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |-> can_book_i)
+  else $error("rl_home: booking without data credits");
+
+  // Address responses and data only to active trackers
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rsp_here & ~tracker_active) == '0 && (din_here & ~tracker_active) == '0)
+  else $error("rl_home: response or data for an idle tracker");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (beat_here & ~tracker_active) == '0)
+  else $error("rl_home: memory beat for an idle tracker");
+
+  // Keep one active tracker a line
+  logic [Trackers-1:0] line_shared;
+
+  always_comb begin
+    line_shared = '0;
+    for (int a = 0; a < Trackers; a++) begin
+      for (int b = 0; b < Trackers; b++) begin
+        if (a != b && tracker_active[a] && tracker_active[b] && tracker_addr[a] == tracker_addr[b]) begin
+          line_shared[a] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_shared == '0)
+  else $error("rl_home: two active trackers hold one line (%h)", line_shared);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

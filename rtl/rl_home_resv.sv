@@ -1,0 +1,187 @@
+// Tracker reservations and shared pool
+
+module rl_home_resv
+  import rl_pkg::*;
+#(
+    parameter rl_cfg_t Cfg = RlCfgLarge,
+    localparam int unsigned Domains = Cfg.NumDomains,
+    localparam int unsigned DomainBits = domain_width(Cfg),
+    localparam int unsigned CountWidth = MaxTrackerWidth + 1,
+    localparam int unsigned TotalWidth = MaxTrackerWidth + MaxDomainWidth + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tracker allocation and retirement, at most one each a cycle
+    input logic                  alloc_i,
+    input logic [DomainBits-1:0] alloc_domain_i,
+    input logic                  retire_i,
+    input logic [DomainBits-1:0] retire_domain_i,
+
+    input  logic [Domains-1:0][MaxTrackerWidth-1:0] reservation_i,
+    output logic [Domains-1:0]                      can_alloc_o,
+    output logic [Domains-1:0]                      domain_busy_o
+);
+
+  logic [   Domains-1:0][CountWidth-1:0] used;
+  logic [   Domains-1:0][CountWidth-1:0] reserved;
+  logic [CountWidth-1:0]                 free;
+  logic [TotalWidth-1:0]                 unused_total;
+  logic [   Domains-1:0]                 under;
+  logic [   Domains-1:0]                 not_over;
+  logic                                  pool_open;
+
+  // ---------------------------------------------------------------------------
+  // Allocation rule
+  // ---------------------------------------------------------------------------
+
+  // A domain under its reservation may always allocate. Any other domain takes only
+  // trackers that no domain's unused reservation holds. Both terms are registered
+  // from next-state values, so the queue pick sees no compare.
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      can_alloc_o[d]   = under[d] || pool_open;
+      domain_busy_o[d] = (used[d] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservation changes, one domain at a time
+  // ---------------------------------------------------------------------------
+
+  logic                  pending_valid;
+  logic [DomainBits-1:0] pending_domain;
+  logic [CountWidth-1:0] pending_value;
+  logic                  pending_apply;
+  logic                  change_found;
+  logic [DomainBits-1:0] change_domain;
+
+  // Find a domain whose register value differs from the one in use
+  always_comb begin
+    change_found  = 1'b0;
+    change_domain = '0;
+    for (int d = Domains - 1; d >= 0; d--) begin
+      if (CountWidth'(reservation_i[d]) != reserved[d] &&
+          !(pending_valid && pending_domain == DomainBits'(d))) begin
+        change_found  = 1'b1;
+        change_domain = DomainBits'(d);
+      end
+    end
+  end
+
+  // Apply it one cycle later, unless that domain allocates or retires in the same cycle
+  assign pending_apply = pending_valid && !(alloc_i && alloc_domain_i == pending_domain) &&
+      !(retire_i && retire_domain_i == pending_domain);
+
+  // Unused part of a reservation
+  function automatic logic [CountWidth-1:0] unused(logic [CountWidth-1:0] reservation,
+                                                   logic [CountWidth-1:0] count);
+    return (reservation > count) ? reservation - count : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+
+  logic                                  same_domain;
+  logic [   Domains-1:0][CountWidth-1:0] used_next;
+  logic [   Domains-1:0][CountWidth-1:0] reserved_next;
+  logic [CountWidth-1:0]                 free_next;
+  logic [TotalWidth-1:0]                 unused_next;
+
+  // An allocation and a retirement of one domain cancel out
+  assign same_domain = alloc_i && retire_i && (alloc_domain_i == retire_domain_i);
+
+  always_comb begin
+    used_next     = used;
+    reserved_next = reserved;
+    free_next     = free;
+    unused_next   = unused_total;
+
+    if (alloc_i && !same_domain) begin
+      used_next[alloc_domain_i] = used[alloc_domain_i] + 1'b1;
+      if (under[alloc_domain_i]) begin
+        unused_next = unused_next - 1'b1;
+      end
+    end
+    if (retire_i && !same_domain) begin
+      used_next[retire_domain_i] = used[retire_domain_i] - 1'b1;
+      if (not_over[retire_domain_i]) begin
+        unused_next = unused_next + 1'b1;
+      end
+    end
+    if (alloc_i && !retire_i) begin
+      free_next = free - 1'b1;
+    end else if (retire_i && !alloc_i) begin
+      free_next = free + 1'b1;
+    end
+
+    if (pending_apply) begin
+      reserved_next[pending_domain] = pending_value;
+      unused_next = unused_next - TotalWidth'(unused(reserved[pending_domain], used[pending_domain])
+          ) + TotalWidth'(unused(pending_value, used[pending_domain]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used           <= '0;
+      reserved       <= '0;
+      free           <= CountWidth'(Cfg.NumTrackers);
+      unused_total   <= '0;
+      under          <= '0;
+      not_over       <= '1;
+      pool_open      <= 1'b1;
+      pending_valid  <= 1'b0;
+      pending_domain <= '0;
+      pending_value  <= '0;
+    end else begin
+      used         <= used_next;
+      reserved     <= reserved_next;
+      free         <= free_next;
+      unused_total <= unused_next;
+      pool_open    <= TotalWidth'(free_next) > unused_next;
+      for (int d = 0; d < Domains; d++) begin
+        under[d] <= used_next[d] < reserved_next[d];
+        not_over[d] <= used_next[d] <= reserved_next[d];
+      end
+
+      if (!pending_valid || pending_apply) begin
+        pending_valid  <= change_found;
+        pending_domain <= change_domain;
+        pending_value  <= CountWidth'(reservation_i[change_domain]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Waive SYNCASYNCNET because rst_ni only disables these assertions
+  // verilator lint_off SYNCASYNCNET
+
+  // Allocate only not_over the rule, retire only a counted tracker
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> can_alloc_o[alloc_domain_i])
+  else
+    $error("rl_home_resv: allocation for domain %0d breaks the reservation rule", alloc_domain_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> used[retire_domain_i] != '0)
+  else $error("rl_home_resv: retirement for domain %0d with no tracker", retire_domain_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free != '0 || retire_i)
+  else $error("rl_home_resv: allocation with no free tracker");
+
+  // Keep the registered terms equal to the rule
+  for (genvar d = 0; d < Domains; d++) begin : gen_rule_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d]))
+    else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pool_open == (TotalWidth'(free) > unused_total))
+  else $error("rl_home_resv: pool term out of date");
+
+  // Keep the free count in range
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free) <= Cfg.NumTrackers)
+  else $error("rl_home_resv: free count %0d over the tracker count", free);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,546 @@
+// Home transaction tracker
+
+module rl_home_tracker
+  import rl_pkg::*;
+#(
+    parameter rl_cfg_t Cfg = RlCfgLarge,
+    parameter int unsigned Index = 0,
+    localparam int unsigned CoreBits = core_width(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation from the request queue
+    input  logic       alloc_i,
+    input  mesh_req_t  req_i,
+    output logic       active_o,
+    output logic       holds_line_o,
+    output line_addr_t addr_o,
+    output domain_id_t domain_o,
+
+    // Back-invalidation order check
+    output logic check_req_o,
+    input  logic check_gnt_i,
+    input  logic check_hit_i,
+    input  logic binv_freed_i,
+
+    // Pipeline passes
+    output logic     issue_req_o,
+    output pipe_op_t issue_op_o,
+    input  logic     issue_gnt_i,
+
+    // Only the status, grant, data actions and filter sharers of a result are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         result_valid_i,
+    input pipe_result_t result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Wakes
+    input logic commit_i,
+    input logic space_freed_i,
+    input logic wq_done_i,
+
+    // Snoops
+    output logic     snp_req_o,
+    output snp_op_e  snp_op_o,
+    output core_id_t snp_core_o,
+    input  logic     snp_gnt_i,
+
+    // Responses and data beats, already routed by home_id
+    input logic         rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mesh_cmp_in_t rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         din_valid_i,
+    input logic         mem_beat_valid_i,
+    input logic         mem_beat_error_i,
+
+    // Memory read
+    output logic rd_req_o,
+    input  logic rd_gnt_i,
+
+    // Completion out
+    output logic    cmp_req_o,
+    output cmp_op_e cmp_op_o,
+    output mesi_e   cmp_state_o,
+    input  logic    cmp_gnt_i,
+
+    // Line out of the line buffer, to the requester or to memory
+    output logic  out_req_o,
+    output logic  out_to_memory_o,
+    output logic  out_from_memory_o,
+    output mesi_e out_state_o,
+    output logic  out_poison_o,
+    input  logic  out_done_i,
+
+    // Retire
+    output logic retire_req_o,
+    input  logic retire_gnt_i
+);
+
+  typedef enum logic [3:0] {
+    PhaseIdle,
+    PhaseCheck,
+    PhaseBinvWait,
+    PhaseIssue,
+    PhasePass,
+    PhaseSleep,
+    PhaseSnoop,
+    PhaseMemory,
+    PhasePull,
+    PhaseOutput,
+    PhaseComplete,
+    PhaseAck,
+    PhaseRetire
+  } phase_e;
+
+  // Step after a line out or a completion
+  typedef enum logic [1:0] {
+    NextAck,
+    NextIssue,
+    NextPull,
+    NextRetire
+  } next_e;
+
+  phase_e            phase;
+  next_e             next;
+  mesh_req_t         request;
+  pipe_kind_e        pass_kind;
+  logic              pass_first;
+  logic              snoop_done;
+  mesi_e             grant;
+  logic              poison;
+  logic              from_memory;
+  logic              to_memory;
+  logic              stale;
+  cmp_op_e           cmp_op;
+  logic              sleep_on_commit;
+  logic              seen_commit;
+  logic              seen_space;
+  logic              ack_seen;
+  logic              wq_wait;
+  snp_op_e           snoop_op;
+  sharers_t          snoop_todo;
+  sharers_t          snoop_wait;
+  logic              snoop_data;
+  logic              rd_issued;
+  logic              settled;
+  logic        [1:0] beats;
+
+  // ---------------------------------------------------------------------------
+  // Decoded inputs
+  // ---------------------------------------------------------------------------
+
+  sharers_t          requester;
+  sharers_t          snoop_next;
+  core_id_t          snoop_core;
+  sharers_t          responder;
+  res_status_e       status;
+  logic              queued_write;
+  logic              result_here;
+  logic              rsp_here;
+  logic              beat_here;
+  logic              snoop_finished;
+
+  assign requester = sharers_t'(1) << request.core[CoreBits-1:0];
+  assign responder = sharers_t'(1) << rsp_i.core[CoreBits-1:0];
+  assign status = result_i.action.status;
+  assign queued_write = result_i.action.data_write &&
+      (result_i.action.data_read_core || result_i.action.victim_wb);
+  assign result_here = result_valid_i && (phase == PhasePass);
+  assign rsp_here = rsp_valid_i && (phase != PhaseIdle);
+  assign beat_here = din_valid_i || mem_beat_valid_i;
+
+  // Pick the lowest core still to snoop
+  assign snoop_next = snoop_todo & (~snoop_todo + 1'b1);
+
+  always_comb begin
+    snoop_core = '0;
+    for (int core = 0; core < Cfg.NumCores; core++) begin
+      if (snoop_next[core]) begin
+        snoop_core = core_id_t'(core);
+      end
+    end
+  end
+
+  // A first pass changed nothing, so its replay checks for a back-invalidation of the line
+  // again. A migration may have displaced the line's filter entry while the pass slept.
+  phase_e replay_phase;
+
+  assign replay_phase = pass_first ? PhaseCheck : PhaseIssue;
+
+  assign snoop_finished = (snoop_todo == '0) && (snoop_wait == '0) &&
+      (!snoop_data || beats == 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Phase sequence
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase           <= PhaseIdle;
+      next            <= NextAck;
+      request         <= '0;
+      pass_kind       <= PopNone;
+      pass_first      <= 1'b0;
+      snoop_done      <= 1'b0;
+      grant           <= MesiI;
+      poison          <= 1'b0;
+      from_memory     <= 1'b0;
+      to_memory       <= 1'b0;
+      stale           <= 1'b0;
+      cmp_op          <= CmpGrant;
+      sleep_on_commit <= 1'b0;
+      seen_commit     <= 1'b0;
+      seen_space      <= 1'b0;
+      ack_seen        <= 1'b0;
+      wq_wait         <= 1'b0;
+      snoop_op        <= SnpShared;
+      snoop_todo      <= '0;
+      snoop_wait      <= '0;
+      snoop_data      <= 1'b0;
+      rd_issued       <= 1'b0;
+      settled         <= 1'b0;
+      beats           <= '0;
+    end else begin
+
+      // Collect CompAck, snoop responses and data beats in any phase
+      if (rsp_here) begin
+        if (rsp_i.op == RspCompAck) begin
+          ack_seen <= 1'b1;
+        end else begin
+          snoop_wait <= snoop_wait & ~responder;
+          if (rsp_i.op == RspData) begin
+            snoop_data <= 1'b1;
+          end
+        end
+      end
+      if (beat_here && beats != 2'd2) begin
+        beats <= beats + 1'b1;
+      end
+      if (mem_beat_valid_i && mem_beat_error_i) begin
+        poison <= 1'b1;
+      end
+      if (wq_done_i) begin
+        wq_wait <= 1'b0;
+      end
+
+      unique case (phase)
+        PhaseIdle: begin
+          if (alloc_i) begin
+            phase      <= PhaseCheck;
+            request    <= req_i;
+            pass_first <= 1'b1;
+            settled    <= 1'b0;
+            snoop_done <= 1'b0;
+            grant      <= MesiI;
+            poison     <= 1'b0;
+            stale      <= 1'b0;
+            ack_seen   <= 1'b0;
+            wq_wait    <= 1'b0;
+            snoop_todo <= '0;
+            snoop_wait <= '0;
+            snoop_data <= 1'b0;
+            beats      <= '0;
+            unique case (req_i.op)
+              ReqUpgrade:   pass_kind <= PopUpgrade;
+              ReqWriteback: pass_kind <= PopWriteback;
+              default:      pass_kind <= PopRead;
+            endcase
+          end
+        end
+
+        // Wait behind a back-invalidation of the same line
+        PhaseCheck: begin
+          if (check_gnt_i) begin
+            phase <= check_hit_i ? PhaseBinvWait : PhaseIssue;
+          end
+        end
+
+        PhaseBinvWait: begin
+          if (binv_freed_i) begin
+            phase <= PhaseCheck;
+          end
+        end
+
+        PhaseIssue: begin
+          if (issue_gnt_i) begin
+            phase       <= PhasePass;
+            seen_commit <= 1'b0;
+            seen_space  <= 1'b0;
+          end
+        end
+
+        PhasePass: begin
+          if (commit_i) begin
+            seen_commit <= 1'b1;
+          end
+          if (space_freed_i) begin
+            seen_space <= 1'b1;
+          end
+          if (result_here) begin
+            if (queued_write) begin
+              wq_wait <= 1'b1;
+            end
+            if (!(status inside {ResClosed, ResNoWay, ResNoBuffer})) begin
+              settled <= 1'b1;
+            end
+            unique case (status)
+              // Replays sleep on their cause, unless it cleared while the pass was in flight
+              ResClosed: begin
+                if (seen_commit || commit_i) begin
+                  phase <= replay_phase;
+                end else begin
+                  phase           <= PhaseSleep;
+                  sleep_on_commit <= 1'b1;
+                end
+              end
+              ResNoWay, ResNoBuffer: begin
+                if (seen_space || space_freed_i) begin
+                  phase <= replay_phase;
+                end else begin
+                  phase           <= PhaseSleep;
+                  sleep_on_commit <= 1'b0;
+                end
+              end
+
+              ResSnoop: begin
+                phase      <= PhaseSnoop;
+                snoop_op   <= (request.op == ReqRdShared) ? SnpShared : SnpInv;
+                snoop_todo <= result_i.lookup.sf_hit_sharers & ~requester;
+                snoop_wait <= '0;
+                snoop_data <= 1'b0;
+                beats      <= '0;
+              end
+
+              ResPull, ResStale: begin
+                if (pass_kind == PopWriteback) begin
+                  phase  <= PhaseComplete;
+                  cmp_op <= CmpWbPull;
+                  next   <= NextPull;
+                  stale  <= (status == ResStale);
+                  beats  <= '0;
+                end else begin
+                  phase <= PhaseAck;
+                end
+              end
+
+              ResMiss: begin
+                if (pass_kind == PopRead || pass_kind == PopUpgrade) begin
+                  phase       <= PhaseMemory;
+                  rd_issued   <= 1'b0;
+                  grant       <= result_i.action.grant;
+                  from_memory <= 1'b1;
+                  beats       <= '0;
+                end else begin
+                  // Dirty data that the LLC cannot take goes to memory
+                  phase       <= PhaseOutput;
+                  to_memory   <= 1'b1;
+                  from_memory <= 1'b0;
+                  next        <= (pass_kind == PopWbData) ? NextRetire : NextAck;
+                end
+                if (pass_kind == PopWbData) begin
+                  cmp_op <= CmpWbDone;
+                end
+              end
+
+              ResSfPending: begin
+                phase      <= PhaseIssue;
+                pass_kind  <= PopSfUpdate;
+                pass_first <= 1'b0;
+                grant      <= result_i.action.grant;
+              end
+
+              ResDataSent: begin
+                phase <= PhaseAck;
+                grant <= result_i.action.grant;
+              end
+
+              ResDone: begin
+                unique case (pass_kind)
+                  PopUpgrade: begin
+                    phase  <= PhaseComplete;
+                    cmp_op <= CmpGrant;
+                    grant  <= result_i.action.grant;
+                    next   <= NextAck;
+                  end
+                  PopWbData: begin
+                    phase  <= PhaseComplete;
+                    cmp_op <= CmpWbDone;
+                    next   <= NextRetire;
+                  end
+                  default: begin
+                    phase <= PhaseAck;
+                  end
+                endcase
+              end
+
+              default: begin
+                phase  <= PhaseComplete;
+                cmp_op <= CmpError;
+                next   <= NextRetire;
+              end
+            endcase
+          end
+        end
+
+        PhaseSleep: begin
+          if (sleep_on_commit ? commit_i : space_freed_i) begin
+            phase <= replay_phase;
+          end
+        end
+
+        // Snoop every other holder, then collect the answers and any dirty line
+        PhaseSnoop: begin
+          if (snp_gnt_i) begin
+            snoop_todo <= snoop_todo & ~snoop_next;
+            snoop_wait <= (snoop_wait | snoop_next) & ~(rsp_here ? responder : '0);
+          end
+          if (snoop_finished) begin
+            snoop_done <= 1'b1;
+            pass_first <= 1'b0;
+            if (snoop_data) begin
+              phase       <= PhaseOutput;
+              to_memory   <= 1'b0;
+              from_memory <= 1'b0;
+              pass_kind   <= PopSnoopData;
+              next        <= NextIssue;
+              grant       <= (request.op == ReqRdShared) ? MesiS : MesiM;
+            end else begin
+              phase <= PhaseIssue;
+            end
+          end
+        end
+
+        PhaseMemory: begin
+          if (rd_gnt_i) begin
+            rd_issued <= 1'b1;
+          end
+          if (beats == 2'd2) begin
+            phase     <= PhaseOutput;
+            to_memory <= 1'b0;
+            pass_kind <= PopFill;
+            next      <= NextIssue;
+          end
+        end
+
+        PhasePull: begin
+          if (beats == 2'd2) begin
+            if (stale) begin
+              phase  <= PhaseComplete;
+              cmp_op <= CmpWbDone;
+              next   <= NextRetire;
+            end else begin
+              phase       <= PhaseIssue;
+              pass_kind   <= PopWbData;
+              pass_first  <= 1'b0;
+              from_memory <= 1'b0;
+            end
+          end
+        end
+
+        PhaseOutput: begin
+          if (out_done_i) begin
+            unique case (next)
+              NextIssue: begin
+                // A poisoned memory line goes to the requester only
+                if (pass_kind == PopFill && poison) begin
+                  phase <= PhaseAck;
+                end else begin
+                  phase      <= PhaseIssue;
+                  pass_first <= 1'b0;
+                end
+              end
+              NextRetire: begin
+                phase <= PhaseComplete;
+              end
+              default: begin
+                phase <= PhaseAck;
+              end
+            endcase
+          end
+        end
+
+        PhaseComplete: begin
+          if (cmp_gnt_i) begin
+            unique case (next)
+              NextPull:   phase <= PhasePull;
+              NextRetire: phase <= PhaseRetire;
+              default:    phase <= PhaseAck;
+            endcase
+          end
+        end
+
+        // Hold the line until the requester's CompAck
+        PhaseAck: begin
+          if (ack_seen || (rsp_here && rsp_i.op == RspCompAck)) begin
+            phase <= PhaseRetire;
+          end
+        end
+
+        PhaseRetire: begin
+          if (retire_gnt_i) begin
+            phase <= PhaseIdle;
+          end
+        end
+
+        default: begin
+          phase <= PhaseIdle;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests to the shared ports
+  // ---------------------------------------------------------------------------
+
+  assign active_o = (phase != PhaseIdle);
+  // Hold back-invalidations of the line once a pass has taken its filter state, except while
+  // asleep for a free entry or way. Before that, the tracker checks the buffer itself.
+  assign holds_line_o = settled && !(phase == PhaseSleep && !sleep_on_commit);
+  assign addr_o = request.addr;
+  assign domain_o = request.domain;
+
+  assign check_req_o = (phase == PhaseCheck);
+
+  always_comb begin
+    issue_op_o = '0;
+    issue_op_o.valid = 1'b1;
+    issue_op_o.kind = pass_kind;
+    issue_op_o.id = home_id_t'(Index);
+    issue_op_o.req = request.op;
+    issue_op_o.addr = request.addr;
+    issue_op_o.domain = request.domain;
+    issue_op_o.core = request.core;
+    issue_op_o.txn = request.txn;
+    issue_op_o.first = pass_first;
+    issue_op_o.books_data = (pass_kind == PopRead) || (pass_kind == PopUpgrade);
+    issue_op_o.dirty = (pass_kind == PopWbData) || (pass_kind == PopSnoopData);
+    issue_op_o.data_src   = (pass_kind inside {PopFill, PopWbData, PopSnoopData}) ?
+        DataSrcTracker : DataSrcNone;
+    issue_op_o.flags[PopFlagPoison] = (pass_kind == PopFill) && poison;
+    issue_op_o.flags[PopFlagSnoopDone] = snoop_done;
+    issue_op_o.flags[PopFlagExclusive] = (grant == MesiE) || (grant == MesiM);
+  end
+  assign issue_req_o = (phase == PhaseIssue);
+
+  assign snp_req_o = (phase == PhaseSnoop) && (snoop_todo != '0);
+  assign snp_op_o = snoop_op;
+  assign snp_core_o = snoop_core;
+
+  assign rd_req_o = (phase == PhaseMemory) && !rd_issued;
+
+  assign cmp_req_o = (phase == PhaseComplete);
+  assign cmp_op_o = cmp_op;
+  assign cmp_state_o = (cmp_op == CmpGrant) ? grant : MesiI;
+
+  assign out_req_o = (phase == PhaseOutput);
+  assign out_to_memory_o = to_memory;
+  assign out_from_memory_o = from_memory;
+  assign out_state_o = grant;
+  assign out_poison_o = from_memory && poison;
+
+  assign retire_req_o = (phase == PhaseRetire) && !wq_wait;
+
+endmodule
