@@ -1,0 +1,240 @@
+Design review
+=============
+
+The architecture plan was reviewed before any design work by working concrete
+cases through it, step by step, and by recomputing its budgets. Each row below
+is a case that broke the plan, how bad it was, the fix (or why there is none)
+and the test or run that covers it. Rows 10 to 13 came from a second pass over
+the amended plan, and their fixes are the settled decisions of the
+microarchitecture description. The interface specification states the
+visible result of every fix.
+
+Top-level tests are named as they are given to the testbench (``+TEST=``) and
+are listed in ``dv/tests/tests.txt``. A test marked "not yet written" is
+planned under that name. This table records which test covers each case, not
+whether it passes. The regression report gives that.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A domain owns columns 0 and 1 of chunk S, and a dirty line X of logical
+       chunk L sits in column 1. A MIGRATE of L from column 0 to a block of
+       another chunk sweeps only column 0 and commits L to the new chunk. X
+       can no longer be reached, a read of X returns stale memory data, and X
+       later overwrites newer data when it is evicted. Filter entries with
+       live sharers are lost the same way.
+     - data loss, coherence
+     - A MIGRATE to another chunk is rejected (``CmdErrColumns``) unless the
+       source block is the domain's only column of the source chunk. Columns
+       are first gathered by MIGRATE commands inside the chunk. A live slot's
+       map changes only at a commit, because register-port map writes need
+       the slot's CAM entry to be invalid.
+     - ``mig_columns_rule`` (the rejected command changes nothing, and after
+       gathering every line stays readable), not yet written. Formal
+       conservation proof, not yet written.
+   * - 2
+     - Domain B's filter misses keep the shared back-invalidation entries
+       busy, or B's earlier migration left 64 dirty lines draining. A's
+       migration then closes its blocks and waits on these buffers, so A's
+       hold time is set by B, or the window never ends, or A's displaced
+       entries find no free entry inside the window.
+     - deadlock, isolation break, target missed
+     - A command waits with its blocks open until the eviction buffer is
+       empty and every reserved back-invalidation entry is free. Normal filter
+       victims never use the reserve.
+     - ``mig_window_saturated`` (B saturates filter misses while an earlier
+       migration's dirty lines drain, and the hold time equals the
+       constant), not yet written
+   * - 3
+     - During the drain of the original plan, a back-invalidation data pass or
+       a tracker's later pass into a closed source block is turned back, and
+       the drain waits for exactly those passes.
+     - deadlock
+     - The drain was removed (row 10). Every pass that meets a closed block
+       returns to its tracker and is issued again after the commit, and the
+       window waits for none of them.
+     - ``mig_inflight_passes`` (a migration starts while a dirty
+       back-invalidation and a snoop that finds no copy are in flight on the
+       source chunk), not yet written. Protocol model (``make model``).
+   * - 4
+     - Read hits issued in adjacent cycles both need the data-out link in the
+       same cycle (beat 1 of the first and beat 0 of the second). One beat is
+       late, which breaks the constant latency, and whether A's beat is late
+       depends on B's hit.
+     - target missed, timing channel
+     - The arbiter books both link cycles and two data-out credits at issue,
+       never issues two operations that may return data in adjacent cycles,
+       and frees the booking at P4 when no data is returned. Forwarded data
+       uses only free pairs of cycles.
+     - ``link_booking`` (read hits of some domains among misses and forwarded
+       fills of others, with the latency checked on every hit). Tag pipeline
+       unit testbench (latency of a hit).
+   * - 5
+     - An equal mix of all four request kinds needs snoop answers and
+       COMP_ACKs at 0.875 to 1.09 flits a cycle on the completion-in link,
+       which carries one.
+     - target missed
+     - The all-hit mix is reads of lines that no other core holds and
+       write-backs of modified lines, in equal shares. Every link then stays
+       at or below 0.875 flits a cycle.
+     - ``all_hit_mix`` (throughput, with the read-only hit figure reported
+       beside it)
+   * - 6
+     - A's read hit needs a back-invalidation entry for its filter victim
+       while B keeps every shared entry busy. The hit is retried, and its
+       latency is set by B.
+     - target missed, timing channel
+     - A read hit returns its data at P9 regardless. Its tracker keeps the
+       line and makes the filter update in a later pass.
+     - ``hit_binv_full``
+   * - 7
+     - A domain is descheduled and its slot reused while a core still holds a
+       modified line of it. A filter MIGRATE back-invalidates the line and
+       its dirty data has no map to go through, or the core's WRITEBACK is
+       refused. The only current copy is lost.
+     - data loss
+     - A filter MIGRATE and FLUSH_DOMAIN need the domain to be resident. A
+       WRITEBACK from a domain that is not resident gets ERROR and is logged,
+       and the specification states the rule that software writes back a
+       domain's private caches before it releases the slot.
+     - ``err_no_slot`` (WRITEBACK from a domain with no slot).
+       ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected),
+       not yet written.
+   * - 8
+     - During FLUSH_DOMAIN, a late write-back or fill of the domain is placed
+       in a block that was already swept. The line never reaches memory, the
+       block is freed while it holds a line, and the next owner can hit it.
+     - data loss, isolation break
+     - The flush first closes the domain to allocation (reads get ERROR,
+       write-backs update in place or go to memory), waits for the domain's
+       trackers, back-invalidates its filter entries, sweeps its LLC blocks,
+       and only then frees the blocks and clears the CAM entry.
+     - ``flush_under_traffic`` (the domain's cores keep reading and writing
+       back during the flush), not yet written
+   * - 9
+     - A double-bit error in the filter entry of a modified line makes the
+       entry look invalid. Another core gets stale data with grant E, and the
+       owner's later write-back is discarded. A dirty tag lost the same way
+       cannot be logged by address.
+     - silent data loss
+     - The bad way never hits and is never a victim, its set and way are
+       logged and the interrupt is raised, and the domain's misses at that
+       offset complete with ERROR until the domain is flushed (kept per
+       domain and offset, row 13). Poisoned data stays poisoned through
+       moves and is logged when it is written to memory.
+     - ``ecc_tag_uncorrectable``, ``ecc_sf_uncorrectable`` and
+       ``ecc_data_migrated``, not yet written. Tag pipeline unit testbench
+       (single and double tag errors).
+   * - 10
+     - The drain before a window lasts as long as the domain's own operations
+       on the two blocks, and these can wait on resources that other domains
+       load. A read miss of A, for example, waits for memory behind B's
+       saturating traffic, so A's hold time varies with B.
+     - timing channel, target missed
+     - The window closes its blocks with no drain, and the hold time is one
+       constant for each array and build, derived from the slot schedule.
+       Passes that meet a closed block are issued again after the commit.
+     - ``window_hold`` (hold time on the observation port for empty, clean,
+       dirty and destination-full blocks and under another domain's
+       saturating traffic), written but not yet in ``dv/tests/tests.txt``. A
+       case with a read miss of the migrating domain in flight is still to be
+       added. Formal constant-window proof, not yet written.
+   * - 11
+     - Reads wait for filter ways and write-backs wait for LLC ways. When the
+       LLC ways of a set all hold lines with active read trackers and the
+       filter ways all hold lines with active write-back trackers, neither
+       kind can progress.
+     - deadlock
+     - A tracker stops protecting an LLC way once it has read the line and
+       has no queued write to it. The busy-way mask holds only queued writes
+       and allocations still in the pipeline, so a write-back always finds an
+       LLC way. A later filter-only pass accepts an LLC miss.
+     - ``way_deadlock`` (one set's LLC and filter ways filled with lines
+       under active trackers of both kinds, and every request completes),
+       not yet written. Pipeline protocol model (``make model``).
+   * - 12
+     - An owner write checks that the block is empty while an older miss of
+       the block's owner is still being allocated in the pipeline. The check
+       passes, the owner changes, and a dirty line of one domain then sits in
+       another domain's block.
+     - isolation break
+     - The owner write has two phases. It first closes the block, and at
+       least one frame later it checks the occupancy bit and writes the
+       owner or refuses with PSLVERR. The occupancy bit is set by the tag
+       write of the allocating pass.
+     - ``owner_write_race`` (owner writes placed in every cycle around a
+       fill into the block: each is refused or leaves the block empty), not
+       yet written. Formal exclusive-ownership proof, not yet written.
+   * - 13
+     - A migration moves the lines of a block that holds an uncorrectable tag,
+       and the mark kept in that way is lost with the way. A later read of the
+       line misses and returns stale memory data with no error.
+     - silent data loss
+     - The uncorrectable mark is kept per array, domain and chunk offset, not
+       in the way. It is set by any lookup or window row read that finds the
+       bad entry, survives migrations, and is cleared only by FLUSH_DOMAIN.
+       The bad way is invalidated when its block changes owner.
+     - ``ecc_mark_migration`` (a double-bit error in a dirty line's tag, a
+       migration of its chunk, and reads at that offset complete with ERROR
+       until the flush), not yet written
+
+Lesser points
+-------------
+
+These were also fixed in the plan. Each is covered as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fix
+     - Covered by
+   * - A read of a line waits for the write response of any write of it, and
+       writes of one line reach memory in order.
+     - ``axi_same_line_order`` (memory model that reorders across IDs and
+       delays write responses), not yet written
+   * - A write to a line cancels an older queued write of it, and a read of a
+       line with a queued write takes the queued data.
+     - tag pipeline unit testbench (write-queue forward and cancel)
+   * - The busy-way mask includes ways allocated by operations still in the
+       pipeline.
+     - tag pipeline unit testbench (same-set operations in adjacent slots)
+   * - The profile counters use two banks with a lazy clear, so counting
+       keeps up with one lookup a cycle.
+     - ``prof_interval`` (counts across interval ends compared with the
+       model), not yet written
+   * - The initialization sweep covers the profile counters.
+     - ``reset_mid_traffic`` (to be extended to read the counters back as
+       zero after the reset)
+   * - The back-invalidation buffer has 16 shared entries and 64 reserved for
+       migrations, enough for a filter block in which every entry is
+       displaced.
+     - ``mig_sf_full_displace``, not yet written
+   * - The register port gets one table access a frame during a window, and
+       an access to the migrating domain's tables waits for the commit.
+     - ``regs_during_window``, not yet written
+   * - Every command check is made before any block closes.
+     - ``mig_columns_rule`` and ``cmd_nonresident_reject``, not yet written
+   * - The window constant includes the alignment to the migration slot.
+     - ``window_hold``
+   * - The specification states what each link does across a reset of the
+       block.
+     - ``reset_mid_traffic`` and ``reset_first_access`` (an access on each
+       port in the first cycle it may be made after reset)
+   * - The scope of the non-interference proof is stated, and port and
+       resource contention is listed as a known limit.
+     - formal two-copy non-interference proof, not yet written. The limit is
+       listed in the interface specification.
+   * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
+       the clock period.
+     - timing report of the first synthesis run (``make synth``), not yet run
