@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/rl_tb_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,982 @@
+// Tests, selected at run time by +TEST
+
+int unsigned std_lchunks[$] = '{0, 1, 2, 3};
+
+// Reset, wait for the sweep and set up static partitions for some domains
+task automatic start_block(int unsigned domains);
+  longint unsigned ready;
+  reset_dut(16);
+  wait_ready(ready);
+  setup_partitions(domains);
+endtask
+
+task automatic setup_partitions(int unsigned domains);
+  for (int unsigned index = 0; index < domains; index++) begin
+    setup_domain(index + 1, index, 2 * index, 2, index % NumColumns, std_lchunks);
+  end
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % domains) + 1);
+  tb_info("partitions set up");
+endtask
+
+task automatic request(int unsigned core, req_op_e op, line_addr_t addr, output int uid);
+  longint unsigned start;
+  start = tb_cycle;
+  uid   = cores[core].issue(op, addr);
+  while (uid < 0) begin
+    tick(1);
+    if (tb_cycle - start > 5000)
+      fail_now($sformatf("core %0d could not send %s %s", core, req_str(op), addr_str(addr)));
+    uid = cores[core].issue(op, addr);
+  end
+endtask
+
+task automatic wait_done(int unsigned core, int uid, output core_done_t done);
+  longint unsigned start;
+  start = tb_cycle;
+  while (!cores[core].done_log.exists(
+      uid
+  )) begin
+    tick(1);
+    if (tb_cycle - start > 5000) begin
+      tb_info($sformatf(
+              "credits held: request %0d, completion-in %0d, data-in %0d; core %0d queues: %0d requests, %0d responses, %0d data lines",
+              mesh.req_credits,
+              mesh.rsp_credits,
+              mesh.din_credits,
+              core,
+              cores[core].req_q.size(),
+              cores[core].rsp_q.size(),
+              cores[core].din_q.size()
+              ));
+      fail_now($sformatf("core %0d request %0d not completed within 5000 cycles", core, uid));
+    end
+  end
+  done = cores[core].done_log[uid];
+  tb_info($sformatf(
+          "core %0d %s %s done: %s%s after %0d cycles",
+          core,
+          req_str(
+              done.op
+          ),
+          addr_str(
+              done.addr
+          ),
+          done.error ? "error" : "granted ",
+          done.error ? "" : mesi_str(
+              done.state
+          ),
+          done.cycle - done.start
+          ));
+endtask
+
+task automatic do_request(int unsigned core, req_op_e op, line_addr_t addr,
+                          output core_done_t done);
+  int uid;
+  request(core, op, addr, uid);
+  wait_done(core, uid, done);
+endtask
+
+function automatic void report_hit_latency();
+  if (mesh.hits > 0) begin
+    $display("MEASURE read_hit_latency_min %0d %0d", mesh.hit_latency_min, SpecHitLatency);
+    $display("MEASURE read_hit_latency_max %0d %0d", mesh.hit_latency_max, SpecHitLatency);
+  end
+endfunction
+
+// Initialization sweep, then one read miss
+task automatic test_smoke_read_miss();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned reads;
+
+  addr = tb_addr(1, 0, 3, 5);
+  start_block(1);
+  reads = memory.reads;
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(!done.error && done.with_data, "read miss completes with data");
+  expect_true(done.state == MesiE, "RD_SHARED with no other holder is granted E");
+  expect_true(memory.reads == reads + 1, "the miss reads memory once");
+  expect_true(mesh.hits == 0, "a miss is not counted as a hit");
+  wait_idle(2000);
+endtask
+
+// A read of a line held shared in the LLC is a plain hit at the fixed latency
+task automatic test_smoke_read_hit();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned reads;
+  int unsigned hits;
+
+  addr = tb_addr(1, 1, 7, 9);
+  start_block(1);
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "first reader is granted E");
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS, "a reader while another core holds E is granted S");
+  expect_true(cores[0].state_of(addr) == MesiS, "the E holder was snooped to S");
+
+  reads = memory.reads;
+  hits  = mesh.hits;
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS, "a reader of a shared line is granted S");
+  expect_true(mesh.hits == hits + 1, "the third read is a plain hit");
+  expect_true(memory.reads == reads, "a hit reads no memory");
+  wait_idle(2000);
+  report_hit_latency();
+endtask
+
+// A modified line written back and read by another core
+task automatic test_smoke_writeback();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned reads;
+  int unsigned hits;
+
+  addr = tb_addr(1, 2, 1, 3);
+  start_block(1);
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE is granted M");
+  expect_true(model.latest_of(addr) == 1, "the core wrote the line");
+
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(!done.error, "the write-back completes");
+
+  reads = memory.reads;
+  hits  = mesh.hits;
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "after the owner's write-back a reader is granted E");
+  expect_true(mesh.hits == hits + 1, "the written-back line is a plain hit");
+  expect_true(memory.reads == reads, "the hit reads no memory");
+  wait_idle(2000);
+  report_hit_latency();
+endtask
+
+// Write back every modified line and drop the clean ones
+task automatic empty_caches();
+  line_addr_t addr;
+  foreach (cores[core]) begin
+    while (cores[core].pick_line(
+        MesiI, addr
+    )) begin
+      if (cores[core].state_of(addr) == MesiM) void'(cores[core].issue(ReqWriteback, addr));
+      else void'(cores[core].drop(addr));
+      if (cores[core].wbuf.num() >= cores[core].wb_capacity) tick(20);
+    end
+  end
+  wait_idle(20000);
+endtask
+
+// Read back every line of the resident domains and check it against the model
+task automatic final_check(int unsigned domains);
+  line_addr_t lines[$];
+  core_done_t done;
+  foreach (model.latest[addr]) lines.push_back(addr);
+  tb_info($sformatf("final check: reading back %0d lines", lines.size()));
+  foreach (lines[index]) begin
+    int unsigned domain;
+    int unsigned core;
+    domain = int'(lines[index][36+:6]);
+    if (domain == 0 || domain > domains || model.lost.exists(lines[index])) continue;
+    core = domain - 1;
+    if (cores[core].state_of(lines[index]) != MesiI) continue;
+    do_request(core, ReqRdShared, lines[index], done);
+    expect_true(!done.error, $sformatf("final read of %s completes", addr_str(lines[index])));
+    void'(cores[core].drop(lines[index]));
+  end
+endtask
+
+// RD_SHARED, entry lists only the requester: E, no snoop
+task automatic test_row_rds_self();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned snoops;
+  int unsigned hits;
+
+  addr = tb_addr(1, 0, 4, 2);
+  start_block(1);
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "first RD_SHARED granted E");
+  expect_true(cores[0].drop(addr), "core drops its clean copy");
+  snoops = model.snoops_seen;
+  hits   = mesh.hits;
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "RD_SHARED with an entry of only the requester granted E");
+  expect_true(model.snoops_seen == snoops, "no snoop for the requester's own entry");
+  expect_true(mesh.hits == hits + 1, "the filled line hits");
+  wait_idle(2000);
+endtask
+
+// RD_SHARED, exclusive owner with dirty data: SNP_SHARED, DATA, S, data kept in the LLC
+task automatic test_row_rds_owner();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned reads;
+
+  addr = tb_addr(1, 1, 2, 6);
+  start_block(1);
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM && model.latest_of(addr) == 1, "owner holds M, version 1");
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS, "reader of an owned line granted S");
+  expect_true(cores[0].snoops_got[SnpShared] == 1, "owner got one SNP_SHARED");
+  expect_true(cores[0].state_of(addr) == MesiS, "owner kept a shared copy");
+
+  // Both copies are clean now, so the dirty data must be in the LLC
+  void'(cores[0].drop(addr));
+  void'(cores[1].drop(addr));
+  reads = memory.reads;
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS, "reader with stale sharers listed granted S");
+  expect_true(memory.reads == reads, "snooped dirty data served from the LLC");
+  wait_idle(2000);
+endtask
+
+// RD_UNIQUE with no other holder, and with the requester's own entry
+task automatic test_row_rdu_none();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned snoops;
+
+  addr = tb_addr(1, 2, 9, 4);
+  start_block(1);
+  snoops = model.snoops_seen;
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM && done.with_data, "RD_UNIQUE of an unheld line granted M");
+  expect_true(model.snoops_seen == snoops, "no snoop");
+
+  addr = tb_addr(1, 2, 10, 4);
+  do_request(1, ReqRdShared, addr, done);
+  void'(cores[1].drop(addr));
+  do_request(1, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE with only the requester listed granted M");
+  expect_true(model.snoops_seen == snoops, "still no snoop");
+  wait_idle(2000);
+endtask
+
+// RD_UNIQUE with other sharers, then with a modified owner
+task automatic test_row_rdu_others();
+  core_done_t done;
+  line_addr_t addr;
+
+  addr = tb_addr(1, 3, 5, 7);
+  start_block(1);
+  do_request(0, ReqRdShared, addr, done);
+  do_request(1, ReqRdShared, addr, done);
+  do_request(2, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE granted M");
+  expect_true(cores[0].snoops_got[SnpInv] == 1 && cores[1].snoops_got[SnpInv] == 1,
+              "each sharer got SNP_INV");
+  expect_true(cores[0].state_of(addr) == MesiI && cores[1].state_of(addr) == MesiI,
+              "sharers invalidated");
+
+  do_request(3, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE of a modified line granted M");
+  expect_true(cores[2].snoops_got[SnpInv] == 1, "the owner got SNP_INV");
+  expect_true(model.latest_of(addr) == 2, "both owners wrote the line");
+  wait_idle(2000);
+endtask
+
+// UPGRADE from a listed sharer: SNP_INV to the others and a dataless grant
+task automatic test_row_upg_listed();
+  core_done_t done;
+  line_addr_t addr;
+
+  addr = tb_addr(1, 0, 11, 8);
+  start_block(1);
+  do_request(0, ReqRdShared, addr, done);
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(cores[0].state_of(addr) == MesiS, "both cores share the line");
+  do_request(0, ReqUpgrade, addr, done);
+  expect_true(!done.error && !done.with_data && done.state == MesiM, "dataless GRANT of M");
+  expect_true(cores[1].snoops_got[SnpInv] == 1 && cores[1].state_of(addr) == MesiI,
+              "the other sharer invalidated");
+  wait_idle(2000);
+endtask
+
+// UPGRADE that arrives after an earlier RD_UNIQUE took the line away
+task automatic test_row_upg_unlisted();
+  core_done_t done;
+  line_addr_t addr;
+  int first;
+  int second;
+  int unsigned sent;
+
+  addr = tb_addr(1, 1, 12, 8);
+  start_block(1);
+  do_request(0, ReqRdShared, addr, done);
+  do_request(1, ReqRdShared, addr, done);
+
+  sent = mesh.reqs_sent;
+  request(2, ReqRdUnique, addr, first);
+  while (mesh.reqs_sent == sent) tick(1);
+  request(0, ReqUpgrade, addr, second);
+  wait_done(2, first, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE granted M");
+  wait_done(0, second, done);
+  expect_true(done.with_data && done.state == MesiM,
+              "UPGRADE of an invalidated sharer answered with data and M");
+  expect_true(model.latest_of(addr) == 2, "both writers' versions in order");
+  wait_idle(2000);
+endtask
+
+// WRITEBACK from the owner: pull, LLC, entry removed
+task automatic test_row_wb_owner();
+  core_done_t  done;
+  line_addr_t  addr;
+  int unsigned snoops;
+
+  addr = tb_addr(1, 2, 13, 3);
+  start_block(1);
+  do_request(0, ReqRdUnique, addr, done);
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(!done.error && cores[0].pulls == 1, "write-back pulled once and done");
+  snoops = model.snoops_seen;
+  do_request(1, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "the line is free after the write-back");
+  expect_true(model.snoops_seen == snoops, "the old owner is no longer listed");
+  wait_idle(2000);
+endtask
+
+// WRITEBACK that lost a race with a RD_UNIQUE: snooped from the buffer, then discarded
+task automatic test_row_wb_stale();
+  core_done_t done;
+  line_addr_t addr;
+  int first;
+  int second;
+  int unsigned sent;
+
+  addr = tb_addr(1, 3, 14, 3);
+  start_block(1);
+  do_request(0, ReqRdUnique, addr, done);
+
+  sent = mesh.reqs_sent;
+  request(1, ReqRdUnique, addr, first);
+  while (mesh.reqs_sent == sent) tick(1);
+  request(0, ReqWriteback, addr, second);
+  wait_done(1, first, done);
+  expect_true(done.state == MesiM, "the reader took the line from the write-back buffer");
+  wait_done(0, second, done);
+  expect_true(!done.error && cores[0].pulls == 1, "stale write-back still pulled and done");
+
+  // Core 1 holds the newest version, so a reader must be sent to it
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS, "the next reader is served by the new owner");
+  expect_true(cores[1].snoops_got[SnpShared] == 1, "the new owner was snooped");
+  wait_idle(2000);
+endtask
+
+// ERROR for a domain with no resident slot, WRITEBACK included
+task automatic test_err_no_slot();
+  core_done_t done;
+  line_addr_t addr;
+  longint unsigned ready;
+
+  // Before any table write no domain is resident
+  reset_dut(16);
+  wait_ready(ready);
+  cores[5].domain = domain_id_t'(9);
+  addr = tb_addr(9, 0, 1, 1);
+  do_request(5, ReqRdShared, addr, done);
+  expect_true(done.error, "RD_SHARED from a non-resident domain answered with ERROR");
+  do_request(5, ReqRdUnique, addr, done);
+  expect_true(done.error, "RD_UNIQUE from a non-resident domain answered with ERROR");
+  if (NumDomains < 64) begin
+    cores[6].domain = domain_id_t'(NumDomains);
+    do_request(6, ReqRdShared, addr, done);
+    expect_true(done.error, "a domain ID out of range answered with ERROR");
+  end
+  expect_true(memory.reads == 0 && model.snoops_seen == 0, "refused reads touch nothing");
+  check_error_log(ErrRequest, 9, addr, NumDomains < 64 ? 3 : 2);
+
+  setup_partitions(1);
+
+  addr = tb_addr(1, 0, 2, 1);
+  do_request(0, ReqRdUnique, addr, done);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot released");
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(done.error && cores[0].pulls == 0,
+              "WRITEBACK of a released domain refused, unpulled");
+  check_error_log(ErrWbNonResident, 1, addr);
+  wait_idle(2000);
+endtask
+
+// ERROR for an invalid map entry
+task automatic test_err_map();
+  core_done_t  done;
+  int unsigned reads;
+
+  start_block(1);
+  reads = memory.reads;
+  do_request(0, ReqRdShared, tb_addr(1, 9, 0, 1), done);
+  expect_true(done.error, "read through an invalid map entry answered with ERROR");
+  do_request(0, ReqRdUnique, tb_addr(1, 9, 3, 1), done);
+  expect_true(done.error, "RD_UNIQUE through an invalid map entry answered with ERROR");
+  expect_true(memory.reads == reads, "no memory read");
+  check_error_log(ErrRequest, 1, tb_addr(1, 9, 0, 1));
+  do_request(0, ReqRdShared, tb_addr(1, 0, 0, 1), done);
+  expect_true(!done.error, "a mapped line still works");
+  wait_idle(2000);
+endtask
+
+// ERROR for a mapped chunk of which the domain owns no column
+task automatic test_err_unowned();
+  core_done_t done;
+  longint unsigned ready;
+  bit error;
+  int unsigned chunk;
+
+  chunk = 20;
+  reset_dut(16);
+  wait_ready(ready);
+  table_write_ok(TblLlcOwner, 0, chunk, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, chunk, 1, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 12, 0, map_value(chunk, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 12, 0, map_value(chunk, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Take the empty LLC block away while the map still points at it
+  table_write(TblLlcOwner, 0, chunk, 1, owner_value(1'b1, 0), error);
+  expect_true(!error, "owner write of an empty block accepted");
+  do_request(0, ReqRdShared, tb_addr(1, 12, 5, 1), done);
+  expect_true(done.error, "read of a chunk without an owned LLC column answered with ERROR");
+  check_error_log(ErrRequest, 1, tb_addr(1, 12, 5, 1));
+  wait_idle(2000);
+endtask
+
+// Register writes that break a rule are refused and change nothing
+task automatic test_reg_reject();
+  core_done_t done;
+  bit error;
+  line_addr_t addr;
+
+  start_block(1);
+  addr = tb_addr(1, 0, 6, 1);
+  do_request(0, ReqRdShared, addr, done);
+
+  table_write(TblCam, 3, 0, 0, cam_value(1'b1, 1), error);
+  expect_true(error, "CAM write of a domain already resident refused");
+  table_write(TblLlcMap, 0, 5, 0, map_value(1, 0, 1'b1, 1), error);
+  expect_true(error, "map write to a slot with a valid CAM entry refused");
+  table_write(TblLlcMap, 4, 5, 0, map_value(0, 0, 1'b1, 2), error);
+  expect_true(error, "map entry to a chunk the domain owns no column of refused");
+  table_write(TblLlcOwner, 0, 0, 0, owner_value(1'b1, 0), error);
+  expect_true(error, "owner write of an occupied block refused");
+  if (NumDomains < 64) begin
+    table_write(TblCam, 5, 0, 0, cam_value(1'b1, NumDomains), error);
+    expect_true(error, "CAM write of a domain ID out of range refused");
+  end
+  check_error_log(ErrRegister, 0, line_addr_t'(RegTblData), NumDomains < 64 ? 5 : 4);
+
+  // The refused writes changed nothing
+  void'(cores[0].drop(addr));
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(!done.error && mesh.hits > 0, "the domain still hits its line");
+  wait_idle(2000);
+endtask
+
+// Random multi-domain traffic with backpressure everywhere
+task automatic test_random_multi();
+  int unsigned domains;
+  domains = 4;
+  watchdog_limit = 400000;
+  start_block(domains);
+  mesh.set_backpressure(70);
+  memory.set_backpressure(70);
+  foreach (cores[core]) begin
+    cores[core].keep_percent = 50;
+    cores[core].snoop_delay_max = 6;
+    cores[core].keep_log = 1'b0;
+  end
+  make_pool(domains, 96);
+  traffic_mix = MixRandom;
+  traffic_percent = 20;
+  traffic_limit = 4000;
+  traffic_issued = 0;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  tb_info($sformatf("random traffic sent %0d requests", traffic_issued));
+  wait_idle(20000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  mesh.set_backpressure(100);
+  memory.set_backpressure(100);
+  final_check(domains);
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
+// Reset in the middle of traffic, then traffic again
+task automatic test_reset_mid_traffic();
+  int unsigned domains;
+  domains = 2;
+  watchdog_limit = 300000;
+  start_block(domains);
+  make_pool(domains, 64);
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  mesh.set_backpressure(80);
+  memory.set_backpressure(80);
+  traffic_mix = MixRandom;
+  traffic_percent = 30;
+  traffic_limit = 100000;
+  traffic_issued = 0;
+  traffic_on = 1'b1;
+  tick(3000);
+  tb_info($sformatf("reset with %0d requests sent", traffic_issued));
+  start_block(domains);
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_issued = 0;
+  traffic_limit = 1500;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  mesh.set_backpressure(100);
+  memory.set_backpressure(100);
+  final_check(domains);
+  wait_idle(5000);
+endtask
+
+// An access on each port in the first cycle it may be made after reset
+task automatic test_reset_first_access();
+  core_done_t done;
+  int uid;
+  longint unsigned released;
+  int unsigned ready_at;
+  int unsigned apb_count;
+
+  for (int round = 0; round < 2; round++) begin
+    reset_dut(4 + round * 3);
+    released  = tb_cycle;
+    apb_count = apb.done;
+
+    // Register access from the first cycle, a request from the first credit
+    apb.push(1'b1, RegTblIndex, tbl_index_value(TblLlcOwner, 0, 0, 0));
+    apb.push(1'b1, RegTblData, owner_value(1'b0, 1));
+    cores[0].domain = domain_id_t'(1);
+    while (apb.done < apb_count + 2) begin
+      tick(1);
+      if (tb_cycle - released > 20000) fail_now("register access after reset never completed");
+    end
+    expect_true(!apb.slverr, "owner write right after reset accepted");
+    expect_true(tb_cycle - released >= SpecSweep, "table access waited for the sweep");
+    setup_domain(1, 0, 0, 2, 0, std_lchunks);
+    request(0, ReqRdShared, tb_addr(1, 0, 1, round), uid);
+    wait_done(0, uid, done);
+    expect_true(!done.error && done.state == MesiE, "first request after reset served");
+  end
+  wait_idle(2000);
+endtask
+
+// Each core reads lines of its own that stay in the LLC and writes them back
+task automatic test_all_hit_mix();
+  int unsigned domains;
+  longint unsigned cycles;
+  real rate;
+  real first_rate;
+
+  domains = 4;
+  watchdog_limit = 300000;
+  start_block(domains);
+  traffic_domains = domains;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+
+  // Warm up: every own line read once and written back
+  traffic_mix = MixAllHit;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = NumCores * all_hit_lines * 2;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(10);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info("all-hit lines placed in the LLC");
+
+  // Measure
+  mesh.clear_measure();
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  tick(4000);
+  traffic_on = 1'b0;
+  cycles = tb_cycle - mesh.measure_start;
+  first_rate = real'(mesh.first_lookups) / real'(cycles);
+  rate = real'(mesh.lookups) / real'(cycles);
+  wait_idle(20000);
+  expect_true(mesh.reads_disturbed == 0 || mesh.misses_done == 0, "no miss in the all-hit mix");
+
+  // Read-only hits on the same lines, once the cores hold none of them
+  empty_caches();
+  read_only_done.delete();
+  mesh.clear_measure();
+  traffic_mix = MixReadOnly;
+  traffic_issued = 0;
+  traffic_limit = NumCores * all_hit_lines;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit || !mesh.idle()) tick(1);
+  traffic_on = 1'b0;
+  tb_info($sformatf(
+          "request link idle with a request waiting for a credit in %0d of %0d cycles",
+          mesh.req_starved,
+          mesh.req_waiting
+          ));
+  $display("MEASURE all_hit_lookups_per_cycle %0.3f 0.875", first_rate);
+  $display("MEASURE all_hit_passes_per_cycle %0.3f -", rate);
+  $display("MEASURE read_only_hits_per_cycle %0.3f 0.5",
+           real'(mesh.grants_done) / real'(tb_cycle - mesh.measure_start));
+  expect_true(first_rate >= 0.875, $sformatf(
+              "all-hit lookups per cycle %0.3f reach 0.875", first_rate));
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
+// Clean read misses with the 80-cycle memory
+task automatic test_miss_rate();
+  int unsigned domains;
+  real rate;
+
+  domains = 4;
+  watchdog_limit = 300000;
+  start_block(domains);
+  traffic_domains = domains;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_mix = MixMiss;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  tick(1000);
+  mesh.clear_measure();
+  tick(5000);
+  rate = real'(mesh.misses_done) / real'(tb_cycle - mesh.measure_start);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf(
+          "request link idle with a request waiting for a credit in %0d of %0d cycles",
+          mesh.req_starved,
+          mesh.req_waiting
+          ));
+  $display("MEASURE clean_misses_per_cycle %0.3f 0.4", rate);
+  expect_true(rate >= 0.4, $sformatf("clean read misses per cycle %0.3f reach 0.4", rate));
+endtask
+
+// Read hits of some domains among misses and forwarded fills of others
+task automatic test_link_booking();
+  int unsigned domains;
+
+  domains = 4;
+  watchdog_limit = 300000;
+  start_block(domains);
+  traffic_domains = domains;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_mix = MixMixed;
+  traffic_percent = 60;
+  traffic_issued = 0;
+  traffic_limit = 3000;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  expect_true(mesh.hits > 100, $sformatf("read hits among the misses (%0d)", mesh.hits));
+  expect_true(mesh.misses_done > 100, $sformatf("misses among the hits (%0d)", mesh.misses_done));
+  report_hit_latency();
+endtask
+
+// A read hit whose filter victim finds every shared back-invalidation entry busy
+task automatic test_hit_binv_full();
+  core_done_t done;
+  longint unsigned ready;
+  line_addr_t target;
+  int unsigned hits;
+  int unsigned held;
+
+  watchdog_limit = 300000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // The LLC gets two columns of each chunk and the filter one
+  for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+    table_write_ok(TblLlcOwner, 0, chunk, 0, owner_value(1'b0, 1), "LLC owner");
+    table_write_ok(TblLlcOwner, 0, chunk, 1, owner_value(1'b0, 1), "LLC owner");
+    table_write_ok(TblSfOwner, 0, chunk, 0, owner_value(1'b0, 1), "filter owner");
+  end
+  for (int unsigned lchunk = 0; lchunk < 2; lchunk++) begin
+    table_write_ok(TblLlcMap, 0, lchunk, 0, map_value(lchunk, 0, 1'b1, 1), "LLC map");
+    table_write_ok(TblSfMap, 0, lchunk, 0, map_value(lchunk, 0, 1'b1, 1), "filter map");
+  end
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Target line in the LLC but not in the filter
+  target = tb_addr(1, 0, 0, 0);
+  do_request(0, ReqRdUnique, target, done);
+  do_request(0, ReqWriteback, target, done);
+
+  // Fill the target's filter set
+  for (int unsigned tag = 1; tag <= 4; tag++)
+    do_request(tag, ReqRdShared, tb_addr(1, 0, 0, tag), done);
+
+  // Sixteen more sets each get a fifth line, and their BACK_INV answers are held
+  foreach (cores[core]) cores[core].hold_back_inv = 1'b1;
+  for (int unsigned set = 1; set <= 16; set++) begin
+    for (int unsigned tag = 1; tag <= 5; tag++) begin
+      do_request(tag % NumCores, ReqRdShared, tb_addr(1, set / 16, set % 16, tag + 8), done);
+    end
+  end
+  held = 0;
+  foreach (cores[core]) held += cores[core].held_q.size();
+  expect_true(held >= TbCfg.BinvShared, $sformatf("%0d BACK_INV answers held", held));
+
+  hits = mesh.hits;
+  do_request(5, ReqRdShared, target, done);
+  expect_true(done.state == MesiE, "read of a line no core holds granted E");
+  expect_true(mesh.hits == hits + 1, "the read is a hit at the fixed latency");
+
+  foreach (cores[core]) begin
+    cores[core].hold_back_inv = 1'b0;
+    cores[core].release_held();
+  end
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
+// Identification, build and status registers, and refused plain accesses
+task automatic test_reg_id();
+  longint unsigned ready;
+  logic [31:0] value;
+  bit error;
+  bit small_build;
+
+  small_build = NumDomains < 64;
+  reset_dut(16);
+  wait_ready(ready);
+  reg_read(RegId, value, error);
+  expect_true(!error && value == RegIdValue, $sformatf("ID reads 0x%0h", value));
+  reg_read(16'h0004, value, error);
+  expect_true(value == (small_build ? {16'd1024, 16'd512} : {16'd2048, 16'd2048}), $sformatf(
+              "CFG_SETS reads 0x%0h", value));
+  reg_read(16'h0008, value, error);
+  expect_true(value == {8'd4, 8'd16, 8'd16, 8'd16}, $sformatf("CFG_WAYS reads 0x%0h", value));
+  reg_read(16'h000c, value, error);
+  expect_true(value == (small_build ? {8'd48, 8'd8, 8'd8, 8'd16} : {8'd48, 8'd32, 8'd16, 8'd64}),
+              $sformatf("CFG_DOMAINS reads 0x%0h", value));
+  reg_read(16'h0010, value, error);
+  expect_true(value == {16'd66, 16'd162}, $sformatf("CFG_WINDOW reads 0x%0h", value));
+  reg_read(16'h0014, value, error);
+  expect_true(value == {8'd8, 8'd64, 8'd16, 8'd64}, $sformatf("CFG_BUFFERS reads 0x%0h", value));
+  reg_read(RegStatus, value, error);
+  expect_true(!error && value[0], "STATUS.INIT_DONE set after the sweep");
+
+  reg_write(RegId, 32'h0, error);
+  expect_true(error, "write to ID refused");
+  reg_read(16'h0ffc, value, error);
+  expect_true(error, "read of an offset without a register refused");
+  check_error_log(ErrRegister, 0, line_addr_t'(RegId), 2);
+endtask
+
+// Each table written and read back through TBL_INDEX and TBL_DATA
+task automatic test_reg_tables();
+  longint unsigned ready;
+  logic [31:0] value;
+  bit error;
+
+  reset_dut(16);
+  wait_ready(ready);
+
+  table_write_ok(TblLlcOwner, 0, 5, 2, owner_value(1'b0, 3), "LLC owner");
+  table_read(TblLlcOwner, 0, 5, 2, value);
+  expect_true(value[6:0] == owner_value(1'b0, 3), $sformatf("LLC owner reads 0x%0h", value));
+  table_read(TblLlcOwner, 0, 5, 1, value);
+  expect_true(value[6:0] == owner_value(1'b1, 0), $sformatf(
+              "untouched owner reads free (0x%0h)", value));
+  table_write_ok(TblSfOwner, 0, 6, 3, owner_value(1'b0, 3), "filter owner");
+  table_read(TblSfOwner, 0, 6, 3, value);
+  expect_true(value[6:0] == owner_value(1'b0, 3), $sformatf("filter owner reads 0x%0h", value));
+
+  table_write_ok(TblLlcMap, 2, 9, 0, map_value(5, 2, 1'b1, 3), "LLC map");
+  table_read(TblLlcMap, 2, 9, 0, value);
+  expect_true(value[9:0] == map_value(5, 2, 1'b1, 0), $sformatf("LLC map reads 0x%0h", value));
+  table_read(TblLlcMap, 2, 10, 0, value);
+  expect_true(value[9] == 1'b0, "unwritten map entry invalid after the sweep");
+  table_write_ok(TblSfMap, 2, 9, 0, map_value(6, 1, 1'b1, 3), "filter map");
+  table_read(TblSfMap, 2, 9, 0, value);
+  expect_true(value[9:0] == map_value(6, 1, 1'b1, 0), $sformatf("filter map reads 0x%0h", value));
+
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b1, 3), "CAM");
+  table_read(TblCam, 2, 0, 0, value);
+  expect_true(value[6:0] == cam_value(1'b1, 3), $sformatf("CAM reads 0x%0h", value));
+
+  if (NumSlots < 16) begin
+    reg_write(RegTblIndex, tbl_index_value(TblCam, NumSlots, 0, 0), error);
+    expect_true(error, "TBL_INDEX of a slot out of range refused");
+  end
+  reg_write(RegTblIndex, 32'h5, error);
+  expect_true(error, "TBL_INDEX with SEL 5 refused");
+endtask
+
+task automatic push_command(cmd_kind_e kind, bit sf, int unsigned domain, int unsigned lchunk,
+                            int unsigned src_chunk, int unsigned src_column, int unsigned dst_chunk,
+                            int unsigned dst_column, output bit error);
+  bit unused;
+  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), unused);
+  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), unused);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(kind, sf, 1'b0, domain, 0, 0), error);
+endtask
+
+task automatic wait_result(output logic [31:0] result);
+  longint unsigned start;
+  bit error;
+  start  = tb_cycle;
+  result = '0;
+  while (!result[31]) begin
+    reg_read(RegCmdResult, result, error);
+    if (tb_cycle - start > 100000) fail_now("no command result within 100000 cycles");
+  end
+endtask
+
+// Run one MIGRATE and check its status, its window on the observation port and HOLD
+task automatic migrate_and_measure(bit sf, int unsigned lchunk, int unsigned src_column,
+                                   int unsigned dst_column, string label);
+  logic [31:0] result;
+  logic [31:0] hold;
+  bit error;
+  int unsigned windows;
+  int unsigned length;
+  int unsigned expected;
+
+  expected = sf ? SpecSfWindow : SpecLlcWindow;
+  windows  = sf ? mesh.sf_windows.size() : mesh.llc_windows.size();
+  push_command(CmdMigrate, sf, 1, lchunk, 0, src_column, 0, dst_column, error);
+  expect_true(!error, $sformatf("%s: command pushed", label));
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("%s: status %0d", label, result[2:0]));
+  tick(16);
+  if (sf) begin
+    expect_true(mesh.sf_windows.size() == windows + 1, $sformatf("%s: one filter window", label));
+    length = mesh.sf_windows.size() > windows ? mesh.sf_windows[windows] : 0;
+  end else begin
+    expect_true(mesh.llc_windows.size() == windows + 1, $sformatf("%s: one LLC window", label));
+    length = mesh.llc_windows.size() > windows ? mesh.llc_windows[windows] : 0;
+  end
+  reg_read(RegHold, hold, error);
+  $display("MEASURE window_hold_%s %0d %0d", label, length, expected);
+  expect_true(length == expected, $sformatf("%s: window of %0d cycles", label, length));
+  expect_true(hold[15:0] == expected, $sformatf("%s: HOLD reads %0d", label, hold[15:0]));
+endtask
+
+// Migration windows of empty, clean, dirty and full blocks, and under other traffic
+task automatic test_window_hold();
+  core_done_t done;
+  longint unsigned ready;
+  bit error;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblSfOwner, 0, 0, 1, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  setup_domain(2, 1, 2, 2, 0, std_lchunks);
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  migrate_and_measure(1'b0, 0, 0, 1, "empty");
+
+  // Clean lines in the source column
+  for (int unsigned tag = 1; tag <= 4; tag++) begin
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      do_request(0, ReqRdShared, tb_addr(1, 0, offset, tag), done);
+      void'(cores[0].drop(tb_addr(1, 0, offset, tag)));
+    end
+  end
+  migrate_and_measure(1'b0, 0, 0, 1, "clean");
+
+  // Dirty lines in the source column, destination full
+  for (int unsigned tag = 5; tag <= 8; tag++) begin
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      do_request(2, ReqRdUnique, tb_addr(1, 0, offset, tag), done);
+      do_request(2, ReqWriteback, tb_addr(1, 0, offset, tag), done);
+    end
+  end
+  migrate_and_measure(1'b0, 0, 0, 1, "dirty_full");
+
+  // Saturating traffic of the other domain
+  make_pool(2, 64);
+  foreach (cores[core]) if (core % 2 == 0) traffic_skip[core] = 1'b1;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_mix = MixRandom;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  tick(500);
+  migrate_and_measure(1'b0, 0, 1, 0, "traffic");
+  migrate_and_measure(1'b1, 0, 0, 1, "filter");
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  final_check(2);
+  wait_idle(5000);
+endtask
+
+// Check the count and first logged event of one error kind
+task automatic check_error_log(err_kind_e kind, int unsigned domain, line_addr_t addr,
+                               int unsigned count = 0);
+  logic [31:0] value;
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  bit error;
+
+  reg_read(reg_err(kind, 0), value, error);
+  if (count == 0) expect_true(!error && value[15:0] != 0, $sformatf("error kind %0d logged", kind));
+  else
+    expect_true(!error && value[15:0] == count, $sformatf(
+                "error kind %0d logged %0d times, expected %0d", kind, value[15:0], count));
+  reg_read(reg_err(kind, 1), info, error);
+  expect_true(info[31], $sformatf("error kind %0d log valid", kind));
+  reg_read(reg_err(kind, 2), low, error);
+  reg_read(reg_err(kind, 3), high, error);
+  if (kind != ErrRegister)
+    expect_true(info[29:24] == domain, $sformatf(
+                "logged domain %0d, expected %0d", info[29:24], domain));
+  expect_true({high[9:0], low} == 42'(addr), $sformatf(
+              "logged line address 0x%0h, expected 0x%0h", {high[9:0], low}, addr));
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "reg_id": test_reg_id();
+    "window_hold": test_window_hold();
+    "reg_tables": test_reg_tables();
+    "smoke_read_miss": test_smoke_read_miss();
+    "smoke_read_hit": test_smoke_read_hit();
+    "smoke_writeback": test_smoke_writeback();
+    "row_rds_self": test_row_rds_self();
+    "row_rds_owner": test_row_rds_owner();
+    "row_rdu_none": test_row_rdu_none();
+    "row_rdu_others": test_row_rdu_others();
+    "row_upg_listed": test_row_upg_listed();
+    "row_upg_unlisted": test_row_upg_unlisted();
+    "row_wb_owner": test_row_wb_owner();
+    "row_wb_stale": test_row_wb_stale();
+    "err_no_slot": test_err_no_slot();
+    "err_map": test_err_map();
+    "err_unowned": test_err_unowned();
+    "reg_reject": test_reg_reject();
+    "random_multi": test_random_multi();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_first_access": test_reset_first_access();
+    "all_hit_mix": test_all_hit_mix();
+    "miss_rate": test_miss_rate();
+    "link_booking": test_link_booking();
+    "hit_binv_full": test_hit_binv_full();
+    default: fail_now($sformatf("unknown test %s", test_name));
+  endcase
+endtask
