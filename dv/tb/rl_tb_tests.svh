@@ -603,6 +603,11 @@ task automatic test_all_hit_mix();
   cycles = tb_cycle - mesh.measure_start;
   first_rate = real'(mesh.first_lookups) / real'(cycles);
   rate = real'(mesh.lookups) / real'(cycles);
+  tb_info($sformatf(
+          "request link idle with a request waiting for a credit in %0d of %0d cycles",
+          mesh.req_starved,
+          mesh.req_waiting
+          ));
   wait_idle(20000);
   expect_true(mesh.reads_disturbed == 0 || mesh.misses_done == 0, "no miss in the all-hit mix");
 
@@ -616,11 +621,6 @@ task automatic test_all_hit_mix();
   traffic_on = 1'b1;
   while (traffic_issued < traffic_limit || !mesh.idle()) tick(1);
   traffic_on = 1'b0;
-  tb_info($sformatf(
-          "request link idle with a request waiting for a credit in %0d of %0d cycles",
-          mesh.req_starved,
-          mesh.req_waiting
-          ));
   $display("MEASURE all_hit_lookups_per_cycle %0.3f 0.875", first_rate);
   $display("MEASURE all_hit_passes_per_cycle %0.3f -", rate);
   $display("MEASURE read_only_hits_per_cycle %0.3f 0.5",

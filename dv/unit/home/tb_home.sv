@@ -752,8 +752,10 @@ module tb_home;
         memory[line_index(wr.addr)] = wr.data;
       end
 
-      // Drive one flit a cycle on each inbound link
-      if (rsp_queue.size() != 0 && rsp_queue[0].due <= cycle) begin
+      // Drive one flit a cycle on each inbound link, holding a response until it is taken
+      if (rsp_valid && !rsp_ready) begin
+        rsp_valid <= 1'b1;
+      end else if (rsp_queue.size() != 0 && rsp_queue[0].due <= cycle) begin
         rsp_valid <= 1'b1;
         rsp       <= rsp_queue[0].flit;
         void'(rsp_queue.pop_front());
