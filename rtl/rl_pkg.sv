@@ -469,7 +469,6 @@ package rl_pkg;
   // pipe_op_t.flags bits
   localparam int unsigned PopFlagPoison = 0;
   localparam int unsigned PopFlagSnoopDone = 1;
-  localparam int unsigned PopFlagKeepShared = 2;
   localparam int unsigned PopFlagExclusive = 3;
 
   typedef struct packed {
