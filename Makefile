@@ -9,7 +9,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: all lint test elab model clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test elab model mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -49,3 +49,7 @@ clean:
 comma := ,
 empty :=
 space := $(empty) $(empty)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
+	  --work $(BUILD_DIR)/mut
