@@ -521,9 +521,11 @@ module rl_binv_buf
 
   assign freed_o = freed_q;
 
-  // Find a busy entry of the queried line
+  // Find a busy entry of the queried line. Count a push of this cycle too, because a tracker
+  // allocated while the victim was picked at P4 was not yet active to refuse it.
   always_comb begin
-    query_hit_o = 1'b0;
+    query_hit_o = (push_valid_i && (push_i.addr == query_addr_i)) ||
+        (mig_push_valid_i && (mig_push_i.addr == query_addr_i));
     for (int entry = 0; entry < Entries; entry++) begin
       if (!is_free[entry] && (addr_q[entry] == query_addr_i)) begin
         query_hit_o = 1'b1;
