@@ -81,7 +81,10 @@ def unit_jobs(args):
 
 def top_jobs(args):
     jobs = []
-    for row in read_list(os.path.join(ROOT, "dv", "tests", "tests.txt")):
+    rows = []
+    for list_name in ("tests.txt", "protocol.txt"):
+        rows += read_list(os.path.join(ROOT, "dv", "tests", list_name))
+    for row in rows:
         name, build, seed = row[0], row[1], row[2]
         if args.only and not re.search(args.only, name):
             continue
