@@ -84,6 +84,9 @@ class rl_tb_mesh;
       out_take_percent[link] = 100;
       out_credit_percent[link] = 100;
     end
+
+    // Give the data-out link enough credits to cover its credit loop at one beat a cycle
+    out_limit[LinkDout] = 12;
     reset();
   endfunction
 

@@ -950,6 +950,439 @@ task automatic check_error_log(err_kind_e kind, int unsigned domain, line_addr_t
               "logged line address 0x%0h, expected 0x%0h", {high[9:0], low}, addr));
 endtask
 
+// Push a MIGRATE with every field given, release included
+task automatic push_migrate(bit sf, bit release_src, int unsigned domain, int unsigned lchunk,
+                            int unsigned src_chunk, int unsigned src_column, int unsigned dst_chunk,
+                            int unsigned dst_column, output bit error);
+  bit unused;
+  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), unused);
+  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), unused);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(
+            release_src ? CmdMigrateRelease : CmdMigrate, sf, release_src, domain, 0, 0), error);
+endtask
+
+// Wait until a core's queued request has left on the request link
+task automatic wait_sent(int unsigned core);
+  longint unsigned start;
+  start = tb_cycle;
+  while (cores[core].req_q.size() > 0) begin
+    tick(1);
+    if (tb_cycle - start > 5000) fail_now($sformatf("core %0d request never sent", core));
+  end
+endtask
+
+// Read misses of the migrating domain in flight while another domain saturates memory
+task automatic test_window_hold_inflight();
+  core_done_t done;
+  longint unsigned ready;
+  logic [31:0] result;
+  logic [31:0] hold;
+  line_addr_t addr;
+  req_op_e op;
+  bit error;
+  int uid;
+  int unsigned windows;
+  int unsigned length;
+  int unsigned src_column;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 gets two LLC columns of chunk 0, domain 2 a static partition
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  setup_domain(2, 1, 2, 2, 0, std_lchunks);
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  // Slow the memory, then start domain 2's stream of misses
+  memory.latency  = 200;
+  traffic_domains = 2;
+  foreach (cores[core]) begin
+    if (core % 2 == 0) traffic_skip[core] = 1'b1;
+    else cores[core].keep_log = 1'b0;
+  end
+  traffic_mix = MixMiss;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  tick(500);
+  tb_info($sformatf("domain 2 has sent %0d misses", traffic_issued));
+
+  for (int unsigned round = 0; round < 4; round++) begin
+    src_column = round % 2;
+    addr = tb_addr(1, 0, (round * 5) % TbCfg.BlockSets, 40 + round);
+    op = round == 2 ? ReqRdUnique : ReqRdShared;
+
+    // Source and destination first, so the command follows the miss closely
+    reg_write(RegCmdSrc, cmd_block_value(0, src_column, 0), error);
+    reg_write(RegCmdDst, cmd_block_value(0, 1 - src_column, 0), error);
+    windows = mesh.llc_windows.size();
+    request(0, op, addr, uid);
+    wait_sent(0);
+    reg_write(RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 1, 0, 0), error);
+    expect_true(!error, $sformatf("round %0d: MIGRATE pushed", round));
+    wait_result(result);
+    expect_true(result[2:0] == CmdOk, $sformatf("round %0d: status %0d", round, result[2:0]));
+    tick(16);
+
+    // Check the hold time on the observation port and in HOLD
+    expect_true(mesh.llc_windows.size() == windows + 1, $sformatf("round %0d: one LLC window", round
+                ));
+    length = mesh.llc_windows.size() > windows ? mesh.llc_windows[windows] : 0;
+    reg_read(RegHold, hold, error);
+    $display("MEASURE window_hold_inflight_%0d %0d %0d", round, length, SpecLlcWindow);
+    expect_true(length == SpecLlcWindow, $sformatf(
+                "round %0d: window of %0d cycles, expected %0d", round, length, SpecLlcWindow));
+    expect_true(hold[15:0] == SpecLlcWindow, $sformatf(
+                "round %0d: HOLD reads %0d", round, hold[15:0]));
+
+    // Check that the miss spanned the close and still brought its line
+    wait_done(0, uid, done);
+    expect_true(!done.error && done.with_data, $sformatf(
+                "round %0d: %s of the migrating domain completes with data", round, req_str(op)));
+    expect_true(done.start < mesh.llc_closed_from && done.cycle > mesh.llc_closed_from, $sformatf(
+                "round %0d: the miss was in flight when the blocks closed", round));
+    if (cores[0].state_of(addr) == MesiM) do_request(0, ReqWriteback, addr, done);
+    else void'(cores[0].drop(addr));
+  end
+
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  final_check(1);
+  wait_idle(5000);
+endtask
+
+// Read trackers on a full LLC set and write-back trackers on a full filter set
+task automatic test_way_deadlock();
+  core_done_t done;
+  longint unsigned ready;
+  logic [31:0] result;
+  line_addr_t a_lines[4];
+  line_addr_t b_lines[4];
+  int a_uids[4];
+  int b_uids[4];
+  bit error;
+  int unsigned offset;
+  longint unsigned start;
+  longint unsigned longest;
+
+  watchdog_limit = 300000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // LLC blocks S (chunk 0) and D (chunk 1), one filter block for both
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner of S");
+  table_write_ok(TblLlcOwner, 0, 1, 0, owner_value(1'b0, 1), "LLC owner of D");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map of S");
+  table_write_ok(TblLlcMap, 0, 1, 0, map_value(1, 0, 1'b1, 1), "LLC map of D");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblSfMap, 0, 1, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  reg_write(RegBudgetBase + 4, 32'd4, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  offset = 5;
+  for (int unsigned index = 0; index < 4; index++) begin
+    a_lines[index] = tb_addr(1, 1, offset, index + 1);
+    b_lines[index] = tb_addr(1, 0, offset, index + 1);
+  end
+
+  // Fill D's row with A1..A4
+  for (int unsigned index = 0; index < 4; index++) begin
+    do_request(index + 1, ReqRdShared, a_lines[index], done);
+    expect_true(!done.error, $sformatf("A%0d read", index + 1));
+  end
+
+  // Modify B1..B4 in cores, which fills the filter set and pushes A1..A4 out
+  for (int unsigned index = 0; index < 4; index++) begin
+    do_request(index + 5, ReqRdUnique, b_lines[index], done);
+    expect_true(done.state == MesiM, $sformatf("B%0d granted M", index + 1));
+  end
+  wait_idle(5000);
+  for (int unsigned index = 0; index < 4; index++)
+    expect_true(cores[index+1].state_of(a_lines[index]) == MesiI, $sformatf(
+                "A%0d back-invalidated from its core", index + 1));
+
+  // Shrink by moving S into D, where B1..B4 find no free way and are dropped
+  push_migrate(1'b0, 1'b0, 1, 0, 0, 0, 1, 0, error);
+  expect_true(!error, "shrink MIGRATE pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("shrink MIGRATE status %0d", result[2:0]));
+
+  // Read A1..A4 and write back B1..B4 together
+  start = tb_cycle;
+  for (int unsigned index = 0; index < 4; index++) begin
+    request(index + 1, ReqRdShared, a_lines[index], a_uids[index]);
+    request(index + 5, ReqWriteback, b_lines[index], b_uids[index]);
+  end
+  longest = 0;
+  for (int unsigned index = 0; index < 4; index++) begin
+    wait_done(index + 1, a_uids[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("read of A%0d completes", index + 1));
+    if (done.cycle - start > longest) longest = done.cycle - start;
+    wait_done(index + 5, b_uids[index], done);
+    expect_true(!done.error, $sformatf("write-back of B%0d completes", index + 1));
+    if (done.cycle - start > longest) longest = done.cycle - start;
+  end
+  $display("MEASURE way_deadlock_cycles %0d -", longest);
+  wait_idle(5000);
+
+  // Read the written-back lines
+  for (int unsigned index = 0; index < 4; index++) begin
+    do_request(index + 9, ReqRdShared, b_lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("B%0d read back", index + 1));
+  end
+  wait_idle(5000);
+endtask
+
+// Register-port owner writes that meet a write-back allocating in the block
+task automatic test_owner_write_race();
+  core_done_t done;
+  longint unsigned ready;
+  logic [31:0] value;
+  line_addr_t addr;
+  bit error;
+  bit refused;
+  int uid;
+  int unsigned apb_count;
+  int unsigned refusals;
+  int delays[$] = '{-16, -8, -2, 0, 1, 2, 4, 8, 16, 32};
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // One chunk a round: domain 1 owns LLC column 0, and column 1 is the block C.
+  // Every filter column is owned, so the fills below push no filter entry out.
+  foreach (delays[round]) begin
+    table_write_ok(TblLlcOwner, 0, round, 0, owner_value(1'b0, 1), "LLC owner");
+    for (int unsigned column = 0; column < NumColumns; column++)
+    table_write_ok(TblSfOwner, 0, round, column, owner_value(1'b0, 1), "filter owner");
+    table_write_ok(TblLlcMap, 0, round, 0, map_value(round, 0, 1'b1, 1), "LLC map");
+    table_write_ok(TblSfMap, 0, round, 0, map_value(round, 0, 1'b1, 1), "filter map");
+  end
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  refusals = 0;
+  foreach (delays[round]) begin
+    addr = tb_addr(1, round, 3, 1);
+    do_request(0, ReqRdUnique, addr, done);
+    expect_true(done.state == MesiM, $sformatf("round %0d: line modified in core 0", round));
+
+    // Push the line's clean copy out of column 0 with fills of the same set
+    for (int unsigned tag = 2; tag <= 9; tag++) begin
+      do_request(1, ReqRdShared, tb_addr(1, round, 3, tag), done);
+      void'(cores[1].drop(tb_addr(1, round, 3, tag)));
+    end
+    table_write_ok(TblLlcOwner, 0, round, 1, owner_value(1'b0, 1), "empty block C given to A");
+    reg_write(RegTblIndex, tbl_index_value(TblLlcOwner, 0, round, 1), error);
+
+    // Owner write of C to domain 2 placed around the write-back
+    apb_count = apb.done;
+    if (delays[round] < 0) begin
+      apb.push(1'b1, RegTblData, owner_value(1'b0, 2));
+      tick(-delays[round]);
+      request(0, ReqWriteback, addr, uid);
+    end else begin
+      request(0, ReqWriteback, addr, uid);
+      wait_sent(0);
+      tick(delays[round]);
+      apb.push(1'b1, RegTblData, owner_value(1'b0, 2));
+    end
+    while (apb.done == apb_count) begin
+      tick(1);
+      if (apb.wait_cycles >= apb.wait_limit) fail_now("owner write never completed");
+    end
+    refused = apb.slverr;
+    tb_info($sformatf(
+            "round %0d: owner write %0d cycles from the write-back %s",
+            round,
+            delays[round],
+            refused ? "refused" : "taken"
+            ));
+    wait_done(0, uid, done);
+    expect_true(!done.error, $sformatf("round %0d: write-back completes", round));
+    wait_idle(5000);
+
+    // Check that a refused write left C with A, or that C is empty and B can free it
+    table_read(TblLlcOwner, 0, round, 1, value);
+    if (refused) begin
+      refusals++;
+      expect_true(value[6:0] == owner_value(1'b0, 1), $sformatf(
+                  "round %0d: refused owner write left C with A (0x%0h)", round, value));
+    end else begin
+      expect_true(value[6:0] == owner_value(1'b0, 2), $sformatf(
+                  "round %0d: C now B's (0x%0h)", round, value));
+      table_write(TblLlcOwner, 0, round, 1, owner_value(1'b1, 0), error);
+      expect_true(!error, $sformatf("round %0d: C holds no line after the owner change", round));
+    end
+
+    // Read the line back for domain 1
+    do_request(2, ReqRdShared, addr, done);
+    expect_true(!done.error && done.with_data, $sformatf(
+                "round %0d: A reads its written-back line", round));
+  end
+  tb_info($sformatf("%0d of %0d owner writes refused", refusals, delays.size()));
+  wait_idle(5000);
+endtask
+
+// A MIGRATE to another chunk needs the source to be the domain's only column there
+task automatic test_mig_columns_rule();
+  core_done_t done;
+  longint unsigned ready;
+  logic [31:0] result;
+  logic [31:0] hold;
+  logic [31:0] budget;
+  logic [31:0] after;
+  logic [31:0] value;
+  line_addr_t lines[$];
+  bit error;
+  int unsigned windows;
+  int unsigned hits;
+
+  watchdog_limit = 300000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns columns 0 and 1 of chunk 0 and column 0 of chunk 1
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 1, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  reg_write(RegBudgetBase + 4, 32'd8, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fill column 0 and then column 1 of one set with dirty lines
+  for (int unsigned tag = 1; tag <= 8; tag++) begin
+    lines.push_back(tb_addr(1, 0, 7, tag));
+    do_request(0, ReqRdUnique, lines[$], done);
+    do_request(0, ReqWriteback, lines[$], done);
+  end
+  lines.push_back(tb_addr(1, 0, 2, 1));
+  do_request(0, ReqRdUnique, lines[$], done);
+  do_request(0, ReqWriteback, lines[$], done);
+
+  // Move column 0 to chunk 1 while column 1 still holds lines
+  reg_read(RegHold, hold, error);
+  reg_read(RegBudgetBase + 4, budget, error);
+  windows = mesh.llc_windows.size();
+  push_migrate(1'b0, 1'b0, 1, 0, 0, 0, 1, 0, error);
+  expect_true(!error, "MIGRATE pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdErrColumns, $sformatf(
+              "MIGRATE to another chunk with two source columns: status %0d, expected %0d",
+              result[2:0],
+              CmdErrColumns
+              ));
+  tick(16);
+  expect_true(mesh.llc_windows.size() == windows, "the rejected command opened no window");
+  reg_read(RegHold, after, error);
+  expect_true(after == hold, "HOLD unchanged");
+  reg_read(RegBudgetBase + 4, after, error);
+  expect_true(after == budget, $sformatf("budget unchanged (%0d, was %0d)", after, budget));
+  table_read(TblLlcMap, 0, 0, 0, value);
+  expect_true(value[9:0] == map_value(0, 0, 1'b1, 0), $sformatf("map unchanged (0x%0h)", value));
+  table_read(TblLlcOwner, 0, 1, 0, value);
+  expect_true(value[6:0] == owner_value(1'b0, 1), "destination owner unchanged");
+
+  // Read every line, each a hit where it was
+  hits = mesh.hits;
+  foreach (lines[index]) begin
+    do_request(1, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("line %0d readable", index));
+    void'(cores[1].drop(lines[index]));
+  end
+  expect_true(mesh.hits == hits + lines.size(), $sformatf(
+              "%0d of %0d reads hit after the rejected command", mesh.hits - hits, lines.size()));
+
+  // Gather column 1 into column 0 and free it, then move to chunk 1
+  push_migrate(1'b0, 1'b1, 1, 0, 0, 1, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("gathering MIGRATE status %0d", result[2:0]));
+  table_read(TblLlcOwner, 0, 0, 1, value);
+  expect_true(value[6], $sformatf("released column 1 is free (0x%0h)", value));
+  push_migrate(1'b0, 1'b0, 1, 0, 0, 0, 1, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("MIGRATE to chunk 1 status %0d", result[2:0]));
+  table_read(TblLlcMap, 0, 0, 0, value);
+  expect_true(value[9:0] == map_value(1, 0, 1'b1, 0), $sformatf(
+              "map points to chunk 1 (0x%0h)", value));
+  wait_idle(5000);
+
+  // Read every line back with its latest data
+  foreach (lines[index]) begin
+    do_request(2, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("line %0d readable after gathering", index
+                ));
+  end
+  wait_idle(5000);
+endtask
+
+// FLUSH_DOMAIN while the domain's cores keep reading and writing back
+task automatic test_flush_under_traffic();
+  logic [31:0] result;
+  logic [31:0] value;
+  bit error;
+  int unsigned errors_before;
+
+  watchdog_limit = 400000;
+  start_block(2);
+  make_pool(2, 64);
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_mix = MixRandom;
+  traffic_percent = 30;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  tick(3000);
+
+  errors_before = 0;
+  foreach (cores[core]) if (core % 2 == 0) errors_before += cores[core].errors_seen;
+  tb_info($sformatf("flushing domain 1 after %0d requests", traffic_issued));
+  push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  tick(200);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  value = 0;
+  foreach (cores[core]) if (core % 2 == 0) value += cores[core].errors_seen;
+  tb_info($sformatf(
+          "domain 1 got %0d error completions during and after the flush", value - errors_before));
+
+  // Check that the domain has no slot or blocks left
+  table_read(TblCam, 0, 0, 0, value);
+  expect_true(!value[6], $sformatf("CAM entry of domain 1 cleared (0x%0h)", value));
+  table_read(TblLlcOwner, 0, 0, 0, value);
+  expect_true(value[6], $sformatf("LLC block of domain 1 freed (0x%0h)", value));
+  table_read(TblSfOwner, 0, 1, 0, value);
+  expect_true(value[6], $sformatf("filter block of domain 1 freed (0x%0h)", value));
+
+  // Make the domain resident again and read every line back
+  setup_domain(1, 0, 0, 2, 0, std_lchunks);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  final_check(2);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -977,6 +1410,15 @@ task automatic run_test();
     "miss_rate": test_miss_rate();
     "link_booking": test_link_booking();
     "hit_binv_full": test_hit_binv_full();
-    default: fail_now($sformatf("unknown test %s", test_name));
+    "window_hold_inflight": test_window_hold_inflight();
+    "way_deadlock": test_way_deadlock();
+    "owner_write_race": test_owner_write_race();
+    "mig_columns_rule": test_mig_columns_rule();
+    "flush_under_traffic": test_flush_under_traffic();
+    default: begin
+      bit found;
+      run_protocol_test(test_name, found);
+      if (!found) fail_now($sformatf("unknown test %s", test_name));
+    end
   endcase
 endtask

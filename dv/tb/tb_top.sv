@@ -245,6 +245,7 @@ module tb_top;
   `include "rl_tb_hv.svh"
   `include "rl_tb_traffic.svh"
   `include "rl_tb_tests.svh"
+  `include "rl_tb_protocol.svh"
 
   // Reset starts high, so that its first fall resets the block asynchronously
   initial begin
