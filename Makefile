@@ -41,7 +41,7 @@ $(BUILDS:%=elab-%): elab-%:
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
 
 model:
-	$(MAKE) -C dv/murphi BUILD_DIR=$(abspath $(BUILD_DIR))/murphi
+	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD_DIR))/murphi
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -321,6 +321,11 @@ outbound credits, and the mesh stop hands them out after its own reset. A flit
 sent without a credit is a protocol error, and the block's behaviour after one
 is not defined.
 
+The throughput targets assume that the mesh stop hands out at least 11 + d
+data-out credits, where d is the number of cycles from a beat leaving the
+block to its credit coming back. A read holds two credits from its issue
+until its beats leave, so fewer credits cap the read rate below the link's.
+
 The mesh stop must return outbound credits without waiting for the block to
 accept a request. In the same way, a core must sink snoops, completions and
 data without waiting for its own requests to complete. The block relies on

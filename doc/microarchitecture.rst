@@ -172,7 +172,9 @@ to the write queue), and no write at all for a pass whose status is
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
 credits at issue (``books_data``). The home never issues two booked operations
-in adjacent cycles. The pipeline raises ``unbook`` at P4 when the action has
+in adjacent cycles. A cycle in which a read could book goes only to a booking
+pass or to the back-invalidation buffer, because the cycle after a booking is
+always open to the other passes. The pipeline raises ``unbook`` at P4 when the action has
 no ``data_read_core``.
 
 Migration slot

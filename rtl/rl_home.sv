@@ -307,10 +307,26 @@ module rl_home
   logic                    issue_any;
   logic [TrackerWidth-1:0] issue_index;
 
-  // Hold back a booking pass without two free data credits, or right after another booking
+  logic                    reads_waiting;
+  logic                    booking_open;
+
+  // Find a booking pass that waits to issue
+  always_comb begin
+    reads_waiting = 1'b0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (issue_req[t] && issue_op[t].books_data) reads_waiting = 1'b1;
+    end
+  end
+
+  assign booking_open = reads_waiting && can_book_i && !booked_last;
+
+  // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
+  // free data credits and no booking in the cycle before, so a cycle spent on another pass
+  // would leave the waiting read with a closed cycle next.
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_allowed[t] = issue_req[t] && (!issue_op[t].books_data || (can_book_i && !booked_last));
+      issue_allowed[t] = issue_req[t] &&
+          (issue_op[t].books_data ? (can_book_i && !booked_last) : !booking_open);
     end
   end
 
@@ -667,6 +683,11 @@ module rl_home
   else $error("rl_home: bookings in adjacent cycles");
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |-> can_book_i)
   else $error("rl_home: booking without data credits");
+
+  // Spend a cycle open to bookings on a booking pass or the back-invalidation buffer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt != '0)
+                   |-> op_o.books_data)
+  else $error("rl_home: other pass issued while a booking could issue");
 
   // Address responses and data only to active trackers
   assert property (@(posedge clk_i) disable iff (!rst_ni)
