@@ -118,28 +118,14 @@ module rl_data_array
     end
   end
 
-  // Choose the oldest entry to drain
+  // Oldest entry to drain, picked a cycle ahead
   logic [EntryWidth-1:0] drain_entry;
   logic                  drain_any;
-  age_t                  drain_age;
-
-  always_comb begin
-    drain_entry = '0;
-    drain_any   = 1'b0;
-    drain_age   = '0;
-    for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
-      if (entry_valid_q[entry] && (!drain_any || queue_q[entry].age > drain_age)) begin
-        drain_entry = EntryWidth'(entry);
-        drain_any   = 1'b1;
-        drain_age   = queue_q[entry].age;
-      end
-    end
-  end
 
   // Arbitrate the RAM port
-  logic wr_direct;
-  logic wr_push;
-  logic drain;
+  logic                  wr_direct;
+  logic                  wr_push;
+  logic                  drain;
 
   assign wr_direct = wr_valid_i && !wr_queue_i;
   assign wr_push   = wr_valid_i && wr_queue_i;
@@ -371,6 +357,60 @@ module rl_data_array
     end
   end
 
+  // Pick the next oldest entry from the state after this cycle's updates
+  // A new entry has age zero and every survivor is older, so the pushes only decide the pick
+  // when no entry survives. This keeps the wide pushes and the scrub check off the age compare.
+  logic [Cfg.WqEntries-1:0] entry_survives;
+  logic [   EntryWidth-1:0] survivor_entry;
+  logic                     survivor_any;
+  age_t                     survivor_age;
+  logic [   EntryWidth-1:0] next_drain_entry;
+  logic                     next_drain_any;
+
+  for (genvar entry = 0; entry < Cfg.WqEntries; entry++) begin : g_survive
+    assign entry_survives[entry] = entry_valid_q[entry]
+        && !((drain && drain_entry == EntryWidth'(entry)) || (wr_valid_i && wr_match[entry])
+        || (rd_valid_i && rd_take_i && rd_match[entry]));
+  end
+
+  always_comb begin
+    age_t age_next;
+    survivor_entry = '0;
+    survivor_any   = 1'b0;
+    survivor_age   = '0;
+    for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
+      age_next = (queue_q[entry].age != age_t'(Cfg.WqAgeLimit)) ? queue_q[entry].age + 1'b1
+          : queue_q[entry].age;
+      if (entry_survives[entry] && (!survivor_any || age_next > survivor_age)) begin
+        survivor_entry = EntryWidth'(entry);
+        survivor_any   = 1'b1;
+        survivor_age   = age_next;
+      end
+    end
+  end
+
+  always_comb begin
+    next_drain_any   = survivor_any || wr_push || scrub_push;
+    next_drain_entry = survivor_entry;
+    if (!survivor_any) begin
+      if (wr_push && !(scrub_push && scrub_entry < push_entry)) begin
+        next_drain_entry = push_entry;
+      end else begin
+        next_drain_entry = scrub_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_entry <= '0;
+      drain_any   <= 1'b0;
+    end else begin
+      drain_entry <= next_drain_entry;
+      drain_any   <= next_drain_any;
+    end
+  end
+
   // Ask for an empty slot when an entry has waited too long
   logic [2:0] holdoff_q;
   logic       aged;
@@ -412,6 +452,17 @@ module rl_data_array
 `ifndef SYNTHESIS
   // The reset only disables these assertions, so its synchronous use is intended
   // verilator lint_off SYNCASYNCNET
+
+  // The registered pick names a queued entry, none older
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_any == (entry_valid_q != '0))
+  else $error("rl_data_array: drain pick out of step with the queue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_any |-> entry_valid_q[drain_entry])
+  else $error("rl_data_array: drain pick of a free entry %0d", drain_entry);
+  for (genvar entry = 0; entry < Cfg.WqEntries; entry++) begin : g_oldest_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid_q[entry] |-> queue_q[entry].age <= queue_q[drain_entry].age)
+    else $error("rl_data_array: entry %0d older than the drain pick", entry);
+  end
 
   // One RAM access a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_valid_i && wr_direct))

@@ -156,6 +156,11 @@ module rl_regs
   logic        [     ApbDataWidth-1:0]                    wdata;
 
   // Decoded access
+  reg_e                                                   setup_decoded;
+  logic        [      DomainWidth-1:0]                    setup_domain;
+  logic        [                  3:0]                    setup_kind;
+  logic        [                  1:0]                    setup_word;
+  logic        [CounterIndexWidth-1:0]                    setup_counter;
   reg_e                                                   decoded;
   logic        [      DomainWidth-1:0]                    reg_domain;
   logic        [                  3:0]                    reg_kind;
@@ -230,68 +235,85 @@ module rl_regs
   assign err_logged_all = ErrIndexes'(err_logged);
   assign err_first_all = (ErrIndexes * $bits(err_event_t))'(err_first);
 
-  // Decode the offset
+  // Decode the offset in the setup phase
   // Only the index bits of the distance into a register array are read
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     logic [ApbAddrWidth-1:0] relative;
-    decoded     = RegNone;
-    reg_domain  = '0;
-    reg_kind    = '0;
-    reg_word    = '0;
-    reg_counter = '0;
-    relative    = '0;
+    setup_decoded = RegNone;
+    setup_domain  = '0;
+    setup_kind    = '0;
+    setup_word    = '0;
+    setup_counter = '0;
+    relative      = '0;
     unique case (offset)
-      OffId:           decoded = RegId;
-      OffCfgSets:      decoded = RegCfgSets;
-      OffCfgWays:      decoded = RegCfgWays;
-      OffCfgDomains:   decoded = RegCfgDomains;
-      OffCfgWindow:    decoded = RegCfgWindow;
-      OffCfgBuffers:   decoded = RegCfgBuffers;
-      OffStatus:       decoded = RegStatus;
-      OffHold:         decoded = RegHold;
-      OffIrqStatus:    decoded = RegIrqStatus;
-      OffIrqEnable:    decoded = RegIrqEnable;
-      OffTblIndex:     decoded = RegTblIndex;
-      OffTblData:      decoded = RegTblData;
-      OffCmdCtrl:      decoded = RegCmdCtrl;
-      OffCmdSrc:       decoded = RegCmdSrc;
-      OffCmdDst:       decoded = RegCmdDst;
-      OffCmdStatus:    decoded = RegCmdStatus;
-      OffCmdResult:    decoded = RegCmdResult;
-      OffProfCtrl:     decoded = RegProfCtrl;
-      OffProfInterval: decoded = RegProfInterval;
-      OffProfStatus:   decoded = RegProfStatus;
-      OffErrMask:      decoded = RegErrMask;
+      OffId:           setup_decoded = RegId;
+      OffCfgSets:      setup_decoded = RegCfgSets;
+      OffCfgWays:      setup_decoded = RegCfgWays;
+      OffCfgDomains:   setup_decoded = RegCfgDomains;
+      OffCfgWindow:    setup_decoded = RegCfgWindow;
+      OffCfgBuffers:   setup_decoded = RegCfgBuffers;
+      OffStatus:       setup_decoded = RegStatus;
+      OffHold:         setup_decoded = RegHold;
+      OffIrqStatus:    setup_decoded = RegIrqStatus;
+      OffIrqEnable:    setup_decoded = RegIrqEnable;
+      OffTblIndex:     setup_decoded = RegTblIndex;
+      OffTblData:      setup_decoded = RegTblData;
+      OffCmdCtrl:      setup_decoded = RegCmdCtrl;
+      OffCmdSrc:       setup_decoded = RegCmdSrc;
+      OffCmdDst:       setup_decoded = RegCmdDst;
+      OffCmdStatus:    setup_decoded = RegCmdStatus;
+      OffCmdResult:    setup_decoded = RegCmdResult;
+      OffProfCtrl:     setup_decoded = RegProfCtrl;
+      OffProfInterval: setup_decoded = RegProfInterval;
+      OffProfStatus:   setup_decoded = RegProfStatus;
+      OffErrMask:      setup_decoded = RegErrMask;
       default: begin
         if ((offset >= OffErrBase) && (offset < OffErrBase + ApbAddrWidth'(ErrStride * NumErrKinds))) begin
           relative = offset - OffErrBase;
-          decoded  = RegErr;
-          reg_kind = relative[7:4];
-          reg_word = relative[3:2];
+          setup_decoded = RegErr;
+          setup_kind = relative[7:4];
+          setup_word = relative[3:2];
         end else if ((offset >= OffBudgetBase) &&
                      (offset < OffBudgetBase + ApbAddrWidth'(4 * Cfg.NumDomains))) begin
-          relative   = offset - OffBudgetBase;
-          decoded    = RegBudget;
-          reg_domain = relative[DomainWidth+1:2];
+          relative = offset - OffBudgetBase;
+          setup_decoded = RegBudget;
+          setup_domain = relative[DomainWidth+1:2];
         end else if ((offset >= OffReserveBase) &&
                      (offset < OffReserveBase + ApbAddrWidth'(4 * Cfg.NumDomains))) begin
-          relative   = offset - OffReserveBase;
-          decoded    = RegReserve;
-          reg_domain = relative[DomainWidth+1:2];
+          relative = offset - OffReserveBase;
+          setup_decoded = RegReserve;
+          setup_domain = relative[DomainWidth+1:2];
         end else if ((offset >= OffSnapBase) &&
                      (offset < OffSnapBase + ApbAddrWidth'(SnapStride * Cfg.NumDomains))) begin
-          relative    = offset - OffSnapBase;
-          reg_domain  = relative[DomainWidth+5:6];
-          reg_counter = relative[5:2];
-          if (int'(reg_counter) < NumCounters) begin
-            decoded = RegSnap;
+          relative      = offset - OffSnapBase;
+          setup_domain  = relative[DomainWidth+5:6];
+          setup_counter = relative[5:2];
+          if (int'(setup_counter) < NumCounters) begin
+            setup_decoded = RegSnap;
           end
         end
       end
     endcase
   end
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold the decode for the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded     <= RegNone;
+      reg_domain  <= '0;
+      reg_kind    <= '0;
+      reg_word    <= '0;
+      reg_counter <= '0;
+    end else if (apb_req_i.psel && !apb_req_i.penable) begin
+      decoded     <= setup_decoded;
+      reg_domain  <= setup_domain;
+      reg_kind    <= setup_kind;
+      reg_word    <= setup_word;
+      reg_counter <= setup_counter;
+    end
+  end
 
   // Check a reservation write against the tracker count
   logic [ReserveSumWidth-1:0] reserve_new_sum;

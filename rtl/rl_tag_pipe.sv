@@ -363,7 +363,9 @@ module rl_tag_pipe
 
   assign p4_allow = p4_op.valid && writes_allowed(action.status);
   assign unbook_o = p4_op.valid && p4_op.books_data && !action.data_read_core;
-  assign lbuf_rd_en_o = p4_allow && action.data_write;
+  // Read the line buffer for every pass that carries data, before the action is known, to keep
+  // the read address off the lookup and decode path. A pass that writes nothing drops the data.
+  assign lbuf_rd_en_o = p4_op.valid && (p4_op.data_src != DataSrcNone);
   assign lbuf_rd_id_o = p4_op.id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -583,8 +585,9 @@ module rl_tag_pipe
   else $error("rl_tag_pipe: filter row read without a row");
 
   // A data write reads its line at P4
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lbuf_rd_en_o |=> data_write)
-  else $error("rl_tag_pipe: line-buffer read without a data write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_allow && action.data_write |-> lbuf_rd_en_o)
+  else $error("rl_tag_pipe: data write without a line-buffer read");
   // verilator lint_on SYNCASYNCNET
 `endif
 
