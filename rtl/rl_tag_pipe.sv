@@ -543,7 +543,8 @@ module rl_tag_pipe
     prof_event_o.miss   = p5_action.count_miss;
   end
 
-  assign commit_o = p5_mig.valid && p5_mig.kind == MigCommit;
+  // Wake passes turned back by a closed block whenever a slot operation reopens blocks
+  assign commit_o = p5_mig.valid && (p5_mig.kind inside {MigCommit, MigOpen, MigOwnerWrite});
 
   // Rows for the migration engine at P4
   assign mig_row_valid_o = p4_mig.valid && p4_mig.kind == MigRowRead;

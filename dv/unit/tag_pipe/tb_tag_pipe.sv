@@ -74,6 +74,8 @@ module tb_tag_pipe;
   mig_line_t                       mig_line_out;
   tbl_rsp_t                        tbl_rsp;
   logic                            commit;
+  bit                              reopen_seen = 1'b0;
+  int unsigned                     reopen_cycle;
   owner_entry_t [  MaxColumns-1:0] owner_query_row;
   cam_entry_t   [Cfg.NumSlots-1:0] cam_entries;
   logic                            llc_blocks_closed;
@@ -314,7 +316,8 @@ module tb_tag_pipe;
           "back-invalidation push without its pass");
       check(!err_sf.valid, "unexpected filter error event");
       check(!err_data.valid, "unexpected data error event");
-      check(!commit, "unexpected commit");
+      check(!commit || (reopen_seen && cycle == reopen_cycle + 5), "unexpected commit");
+      check(commit || !(reopen_seen && cycle == reopen_cycle + 5), "missing reopen pulse");
     end
 
     // Every line must arrive exactly when a read hit expects it
@@ -349,6 +352,10 @@ module tb_tag_pipe;
     if (frame_count == 3'd7 && mig_queue.size() != 0) begin
       mig_op = mig_queue.pop_front();
       mig_cycle = cycle;
+      if (mig_op.kind inside {MigCommit, MigOpen, MigOwnerWrite}) begin
+        reopen_seen  = 1'b1;
+        reopen_cycle = cycle;
+      end
       if (mig_op.kind == MigMoveWrite) begin
         mig_line_in = mig_line_next;
       end
