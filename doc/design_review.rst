@@ -40,7 +40,7 @@ Findings
        map changes only at a commit, because register-port map writes need
        the slot's CAM entry to be invalid.
      - ``mig_columns_rule`` (the rejected command changes nothing, and after
-       gathering every line stays readable), not yet written. Formal
+       gathering every line stays readable), passes. Formal
        conservation proof, not yet written.
    * - 2
      - Domain B's filter misses keep the shared back-invalidation entries
@@ -120,7 +120,9 @@ Findings
        trackers, back-invalidates its filter entries, sweeps its LLC blocks,
        and only then frees the blocks and clears the CAM entry.
      - ``flush_under_traffic`` (the domain's cores keep reading and writing
-       back during the flush), not yet written
+       back during the flush), fails: the flush waits for the domain to have
+       no active tracker, which its own refused requests never allow. Listed
+       as a known issue.
    * - 9
      - A double-bit error in the filter entry of a modified line makes the
        entry look invalid. Another core gets stale data with grant E, and the
@@ -146,9 +148,9 @@ Findings
        Passes that meet a closed block are issued again after the commit.
      - ``window_hold`` (hold time on the observation port for empty, clean,
        dirty and destination-full blocks and under another domain's
-       saturating traffic), written but not yet in ``dv/tests/tests.txt``. A
-       case with a read miss of the migrating domain in flight is still to be
-       added. Formal constant-window proof, not yet written.
+       saturating traffic), passes. ``window_hold_inflight`` (a read miss of
+       the migrating domain in flight while another domain streams misses)
+       passes. Formal constant-window proof, not yet written.
    * - 11
      - Reads wait for filter ways and write-backs wait for LLC ways. When the
        LLC ways of a set all hold lines with active read trackers and the
@@ -161,7 +163,7 @@ Findings
        LLC way. A later filter-only pass accepts an LLC miss.
      - ``way_deadlock`` (one set's LLC and filter ways filled with lines
        under active trackers of both kinds, and every request completes),
-       not yet written. Pipeline protocol model (``make model``).
+       passes. Pipeline protocol model (``make model``).
    * - 12
      - An owner write checks that the block is empty while an older miss of
        the block's owner is still being allocated in the pipeline. The check
@@ -173,8 +175,8 @@ Findings
        owner or refuses with PSLVERR. The occupancy bit is set by the tag
        write of the allocating pass.
      - ``owner_write_race`` (owner writes placed in every cycle around a
-       fill into the block: each is refused or leaves the block empty), not
-       yet written. Formal exclusive-ownership proof, not yet written.
+       fill into the block: each is refused or leaves the block empty),
+       passes. Formal exclusive-ownership proof, not yet written.
    * - 13
      - A migration moves the lines of a block that holds an uncorrectable tag,
        and the mark kept in that way is lost with the way. A later read of the
@@ -224,7 +226,8 @@ These were also fixed in the plan. Each is covered as shown.
        an access to the migrating domain's tables waits for the commit.
      - ``regs_during_window``, not yet written
    * - Every command check is made before any block closes.
-     - ``mig_columns_rule`` and ``cmd_nonresident_reject``, not yet written
+     - ``mig_columns_rule`` passes. ``cmd_nonresident_reject``, not yet
+       written
    * - The window constant includes the alignment to the migration slot.
      - ``window_hold``
    * - The specification states what each link does across a reset of the
@@ -237,4 +240,5 @@ These were also fixed in the plan. Each is covered as shown.
        listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
-     - timing report of the first synthesis run (``make synth``), not yet run
+     - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
+       paths are among the failing ones. Listed as a known issue.

@@ -228,7 +228,7 @@ the unchanged copy passed every named test.
      - ``flip-constant``
      - ``unit/home``
      - yes
-     - survived
+     - killed (second run)
    * - m03
      - migrate
      - control
@@ -426,28 +426,30 @@ the unchanged copy passed every named test.
      - no
      - survived
 
-Of the eleven CI rows, eight were killed and three survived (m02, m12 and
-m16), so ``make mutants`` fails until each of them has a new test, a proof
-or a waiver. Of the nineteen rows outside CI, seven were killed and twelve
-survived. Those twelve are reported here, and none of them blocks CI until
-its unit joins ``dv/mutants/ci.txt``.
+In the first run, eight of the eleven CI rows were killed and three survived
+(m02, m12 and m16). Of the nineteen rows outside CI, seven were killed and
+twelve survived. Those twelve are reported here, and none of them blocks CI
+until its unit joins ``dv/mutants/ci.txt``.
 
-The three CI survivors are these.
+The three CI survivors were handled as follows.
 
 * m02 ties the home engine's response ready (``rsp_ready_o``) low. The home
-  testbench drives responses without looking at the ready, so it cannot see
-  the fault. The fault is not equivalent, because a port that honors the
-  handshake would never deliver a response.
+  testbench drove responses without looking at the ready. It now holds a
+  response until it is taken, and in the second run of the CI rows the
+  fault hangs the test, which its cycle watchdog ends, so m02 is killed.
 * m12 lets the reservation logic apply a pending change when none is
-  pending. With nothing pending, the held change is domain 0's current value,
-  so applying it again does nothing. The case found by reading the code is a
-  second change to domain 0's reservation that arrives while the first is
-  being applied, which then takes effect one cycle early. eqy (partition strategy with SymbiYosys, depth 8) did not prove
-  the changed net equivalent, and the outputs were not proved either way.
+  pending. With nothing pending, the held change is the value already
+  applied, so applying it again does nothing. The one difference found by
+  reading the code is that a second change to domain 0's reservation that
+  arrives while the first is being applied takes effect one cycle early, and
+  the specification gives no cycle at which a reservation write takes
+  effect. eqy (partition strategy, depth 8) did not decide it. m12 is waived
+  with that reason.
 * m16 gives the round-robin arbiter an all-ones index when nothing is
-  granted. In the home engine, the uses of the check, issue, snoop,
-  completion, memory-read, output and retire indexes were read, and each is
-  qualified by its arbiter's valid. The operation output alone carries the
-  wrong value, and only while it is not valid. No proof of this was run.
+  granted. Every use of the arbiters' indexes in the home engine was read,
+  and each is qualified by its arbiter's valid. No proof was run. m16 is
+  waived with that reason.
 
-No row is waived yet, and ``dv/mutants/waivers.txt`` is empty.
+``dv/mutants/waivers.txt`` holds the two waivers. The second run of the CI
+rows, by ``make mutants``, killed nine and found the two waived rows
+surviving, so the target passes.
