@@ -728,9 +728,11 @@ line until it has sent WB_DONE. Because of this, the block never sends a snoop
 of a line to a core while a grant of that line to that core is on its way, and
 a core has at most one snoop of a line outstanding from any one home agent.
 
-A back-invalidation entry whose line has an active tracker sends its BACK_INV
-snoops only after that tracker has finished, so a BACK_INV never overtakes a
-grant of the same line.
+A back-invalidation entry whose line has an active tracker that has made its
+first pass sends its BACK_INV snoops only after that tracker has finished, so
+a BACK_INV never overtakes a grant of the same line. A tracker that has not
+made its first pass waits behind the entry instead, because waiting for it
+would deadlock.
 
 Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~

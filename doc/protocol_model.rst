@@ -1,114 +1,453 @@
 Protocol models
 ===============
 
-The coherence protocol of the slice is checked by two Murphi models in
-``dv/murphi/``. Each model is compiled by ``rumur`` and runs to a verdict.
-You run both with::
+Two Murphi models check the home's coherence protocol before its RTL is
+written. The message model (``dv/murphi/rl_protocol.m``) covers cores, mesh
+links and the home's MESI flows for one line. The pipeline model
+(``dv/murphi/rl_pipeline.m``) covers the tag pipeline cycle by cycle, from P0
+to P5, with the rows that it reads at P2 and writes at P5. Both are checked
+exhaustively by the rumur model checker at the smallest sizes at which
+requests collide. What the models found is written below as rules, and each
+counterexample has a directed-test description in ``dv/tests/cases/protocol``.
 
-   make model
+Running the models
+------------------
 
-The target installs the Debian package ``rumur`` if it is missing, compiles the
-generated C with ``-O2 -mcx16`` and fails if a model reports an error, gives no
-verdict or runs past its time limit. It is not part of continuous integration.
+Run ``make model`` from the top, or ``make -C dv/murphi``. The makefile
+installs the Debian package ``rumur`` if it is missing, generates each
+verifier in ``build/murphi`` (set ``BUILD`` to move it), compiles it with
+``-O2 -mcx16`` and runs it. Each run prints its state count, its wall time
+and rumur's verdict. The target fails if a verifier finds an error, gives no
+verdict, or runs past ``RUN_TIMEOUT`` seconds (900 by default). The full log,
+with the error trace of a failure, is in ``build/murphi/<model>.log``.
+
+The pipeline model runs twice. ``rl_pipeline`` has two lines of a set and one
+migration. ``rl_pipeline_three`` is the same file with three lines and no
+migration, made by the makefile from two constants.
+
+.. list-table:: Results of ``make model``, 8 threads, machine shared with other jobs
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Check time
+     - Result
+   * - ``rl_protocol``
+     - 4,100,332
+     - 18,257,584
+     - 148 s
+     - no error
+   * - ``rl_pipeline``
+     - 7,663,376
+     - 19,589,110
+     - 58 s
+     - no error
+   * - ``rl_pipeline_three``
+     - 7,041,567
+     - 21,496,660
+     - 80 s
+     - no error
+
+The whole target took 6 min 25 s from an empty build folder, including code
+generation and compilation, and used 19 CPU minutes. A second run took 167 s,
+59 s and 82 s, because check times follow the machine's load. Most of the
+message model's time goes on its liveness proof, which rumur runs on one
+thread. The models were not timed on a machine with fewer cores.
 
 Message model
 -------------
 
-``rl_protocol.m`` contains two cores, one line and two data values. Each core
-has a private cache in MESI, a write-back buffer of two entries and silent
-eviction of clean lines. The home has the LLC state of the line (valid, dirty,
-value), the filter entry (shared or exclusive, with a sharer vector), one
-tracker per request with per-line order, a back-invalidation entry and a
-migration that closes the line's block, turns passes back and replays them
-after the commit. The mesh links are modelled as one slot for each message
-kind between each core and the home, so a message of one kind cannot overtake
-another of the same kind, and messages of different links can overtake each
-other. A message that a state does not expect is an error.
+The message model has two cores and one line, because every race that the
+plan describes meets on one address. Other lines appear only through what
+they do to this one: their allocations may pick this line's LLC way or filter
+entry as a victim at any time.
 
-The model checks three invariants and one liveness property:
+.. list-table:: Contents
+   :header-rows: 1
+
+   * - Part
+     - Modelled as
+   * - private cache
+     - MESI state and a data value per core, with silent drop of S and E, a
+       store in E or M, and eviction of M through WRITEBACK
+   * - write-back buffer
+     - one entry per core, held until WB_DONE, answering snoops
+   * - LLC
+     - valid, dirty and a value, not inclusive, with victims at any time
+   * - snoop filter
+     - invalid, shared or exclusive with a sharer vector, with victims at any
+       time pushed to the back-invalidation buffer
+   * - home
+     - one tracker for the line, a queue of waiting requests in arrival order,
+       a back-invalidation entry, and every pass of the interface
+       specification's coherence tables
+   * - memory
+     - a value, behind an ordered queue of writes (the write-back buffer with
+       two entries and the eviction buffer). A read waits while the queue
+       holds a write of the line.
+   * - migration
+     - the line's blocks close with no drain, the window moves the LLC line or
+       filter entry or displaces it, then the commit opens the blocks. Every
+       pass waits while the blocks are closed, except a fill, which goes only
+       to the requester.
+
+A data value is 0 or 1, and every store flips it. A copy that is one store
+behind always differs from the latest value, so a stale copy shows on the
+paths that have a single store in between.
+
+Links and ordering
+~~~~~~~~~~~~~~~~~~
+
+The architecture plan (Rurutu-LLC architecture, External interfaces) gives
+six separate links with credits and promises no order within a link or
+between links. The home's own rule that a tracker holds its line until
+CompAck exists because a snoop can overtake a grant on another link. The
+model therefore treats every link as an unordered network: any message in
+flight can be delivered next. Each link holds at most one message per core,
+line and home agent (tracker or back-invalidation entry). Sending into a full
+slot is an error, and no run reached one.
+
+.. list-table:: Links
+   :header-rows: 1
+
+   * - Link
+     - Messages
+     - Order in the model
+   * - request in
+     - RD_SHARED, RD_UNIQUE, UPGRADE, WRITEBACK
+     - unordered
+   * - snoop out
+     - SNP_SHARED, SNP_INV from a tracker, BACK_INV from an entry
+     - unordered, one slot per agent
+   * - completion out
+     - dataless grant, WB_PULL, WB_DONE, ERROR
+     - unordered
+   * - completion in
+     - NO_COPY, SHARED, DATA with ``keep_shared``, COMP_ACK
+     - unordered, one slot per agent and one for COMP_ACK
+   * - data in
+     - write-back data, snoop data
+     - unordered, one slot per agent, may arrive before its DATA response
+   * - data out
+     - read grants with their state and data
+     - unordered
+
+Every message is received by a rule that checks that the receiver's state
+expects it. An unexpected message is an error with its own text, for example
+a dataless grant to a core with no copy or a CompAck to a tracker that sent
+no grant.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Meaning
-   * - single writer, multiple readers
-     - at most one core holds the line in E or M, and then no other core holds it
-   * - filter covers every private copy
-     - every core that holds the line is a sharer in the filter entry
-   * - every private copy holds the latest value
-     - a core that holds the line holds the value last written
-   * - every request completes
-     - every request is eventually answered
+     - Check
+   * - ownership
+     - invariant: a core in E or M excludes every other copy
+   * - filter coverage
+     - invariant: every private copy is listed in the filter, in a
+       back-invalidation entry still to be answered, in a pending snoop, or
+       in a deferred filter update of its own tracker
+   * - data
+     - invariant: every private copy holds the latest stored value
+   * - order
+     - a snoop sent to a core while a grant of the line to that core is in
+       flight is an error
+   * - deadlock
+     - liveness: from every state, a state with no request, tracker or entry
+       outstanding can be reached. Rumur's stutter check also runs.
+
+Left out
+~~~~~~~~
+
+A second line, tracker reservations and the shared pool, credits, domains
+and translation, FLUSH_DOMAIN, ECC and poison, reset, and the timing of the
+window. The message model's only error completion is an ERROR answer to a read
+at its first pass, which changes no state. The deferred filter update of a
+read hit is a choice at the first pass of a filter miss. The liveness check
+asks only that completion can be reached, with no fairness, so a run that
+only starves one request is not reported.
 
 Pipeline model
 --------------
 
-``rl_pipeline.m`` contains two lines, two LLC ways, one filter way, a request
-queue of two entries, one back-invalidation entry and a bypass of depth three,
-with the stages P0 to P5 cycle by cycle, the 8-slot frame with its migration
-slot and at most one migration. Passes read the tables at P2 and write them at
-P5, with the bypass from older writes. It checks that a line sits in at most
-one way, that outside a window every line sits in its mapped set, that every
-LLC line holds the latest value and a clean one matches memory, that a filter
-entry is never duplicated, that the filter covers every private copy, and
-that a pass turned back by a closed block always has a commit coming.
+The pipeline model follows the microarchitecture's stage contract
+(Microarchitecture, Tag pipeline stage contract and Migration slot) one
+clock at a time. A frame has eight slots, and slot 7 always belongs to the
+migration engine.
 
-Results
--------
-
-.. list-table::
+.. list-table:: Stages
    :header-rows: 1
 
-   * - Model
-     - States
-     - Rules fired
-     - Time
-     - Verdict
-   * - ``rl_protocol.m``
-     - 4,178,668
-     - 18,621,424
-     - 247 s
-     - no error found
-   * - ``rl_pipeline.m``
-     - 7,663,376
-     - 19,589,110
-     - 97 s
-     - no error found
+   * - Stage
+     - Work in the model
+   * - P0
+     - a ready tracker or back-invalidation entry issues a pass, or the slot
+       stays empty. Two passes that book data-out cycles never issue back to
+       back.
+   * - P1
+     - chunk map read. In slot 7 the close and the commit change the map and
+       the closed blocks, seen from the next cycle.
+   * - P2
+     - tag and filter rows and the closed blocks read. A row written at P5 in
+       the same cycle reads old.
+   * - P3, P4
+     - bypass from the three older passes, compare, busy-way mask, victim
+       pick, back-invalidation and write-queue availability, action decode
+   * - P5
+     - tag and filter writes, one data RAM access or a write-queue push, a
+       write-queue drain when the port is free, back-invalidation push, result
+       to the tracker
 
-The figures are from the last run of ``make model`` on an 8-core machine.
+The rows are one LLC set of two ways in each of two blocks (source and
+destination of a migration), each with a foreign clean line in way 0, and one
+filter set of one way. The data array, a write queue of two entries, one
+back-invalidation entry and memory complete the state. The passes are a read
+(first pass of a read), a fill, a write-back data pass, a filter update, a
+back-invalidation data pass and the migration operations (close, source row
+read, destination row read, move read and move write for each way, commit).
+A read hit may queue a corrected write-back. While the blocks are closed, an
+idle P5 may leave the write queue undrained, as another domain's passes would.
 
-Rules the models rely on
-------------------------
+Data is tracked as current or stale per copy, and each data RAM cell records
+whose line it holds, so a cell of the wrong line is never taken as current.
 
-The models assume these rules, which the interface specification states and
-the RTL follows:
+Properties
+~~~~~~~~~~
 
-* A tracker holds its line until the requester's CompAck, so a later snoop or
-  back-invalidation of that core never overtakes its grant.
-* A back-invalidation entry sends its BACK_INV only when no active tracker
-  holds the line, and a filter entry whose line has an active tracker is
-  never chosen as a victim.
-* A new request whose line has a back-invalidation entry, or a push of one in
-  the same cycle, waits behind it.
-* A core with a pending write-back answers a snoop from its write-back buffer
-  and then holds no copy. Its later write-back is pulled and discarded.
-* An UPGRADE from a core that is no longer a sharer is handled as RD_UNIQUE.
-* A fill whose block is closed sends its data to the requester only.
+Each invariant holds after every cycle. A line sits in at most one way, and
+outside a window only in its mapped set. Every LLC line and its queued write
+hold the current data, and a clean line matches memory. A filter entry is never
+duplicated, and every private copy is covered as in the message model. A read
+hit, a dirty victim, a moved line and a memory read must all return current
+data. A queued write must land on a way that still holds its line, and a victim
+read must find no queued write. A pass that sleeps on a closed block must have
+a commit still to come.
+
+Left out
+~~~~~~~~
+
+Cores, snoops and messages, which the message model checks. A private copy is
+one bit per line. The pipeline model has no liveness property, because rumur's
+proof took too long at this size, and the stutter check never fires because
+every cycle advances the slot counter. Progress is checked only as the
+invariant on sleeping passes. Also left out are the filter window, MIGRATE
+with release, owner writes from the register port (settled decision 3),
+uncorrectable marks (settled decision 4), initialization, the write queue's
+age limit and bubble, and the first pass of a WRITEBACK, which is merged into
+its data pass. PLRU and LFSR become a free choice of victim. Memory answers a
+miss at once, and a fill issues any number of cycles later. The two-line run
+has at most two home passes in flight, and three passes collide only with the
+migration operation in slot 7. The three-line run has no migration.
+
+Rules
+-----
+
+The models settle these rules. The specification states them, and the RTL
+follows them.
+
+#. The home relies on no order within a mesh link or between links.
+#. Per-address order is the order in which operations take a line's filter
+   state. A back-invalidation entry whose line has a tracker that has made
+   its first pass sends its BACK_INV snoops only after that tracker has
+   retired. A tracker that has not yet made its first pass waits behind the
+   entry. An entry must never wait for a tracker that has not made its first
+   pass, because that deadlocks (case 3).
+#. At P4 a first pass (RD_SHARED, RD_UNIQUE, UPGRADE or WRITEBACK) whose line
+   is in the back-invalidation buffer, or is being pushed into it by the pass
+   at P5, is turned back. It is replayed when the entry frees.
+#. A filter way is never protected by an active tracker. Rule 2 orders its
+   back-invalidation behind the tracker.
+#. The requester's own bit in a filter entry never counts as another holder.
+#. A core never drops a line silently while it has a request outstanding for
+   that line.
+#. A write-back buffer answers the first snoop of its line with DATA and
+   ``keep_shared`` 0, and every later snoop with NO_COPY. It still answers
+   WB_PULL with its data.
+#. The busy-way mask counts a write-queue push made at P5 in the same cycle
+   (a corrected write-back) as a queued write.
+#. A pass turned back by a closed block sleeps on the commit only if its
+   blocks are still closed when its result leaves P5. Otherwise it is replayed
+   at once.
+#. The bypass covers three older writers, because a 1R1W RAM read in the
+   cycle of a write of the same row may return the old row.
+#. Snoop data on the data-in link may arrive before its DATA response, and
+   the home accepts them in either order.
+#. A read's snoop data may be granted before its LLC write. The tracker
+   retires only after the write, and the write waits while the block is
+   closed.
+
+Outside a window, the read forwarding and the write cancelling of the write
+queue are never exercised, because a tracker does not retire before its
+queued write lands. Only the window's move read needs the forward (settled
+decision 1). The write queue matches entries by set and way.
+
+The interface specification (Coherence, Per-address order) says that an
+entry waits for any active tracker of its line. Together with its rule that a
+pass is returned when an entry appears after its order check, that wording
+deadlocks. Rule 2 replaces it.
 
 Counterexamples
 ---------------
 
-The cases that the models turned up while they were written are kept as
-directed tests. Each is described in ``dv/tests/cases/protocol/`` and run by
-the top-level test of the same name listed in ``dv/tests/protocol.txt``,
-except ``corrected_writeback_victim``, which needs a data error that the
-ports cannot inject and has no test yet.
+Each case gives the start, the steps, what went wrong and the rule that fixes
+it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
+were found by removing one rule at a time, or by trying the wording of another
+document, and show that the rule is needed. Every case has a directed test
+described in ``dv/tests/cases/protocol``. The top-level tests listed in
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11
+and 12 have no top-level test yet, and case 7 needs a data error injected
+behind the ports.
 
-What the models leave out
--------------------------
+1. BACK_INV overtakes a grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Neither model has more than one line per set in the message model, credits,
-the data path's ECC, the write queue, the eviction buffer or reset. The
-pipeline model keeps one filter way and two LLC ways, so victim choice among
-many ways is not covered.
+No core holds the line. Core 1 sends RD_UNIQUE, which misses and is filled
+and granted M on the data-out link. Before core 1 receives the grant, a
+filter migration closes the block and displaces the line's entry, and the
+entry sends BACK_INV to core 1 at once. Core 1 answers NO_COPY, because the
+grant has not arrived, then takes the grant in M. No filter entry lists it,
+so a later read gets stale data. The first half of rule 2 fixes it, and
+``binv_after_grant.txt`` tests it.
+
+2. First pass ahead of a back-invalidation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core 1 holds the line in E. Core 0's RD_SHARED gets a tracker while a
+migration has the blocks closed. The window displaces the entry, and after
+the commit core 0's first pass finds no entry and grants E while core 1 still
+holds E. The second half of rule 2 fixes it, and
+``first_pass_behind_binv.txt`` tests it.
+
+3. Entry waiting for any tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The steps are those of case 2, but the entry waits for every active tracker
+of its line, as the interface specification words it. The entry waits for
+core 0's tracker, and the tracker's first pass waits for the entry. Rumur
+reports a deadlock. Rule 2 fixes it, and ``first_pass_behind_binv.txt`` also
+tests that the block does not hang.
+
+4. Dataless grant to a core with no copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core 1 holds the line in S, sends UPGRADE and then drops its S copy
+silently. The filter still lists core 1, so the home sends a dataless grant,
+and core 1 enters M with no data. Rule 6 fixes it. The test
+``stale_upgrade_after_snoop.txt`` covers the legal case next to it, a copy
+lost to a snoop, in which the UPGRADE must get data.
+
+5. Write-back buffer answers twice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core 1 holds the line in M and writes it back. Core 0's RD_SHARED snoops
+core 1, whose write-back buffer answers DATA, and the filter now lists both
+cores. Core 0 sends UPGRADE. Its SNP_INV to core 1 is answered with data
+again from the still-pending buffer, and the home receives data for an
+UPGRADE that has no place for it. Had core 0 stored in between, that data
+would be stale. Rule 7 fixes it, and ``wb_buffer_second_snoop.txt`` tests
+it.
+
+6. First pass meets a back-invalidation push
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter set is full, and A is one of its lines. A read of another line
+issues, and one slot later A's first pass (a WRITEBACK) issues. The read's
+P5 picks A's entry as victim and pushes it for back-invalidation while A's
+pass is at P4. The bypass shows A missing from the filter, so A's write-back
+is taken as stale and discarded. The entry then waits for A's tracker, sends
+BACK_INV after WB_DONE, and gets NO_COPY, so A's data is lost. For a read,
+this is case 2. Rule 3 fixes it, and ``first_pass_binv_push.txt`` tests it.
+
+7. Corrected write-back missed by the busy-way mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A set holds a dirty line in way 0. A read hit on way 0 is at P5 and queues a
+corrected write-back, while a fill of the same set is at P4. The queue was
+empty at the start of the cycle, so the fill picks way 0 and reads the victim
+with a write still queued. Its own data then cancels the corrected write.
+Nothing is lost only because the corrector sits in the victim path and the
+queue matches by way. Rule 8 fixes it, and ``corrected_writeback_victim.txt``
+tests it.
+
+8. Turned back after the commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A migration is in its last frame. A read issues in slot 5 and reads the
+blocks closed at P2 just before the commit opens them at P1 of slot 7. Its
+result reaches the tracker after the commit, and the tracker goes to sleep
+on a commit that has already passed. With no further migration it never
+wakes. Rule 9 fixes it, and ``closed_pass_after_commit.txt`` tests slots 4
+to 6.
+
+9. Bypass of two older writers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the bypass cut to two writers, a fill's tag write at P5 falls in the
+cycle of a younger same-set pass's P2 read. The younger pass misses the
+allocation, takes the same way, and a later read hit returns the other line's
+data. Rule 10 fixes it, and ``bypass_read_during_write.txt`` tests it.
+
+10. Fill allocates in a closed block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a fill allowed to allocate while its block is closed, a fill that passed
+its check before the close writes way 1 of the source block after the window
+has read that row. The window then moves way 1, expecting the line it read
+there, and finds the fill's data. The dirty line that the fill evicted is
+lost. Settled decision 1 rules this out, and ``fill_closed_block.txt`` tests
+it.
+
+11. Window source read without the write queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the move read ignoring the write queue, a fill's data still queued for a
+source way stays behind. It drains after the window has invalidated the way,
+and lands on a way that no longer holds its line. Settled decision 1 rules
+this out, and ``window_takes_queued_write.txt`` tests it.
+
+12. Busy-way mask without in-flight allocations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the three-line run, with the mask holding only queued writes, a write-back
+data pass allocates a way and queues its data at P5 while the next pass of the
+set at P4 picks the same way as a dirty victim. The victim read finds a queued
+write. Settled decision 2 rules this out, and ``allocation_busy_way.txt``
+tests it.
+
+Checks of the models
+--------------------
+
+To show that the models can fail, each of these plan rules was removed in
+turn, and the model named found the fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Error reported
+   * - tracker holds the line until CompAck
+     - message
+     - snoop sent while a grant is in flight
+   * - stale WRITEBACK data discarded
+     - message
+     - a private copy lost the latest value
+   * - stale UPGRADE handled as RD_UNIQUE
+     - message
+     - dataless grant to a core with no copy
+   * - memory read waits for a queued write
+     - message
+     - a private copy lost the latest value
+
+These runs are not part of ``make model``, which runs only the models as
+written. Six faults in the models themselves were fixed while writing them,
+and none of them was a fault of the design. Snoop data arriving before its
+response was first an error. Memory writes had no capacity limit. A data copy
+was tracked without the line it belonged to. The write queue always drained at
+once, so the window's forward was never exercised. A guard read the wrong
+stage. The filter victim pick indexed past the last way of a one-way set.

@@ -44,7 +44,7 @@ $(MODELS): %: $(BUILD)/%.bin
 	summary=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $(BUILD)/$*.log | tail -1 | sed -e 's/^[[:space:]]*//' -e 's/\.$$//'); \
 	verdict=$$(grep -E 'No error found|error\(s\) found' $(BUILD)/$*.log | tail -1 | sed -e 's/^[[:space:]]*//' -e 's/\.$$//'); \
 	echo "$*: $${summary:-no state count}, $$((end - start)) s wall, $${verdict:-no verdict} (exit $$status)"; \
-	if [ $$status -ne 0 ] || [ "$$verdict" != "No error found." ]; then \
+	if [ $$status -ne 0 ] || [ "$$verdict" != "No error found" ]; then \
 	  sed -n '/error trace for/,/End of the error trace/p' $(BUILD)/$*.log | head -40; \
 	  echo "$*: FAILED, log in $(BUILD)/$*.log"; exit 1; \
 	fi
