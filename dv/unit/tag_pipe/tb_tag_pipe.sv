@@ -261,9 +261,9 @@ module tb_tag_pipe;
   logic         [15:0] table_reads     [        $];
   prof_event_t         profile_events  [int unsigned];
 
-  // Line buffers answer one cycle after the read
+  // Line buffers answer one cycle after the read; outputs before the first reset mean nothing
   always @(posedge clk) begin
-    if (lbuf_rd_en) begin
+    if (rst_n && lbuf_rd_en) begin
       check(lbuf.exists(lbuf_rd_id), $sformatf("line-buffer read of unknown id %0d", lbuf_rd_id));
       lbuf_rd_data <= lbuf.exists(lbuf_rd_id) ? lbuf[lbuf_rd_id] : '0;
     end
