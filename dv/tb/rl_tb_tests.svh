@@ -1418,6 +1418,9 @@ task automatic run_test();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
+      if (!found) run_migration_test(test_name, found);
+      if (!found) run_domain_test(test_name, found);
+      if (!found) run_hypervisor_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

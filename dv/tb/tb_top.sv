@@ -246,6 +246,9 @@ module tb_top;
   `include "rl_tb_traffic.svh"
   `include "rl_tb_tests.svh"
   `include "rl_tb_protocol.svh"
+  `include "rl_tb_tests_migration.svh"
+  `include "rl_tb_tests_domain.svh"
+  `include "rl_tb_tests_hypervisor.svh"
 
   // Reset starts high, so that its first fall resets the block asynchronously
   initial begin

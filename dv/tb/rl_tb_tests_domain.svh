@@ -1,0 +1,8 @@
+// Domain isolation and reference-model tests
+
+task automatic run_domain_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Hypervisor driver, profiling and register tests
+
+task automatic run_hypervisor_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

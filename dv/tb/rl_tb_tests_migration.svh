@@ -1,0 +1,8 @@
+// Migration, filter resize and error-injection tests
+
+task automatic run_migration_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
