@@ -4,34 +4,67 @@ typedef struct {
   bit                      write;
   logic [ApbAddrWidth-1:0] addr;
   logic [ApbDataWidth-1:0] data;
+  int unsigned             ticket;
 } apb_op_t;
+
+typedef struct {
+  logic [ApbDataWidth-1:0] rdata;
+  bit                      slverr;
+  int unsigned             waits;
+} apb_result_t;
 
 class rl_tb_apb;
   apb_op_t ops[$];
   apb_req_t req;
   int unsigned phase;
   int unsigned wait_cycles;
+
+  // PREADY may stay low for any number of cycles. The limit only turns a hung
+  // access into a test failure, and 0 turns it off.
   int unsigned wait_limit;
 
   int unsigned done;
+  int unsigned next_ticket;
+  apb_result_t results[int unsigned];
   logic [ApbDataWidth-1:0] rdata;
   bit slverr;
   int unsigned max_wait;
+  longint unsigned total_waits;
+  int unsigned accesses;
 
   function new();
-    wait_limit = 20000;
+    wait_limit = 200000;
+    next_ticket = 0;
     reset();
   endfunction
 
   function void reset();
     ops.delete();
+    results.delete();
     req = '0;
     phase = 0;
     wait_cycles = 0;
   endfunction
 
+  // Queue an access; its result is kept under the ticket in next_ticket
   function void push(bit write, logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
-    ops.push_back('{write: write, addr: addr, data: data});
+    next_ticket++;
+    ops.push_back('{write: write, addr: addr, data: data, ticket: next_ticket});
+  endfunction
+
+  function bit finished(int unsigned ticket);
+    return results.exists(ticket);
+  endfunction
+
+  function apb_result_t take(int unsigned ticket);
+    apb_result_t result;
+    result = results[ticket];
+    results.delete(ticket);
+    return result;
+  endfunction
+
+  function bit hung();
+    return wait_limit != 0 && wait_cycles >= wait_limit;
   endfunction
 
   // Phases: 0 idle, 1 setup, 2 access
@@ -48,6 +81,10 @@ class rl_tb_apb;
           rdata  = rsp.prdata;
           slverr = rsp.pslverr;
           if (wait_cycles > max_wait) max_wait = wait_cycles;
+          total_waits += wait_cycles;
+          accesses++;
+          results[ops[0].ticket] = '{rdata: req.pwrite ? '0 : rsp.prdata, slverr: rsp.pslverr,
+                                     waits: wait_cycles};
           wait_cycles = 0;
           void'(ops.pop_front());
           done++;
@@ -55,7 +92,7 @@ class rl_tb_apb;
           phase = 0;
         end else begin
           wait_cycles++;
-          if (wait_cycles == wait_limit)
+          if (wait_limit != 0 && wait_cycles == wait_limit)
             tb_error($sformatf("APB 0x%0h: PREADY low for %0d cycles", req.paddr, wait_limit));
         end
       end

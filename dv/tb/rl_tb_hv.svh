@@ -1,17 +1,22 @@
 // Hypervisor driver: register accesses and static partitions
 
+int unsigned apb_last_waits;
+
 task automatic apb_access(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] data,
                           output logic [31:0] rdata, output bit error);
-  int unsigned done_count;
-  done_count = apb.done;
+  int unsigned ticket;
+  apb_result_t result;
   apb.push(write, addr, data);
-  while (apb.done == done_count) begin
+  ticket = apb.next_ticket;
+  while (!apb.finished(ticket)) begin
     tick(1);
-    if (apb.wait_cycles >= apb.wait_limit)
+    if (apb.hung())
       fail_now($sformatf("APB %s 0x%0h never completed", write ? "write" : "read", addr));
   end
-  rdata = apb.rdata;
-  error = apb.slverr;
+  result = apb.take(ticket);
+  rdata  = result.rdata;
+  error  = result.slverr;
+  apb_last_waits = result.waits;
 endtask
 
 task automatic reg_write(logic [ApbAddrWidth-1:0] addr, logic [31:0] data, output bit error);

@@ -1,84 +1,123 @@
 // Register offsets and fields used by the hypervisor driver
 
-localparam logic [ApbAddrWidth-1:0] RegId = 16'h0000;
-localparam logic [ApbAddrWidth-1:0] RegStatus = 16'h0020;
-localparam logic [ApbAddrWidth-1:0] RegHold = 16'h0024;
-localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 16'h0030;
-localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 16'h0034;
-localparam logic [ApbAddrWidth-1:0] RegTblIndex = 16'h0040;
-localparam logic [ApbAddrWidth-1:0] RegTblData = 16'h0044;
-localparam logic [ApbAddrWidth-1:0] RegCmdCtrl = 16'h0050;
-localparam logic [ApbAddrWidth-1:0] RegCmdSrc = 16'h0054;
-localparam logic [ApbAddrWidth-1:0] RegCmdDst = 16'h0058;
-localparam logic [ApbAddrWidth-1:0] RegCmdStatus = 16'h005c;
-localparam logic [ApbAddrWidth-1:0] RegCmdResult = 16'h0060;
-localparam logic [ApbAddrWidth-1:0] RegErrBase = 16'h0100;
-localparam logic [ApbAddrWidth-1:0] RegBudgetBase = 16'h0400;
-localparam logic [ApbAddrWidth-1:0] RegReserveBase = 16'h0600;
-localparam logic [31:0] RegIdValue = 32'h524c_0100;
+`include "rl_tb_regs_map.svh"
+
+// Read and build fields by the header's masks and shifts
+function automatic logic [31:0] reg_field(logic [31:0] value, logic [31:0] mask,
+                                          logic [31:0] shift);
+  return (value & mask) >> shift;
+endfunction
+
+function automatic logic [31:0] reg_put(logic [31:0] mask, logic [31:0] shift,
+                                        longint unsigned field);
+  return 32'(field << shift) & mask;
+endfunction
+
+localparam logic [ApbAddrWidth-1:0] RegId = ApbAddrWidth'(RL_LLC_ID_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegStatus = ApbAddrWidth'(RL_LLC_STATUS_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegHold = ApbAddrWidth'(RL_LLC_HOLD_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegIrqStatus = ApbAddrWidth'(RL_LLC_IRQ_STATUS_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegIrqEnable = ApbAddrWidth'(RL_LLC_IRQ_ENABLE_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegTblIndex = ApbAddrWidth'(RL_LLC_TBL_INDEX_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegTblData = ApbAddrWidth'(RL_LLC_TBL_DATA_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegCmdCtrl = ApbAddrWidth'(RL_LLC_CMD_CTRL_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegCmdSrc = ApbAddrWidth'(RL_LLC_CMD_SRC_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegCmdDst = ApbAddrWidth'(RL_LLC_CMD_DST_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegCmdStatus = ApbAddrWidth'(RL_LLC_CMD_STATUS_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegCmdResult = ApbAddrWidth'(RL_LLC_CMD_RESULT_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegProfCtrl = ApbAddrWidth'(RL_LLC_PROF_CTRL_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegProfInterval = ApbAddrWidth'(RL_LLC_PROF_INTERVAL_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegProfStatus = ApbAddrWidth'(RL_LLC_PROF_STATUS_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegErrMask = ApbAddrWidth'(RL_LLC_ERR_MASK_OFFSET);
+localparam logic [ApbAddrWidth-1:0] RegErrBase = ApbAddrWidth'(RL_LLC_ERR_COUNT_OFFSET(0));
+localparam logic [ApbAddrWidth-1:0] RegBudgetBase = ApbAddrWidth'(RL_LLC_BUDGET_OFFSET(0));
+localparam logic [ApbAddrWidth-1:0] RegReserveBase = ApbAddrWidth'(RL_LLC_RESERVE_OFFSET(0));
+localparam logic [31:0] RegIdValue = RL_LLC_ID_VALUE;
 
 function automatic logic [ApbAddrWidth-1:0] reg_err(err_kind_e kind, int unsigned word);
-  return RegErrBase + 16'(int'(kind) * 16 + word * 4);
+  return ApbAddrWidth'(RL_LLC_ERR_COUNT_OFFSET(int'(kind)) + 4 * word);
+endfunction
+
+function automatic logic [ApbAddrWidth-1:0] reg_budget(int unsigned domain);
+  return ApbAddrWidth'(RL_LLC_BUDGET_OFFSET(domain));
+endfunction
+
+function automatic logic [ApbAddrWidth-1:0] reg_reserve(int unsigned domain);
+  return ApbAddrWidth'(RL_LLC_RESERVE_OFFSET(domain));
+endfunction
+
+function automatic logic [ApbAddrWidth-1:0] reg_snap(int unsigned domain, int unsigned counter);
+  return ApbAddrWidth'(RL_LLC_SNAP_OFFSET(domain, counter));
 endfunction
 
 function automatic logic [31:0] tbl_index_value(tbl_sel_e sel, int unsigned slot,
                                                 int unsigned index, int unsigned column);
-  logic [31:0] value;
-  value = '0;
-  value[2:0] = sel;
-  value[7:4] = 4'(slot);
-  value[14:8] = 7'(index);
-  value[17:16] = 2'(column);
-  return value;
+  return reg_put(
+      RL_LLC_TBL_INDEX_SEL_MASK, RL_LLC_TBL_INDEX_SEL_SHIFT, sel
+  ) | reg_put(
+      RL_LLC_TBL_INDEX_SLOT_MASK, RL_LLC_TBL_INDEX_SLOT_SHIFT, slot
+  ) | reg_put(
+      RL_LLC_TBL_INDEX_INDEX_MASK, RL_LLC_TBL_INDEX_INDEX_SHIFT, index
+  ) | reg_put(
+      RL_LLC_TBL_INDEX_COLUMN_MASK, RL_LLC_TBL_INDEX_COLUMN_SHIFT, column
+  );
 endfunction
 
 function automatic logic [31:0] map_value(int unsigned pchunk, int unsigned group, bit valid,
                                           int unsigned domain);
-  logic [31:0] value;
-  value = '0;
-  value[6:0] = 7'(pchunk);
-  value[8:7] = 2'(group);
-  value[9] = valid;
-  value[15:10] = 6'(domain);
-  return value;
+  return reg_put(
+      RL_LLC_TBL_MAP_PCHUNK_MASK, RL_LLC_TBL_MAP_PCHUNK_SHIFT, pchunk
+  ) | reg_put(
+      RL_LLC_TBL_MAP_GROUP_MASK, RL_LLC_TBL_MAP_GROUP_SHIFT, group
+  ) | reg_put(
+      RL_LLC_TBL_MAP_VALID_MASK, RL_LLC_TBL_MAP_VALID_SHIFT, valid
+  ) | reg_put(
+      RL_LLC_TBL_MAP_RESTORE_MASK, RL_LLC_TBL_MAP_RESTORE_SHIFT, domain
+  );
 endfunction
 
 function automatic logic [31:0] owner_value(bit free, int unsigned domain);
-  logic [31:0] value;
-  value = '0;
-  value[5:0] = 6'(domain);
-  value[6] = free;
-  return value;
+  return reg_put(
+      RL_LLC_TBL_OWNER_DOMAIN_MASK, RL_LLC_TBL_OWNER_DOMAIN_SHIFT, domain
+  ) | reg_put(
+      RL_LLC_TBL_OWNER_FREE_MASK, RL_LLC_TBL_OWNER_FREE_SHIFT, free
+  );
 endfunction
 
 function automatic logic [31:0] cam_value(bit valid, int unsigned domain);
-  logic [31:0] value;
-  value = '0;
-  value[5:0] = 6'(domain);
-  value[6] = valid;
-  return value;
+  return reg_put(
+      RL_LLC_TBL_CAM_DOMAIN_MASK, RL_LLC_TBL_CAM_DOMAIN_SHIFT, domain
+  ) | reg_put(
+      RL_LLC_TBL_CAM_VALID_MASK, RL_LLC_TBL_CAM_VALID_SHIFT, valid
+  );
 endfunction
 
 function automatic logic [31:0] cmd_ctrl_value(cmd_kind_e kind, bit sf, bit free_src,
                                                int unsigned domain, int unsigned new_owner,
                                                int unsigned group);
-  logic [31:0] value;
-  value = '0;
-  value[1:0] = kind;
-  value[2] = sf;
-  value[3] = free_src;
-  value[13:8] = 6'(domain);
-  value[21:16] = 6'(new_owner);
-  value[25:24] = 2'(group);
-  return value;
+  return reg_put(
+      RL_LLC_CMD_CTRL_KIND_MASK, RL_LLC_CMD_CTRL_KIND_SHIFT, kind
+  ) | reg_put(
+      RL_LLC_CMD_CTRL_SF_MASK, RL_LLC_CMD_CTRL_SF_SHIFT, sf
+  ) | reg_put(
+      RL_LLC_CMD_CTRL_FREE_SRC_MASK, RL_LLC_CMD_CTRL_FREE_SRC_SHIFT, free_src
+  ) | reg_put(
+      RL_LLC_CMD_CTRL_DOMAIN_MASK, RL_LLC_CMD_CTRL_DOMAIN_SHIFT, domain
+  ) | reg_put(
+      RL_LLC_CMD_CTRL_NEW_OWNER_MASK, RL_LLC_CMD_CTRL_NEW_OWNER_SHIFT, new_owner
+  ) | reg_put(
+      RL_LLC_CMD_CTRL_GROUP_MASK, RL_LLC_CMD_CTRL_GROUP_SHIFT, group
+  );
 endfunction
 
+// CMD_SRC and CMD_DST share the chunk and column fields
 function automatic logic [31:0] cmd_block_value(int unsigned chunk, int unsigned column,
                                                 int unsigned lchunk);
-  logic [31:0] value;
-  value = '0;
-  value[6:0] = 7'(chunk);
-  value[9:8] = 2'(column);
-  value[22:16] = 7'(lchunk);
-  return value;
+  return reg_put(
+      RL_LLC_CMD_SRC_CHUNK_MASK, RL_LLC_CMD_SRC_CHUNK_SHIFT, chunk
+  ) | reg_put(
+      RL_LLC_CMD_SRC_COLUMN_MASK, RL_LLC_CMD_SRC_COLUMN_SHIFT, column
+  ) | reg_put(
+      RL_LLC_CMD_SRC_LCHUNK_MASK, RL_LLC_CMD_SRC_LCHUNK_SHIFT, lchunk
+  );
 endfunction
