@@ -90,3 +90,59 @@ function automatic line_addr_t tb_addr(int unsigned domain, int unsigned lchunk,
   addr[36+:6] = 6'(domain);
   return addr;
 endfunction
+
+// Profiling: interval interrupts and snapshots
+
+typedef int unsigned snap_t[RL_LLC_SNAP_COUNTERS];
+
+longint unsigned irq_rises[$];
+bit irq_seen;
+
+always @(posedge clk_i) begin
+  if (irq_o && !irq_seen) irq_rises.push_back(tb_cycle);
+  irq_seen <= irq_o;
+end
+
+task automatic read_snapshot(int unsigned domain, output snap_t counts);
+  logic [31:0] value;
+  bit error;
+  for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++) begin
+    reg_read(reg_snap(domain, counter), value, error);
+    expect_true(!error, $sformatf("SNAP[%0d][%0d] read", domain, counter));
+    counts[counter] = value;
+  end
+endtask
+
+task automatic prof_start(int unsigned cycles);
+  bit error;
+  reg_write(RegProfInterval, cycles, error);
+  expect_true(!error, $sformatf("PROF_INTERVAL set to %0d", cycles));
+  reg_write(RegIrqStatus, RL_LLC_IRQ_PROF_INTERVAL_MASK, error);
+  reg_write(RegIrqEnable, RL_LLC_IRQ_PROF_INTERVAL_MASK, error);
+  reg_write(RegProfCtrl, RL_LLC_PROF_CTRL_ENABLE_MASK, error);
+  expect_true(!error, "profiling enabled");
+endtask
+
+// Wait for the interval interrupt, clear it and return the interval count
+task automatic prof_wait(longint unsigned limit, output int unsigned intervals);
+  logic [31:0] value;
+  longint unsigned start;
+  bit error;
+  start = tb_cycle;
+  while (!irq_o) begin
+    tick(1);
+    if (tb_cycle - start > limit) fail_now($sformatf("no interval interrupt within %0d cycles",
+                                                     limit));
+  end
+  reg_read(RegIrqStatus, value, error);
+  expect_true(reg_field(value, RL_LLC_IRQ_PROF_INTERVAL_MASK, RL_LLC_IRQ_PROF_INTERVAL_SHIFT) == 1,
+              $sformatf("IRQ_STATUS 0x%0h has PROF_INTERVAL", value));
+  reg_read(RegProfStatus, value, error);
+  intervals = reg_field(value, RL_LLC_PROF_STATUS_INTERVALS_MASK,
+                        RL_LLC_PROF_STATUS_INTERVALS_SHIFT);
+endtask
+
+task automatic prof_clear();
+  bit error;
+  reg_write(RegIrqStatus, RL_LLC_IRQ_PROF_INTERVAL_MASK, error);
+endtask

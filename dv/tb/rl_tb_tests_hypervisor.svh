@@ -603,12 +603,293 @@ task automatic test_map_save_restore();
   wait_idle(5000);
 endtask
 
+// Counts that the test keeps of its own requests, by domain
+snap_t prof_expected[int unsigned];
+bit prof_placed[line_addr_t];
+
+function automatic void prof_note(int unsigned domain, int unsigned group, bit miss);
+  snap_t counts;
+  if (!prof_expected.exists(domain)) begin
+    foreach (counts[index]) counts[index] = 0;
+    prof_expected[domain] = counts;
+  end
+  prof_expected[domain][RL_LLC_SNAP_ALL_ACCESSES]++;
+  prof_expected[domain][RL_LLC_SNAP_GROUP_ACCESSES(group)]++;
+  if (miss) begin
+    prof_expected[domain][RL_LLC_SNAP_ALL_MISSES]++;
+    prof_expected[domain][RL_LLC_SNAP_GROUP_MISSES(group)]++;
+  end
+endfunction
+
+// Send one request and count it: a line that the LLC has never held misses
+task automatic prof_request(int unsigned core, req_op_e op, line_addr_t addr, bit keep = 1'b0);
+  core_done_t done;
+  int unsigned domain;
+  bit miss;
+  domain = int'(addr[36+:6]);
+  miss = !prof_placed.exists(addr);
+  do_request(core, op, addr, done);
+  expect_true(!done.error, $sformatf("%s %s completes", req_str(op), addr_str(addr)));
+  prof_placed[addr] = 1'b1;
+  prof_note(domain, int'(addr[OffsetBits+:LlcChunkBits]) % 4, miss);
+  if (!keep && op != ReqRdUnique && op != ReqUpgrade && cores[core].state_of(addr) != MesiM)
+    void'(cores[core].drop(addr));
+endtask
+
+task automatic prof_compare(int unsigned domain, string what);
+  snap_t counts;
+  snap_t expected;
+  read_snapshot(domain, counts);
+  foreach (expected[index]) expected[index] = 0;
+  if (prof_expected.exists(domain)) expected = prof_expected[domain];
+  tb_info($sformatf(
+          "%s domain %0d: accesses %0d misses %0d, groups %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+          what,
+          domain,
+          counts[0],
+          counts[1],
+          counts[2],
+          counts[3],
+          counts[4],
+          counts[5],
+          counts[6],
+          counts[7],
+          counts[8],
+          counts[9]
+          ));
+  foreach (counts[index])
+  expect_true(counts[index] == expected[index], $sformatf(
+              "%s: SNAP[%0d][%0d] reads %0d, expected %0d",
+              what,
+              domain,
+              index,
+              counts[index],
+              expected[index]
+              ));
+endtask
+
+function automatic void prof_reset_counts();
+  prof_expected.delete();
+endfunction
+
+// Profile counters, snapshots, interval timing and reads across the swap
+task automatic test_prof_counts();
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned due;
+  core_done_t done;
+  logic [31:0] value;
+  logic [31:0] previous;
+  snap_t first;
+  bit error;
+  bit seen_new;
+  int unsigned intervals;
+  int unsigned count;
+  int unsigned interval;
+  int unsigned rises;
+  int unsigned old_reads;
+  int unsigned new_reads;
+  int unsigned swap_wait;
+  int unsigned sent;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+  interval = 6000;
+
+  // Domain 1 owns a whole chunk and maps logical chunks 0..3 in groups 0..3
+  for (int unsigned column = 1; column < NumColumns; column++)
+  table_write_ok(TblLlcOwner, 0, 0, column, owner_value(1'b0, 1), "LLC owner");
+  setup_grouped(1, 0, 0, 0, 0, 4);
+  setup_grouped(2, 1, 4, 4, 0, 2);
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  // Interval register
+  reg_read(RegProfInterval, value, error);
+  expect_true(value == RL_LLC_PROF_INTERVAL_RESET, $sformatf("PROF_INTERVAL resets to 0x%0h",
+                                                             value));
+  reg_write(RegProfInterval, RL_LLC_PROF_INTERVAL_MIN - 1, error);
+  expect_true(error, "PROF_INTERVAL below the minimum refused");
+  reg_read(RegProfInterval, value, error);
+  expect_true(value == RL_LLC_PROF_INTERVAL_RESET, "refused write left PROF_INTERVAL unchanged");
+  reg_read(reg_snap(1, RL_LLC_SNAP_COUNTERS), value, error);
+  expect_true(error, "SNAP counter 10 refused");
+  reg_read(reg_snap(NumDomains, 0), value, error);
+  expect_true(error, "SNAP of a domain past the build's count refused");
+  reg_write(reg_snap(1, 0), 32'h1, error);
+  expect_true(error, "write to SNAP refused");
+
+  // Lookups before profiling is enabled are not counted
+  prof_request(0, ReqRdShared, tb_addr(1, 0, 15, 9));
+  prof_reset_counts();
+
+  // Interval 1: traffic of both domains, errors and a non-resident domain
+  prof_start(interval);
+  prof_wait(interval + 100, intervals);
+  prof_clear();
+  expect_true(intervals == 1, $sformatf("PROF_STATUS counts %0d interval", intervals));
+  prof_compare(1, "empty interval");
+  for (int unsigned group = 0; group < 4; group++) begin
+    for (int unsigned line = 0; line <= group; line++)
+    prof_request(0, ReqRdShared, tb_addr(1, group, line, 1));
+    prof_request(0, ReqRdShared, tb_addr(1, group, 0, 1));
+  end
+  prof_request(0, ReqRdShared, tb_addr(1, 0, 15, 9));
+  prof_request(1, ReqRdUnique, tb_addr(2, 1, 3, 1));
+  prof_request(1, ReqWriteback, tb_addr(2, 1, 3, 1));
+  do_request(0, ReqRdShared, tb_addr(1, 9, 0, 1), done);
+  expect_true(done.error, "read of an unmapped chunk answered with ERROR and not counted");
+  cores[2].domain = domain_id_t'(5);
+  do_request(2, ReqRdShared, tb_addr(5, 0, 0, 1), done);
+  expect_true(done.error, "read of a non-resident domain answered with ERROR and not counted");
+  cores[2].domain = domain_id_t'(1);
+  expect_true(tb_cycle - irq_rises[$] < interval - 500, $sformatf(
+              "interval 1 traffic ended %0d cycles into the interval", tb_cycle - irq_rises[$]));
+  prof_wait(interval + 100, intervals);
+  expect_true(intervals == 2, $sformatf("PROF_STATUS counts %0d intervals", intervals));
+  prof_compare(1, "interval 1");
+  prof_compare(2, "interval 1");
+  prof_compare(5, "interval 1");
+  read_snapshot(1, first);
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval 2: write-backs, upgrades and reads that hit
+  for (int unsigned group = 0; group < 4; group++) begin
+    prof_request(0, ReqRdUnique, tb_addr(1, group, 8, 1));
+    prof_request(0, ReqWriteback, tb_addr(1, group, 8, 1));
+  end
+  prof_request(0, ReqRdShared, tb_addr(1, 2, 9, 1), 1'b1);
+  prof_request(2, ReqRdShared, tb_addr(1, 2, 9, 1), 1'b1);
+  prof_request(2, ReqUpgrade, tb_addr(1, 2, 9, 1));
+  prof_request(2, ReqWriteback, tb_addr(1, 2, 9, 1));
+  void'(cores[0].drop(tb_addr(1, 2, 9, 1)));
+  prof_wait(interval + 100, intervals);
+  expect_true(intervals == 3, $sformatf("PROF_STATUS counts %0d intervals", intervals));
+  prof_compare(1, "interval 2");
+  prof_compare(2, "interval 2");
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval 3: a shorter interval takes effect at the next one
+  reg_write(RegProfInterval, interval / 2, error);
+  prof_request(0, ReqRdShared, tb_addr(1, 3, 10, 1));
+  prof_request(1, ReqRdShared, tb_addr(2, 0, 10, 1));
+
+  // Read one counter back to back across the end of the interval
+  due = irq_rises[$] + interval;
+  while (tb_cycle + 200 < due) tick(1);
+  reg_read(reg_snap(1, RL_LLC_SNAP_ALL_ACCESSES), previous, error);
+  old_reads = 0;
+  new_reads = 0;
+  seen_new = 1'b0;
+  swap_wait = 0;
+  start = tb_cycle;
+  while (tb_cycle < due + 200) begin
+    reg_read(reg_snap(1, RL_LLC_SNAP_ALL_ACCESSES), value, error);
+    expect_true(!error, "SNAP read across the swap");
+    if (value == previous && !seen_new) old_reads++;
+    else if (value == 1) begin
+      new_reads++;
+      seen_new = 1'b1;
+      if (apb_last_waits > swap_wait) swap_wait = apb_last_waits;
+    end else tb_error($sformatf("SNAP read across the swap returned %0d (old %0d, new 1)", value,
+                                previous));
+  end
+  tb_info($sformatf(
+          "across the swap %0d reads returned the old snapshot and %0d the new, longest wait %0d cycles",
+          old_reads,
+          new_reads,
+          swap_wait
+          ));
+  expect_true(old_reads > 0 && new_reads > 0, "reads saw both snapshots across the swap");
+  prof_wait(interval, intervals);
+  prof_compare(1, "interval 3");
+  prof_compare(2, "interval 3");
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval lengths between interrupts
+  rises = irq_rises.size();
+  for (int unsigned index = 1; index < rises; index++) begin
+    tb_info($sformatf("interval %0d: %0d cycles", index, irq_rises[index] - irq_rises[index-1]));
+  end
+  expect_true(irq_rises[1] - irq_rises[0] == interval, "interval 1 lasts PROF_INTERVAL cycles");
+  expect_true(irq_rises[3] - irq_rises[2] == interval,
+              "interval 3 keeps its length after a new value");
+
+  // A stream of reads across two interval ends is counted once
+  sent = 0;
+  start = tb_cycle;
+  prof_wait(interval, intervals);
+  expect_true(irq_rises[$] - irq_rises[$-1] == interval / 2, $sformatf(
+              "the new PROF_INTERVAL takes effect at the next interval (%0d cycles)",
+              irq_rises[$] - irq_rises[$-1]));
+  prof_clear();
+  prof_reset_counts();
+  fork
+    begin
+      for (int unsigned line = 0; line < 64; line++) begin
+        prof_request(0, ReqRdShared, tb_addr(1, line % 4, 11 + line / 16, line / 4 % 4 + 2));
+        sent++;
+      end
+    end
+    begin
+      int unsigned round;
+      round = 0;
+      while (sent < 64) begin
+        prof_wait(interval, intervals);
+        read_snapshot(1, first);
+        prof_clear();
+        tb_info($sformatf("stream interval %0d counted %0d accesses with %0d requests sent",
+                          round, first[RL_LLC_SNAP_ALL_ACCESSES], sent));
+        foreach (first[index]) prof_expected[1][index] -= first[index];
+        round++;
+      end
+      expect_true(round >= 2, $sformatf("the stream crossed %0d interval ends", round));
+    end
+  join
+  prof_wait(interval, intervals);
+  read_snapshot(1, first);
+  prof_clear();
+  foreach (first[index]) prof_expected[1][index] -= first[index];
+  foreach (first[index])
+  expect_true(prof_expected[1][index] == 0, $sformatf(
+              "stream of %0d requests: counter %0d differs by %0d over the intervals",
+              sent,
+              index,
+              prof_expected[1][index]
+              ));
+
+  // Clearing ENABLE stops counting and reloads the timer
+  reg_write(RegProfCtrl, 32'h0, error);
+  prof_reset_counts();
+  prof_request(0, ReqRdShared, tb_addr(1, 1, 14, 1));
+  prof_reset_counts();
+  tick(interval);
+  expect_true(!irq_o, "no interval ends while profiling is off");
+  rises = irq_rises.size();
+  reg_write(RegProfCtrl, RL_LLC_PROF_CTRL_ENABLE_MASK, error);
+  start = tb_cycle;
+  prof_request(0, ReqRdShared, tb_addr(1, 1, 14, 2));
+  prof_wait(interval, intervals);
+  tb_info($sformatf("first interval after re-enabling ended %0d cycles after the write",
+                    irq_rises[$] - start));
+  expect_true(irq_rises[$] - start >= interval / 2 - 4 && irq_rises[$] - start <= interval / 2 + 8,
+              "a re-enabled timer runs a full interval");
+  prof_compare(1, "after re-enabling");
+  prof_clear();
+  reg_write(RegProfCtrl, 32'h0, error);
+  wait_idle(5000);
+endtask
+
 task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "budget_reject": test_budget_reject();
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
+    "prof_counts": test_prof_counts();
     default: found = 1'b0;
   endcase
 endtask
