@@ -883,6 +883,387 @@ task automatic test_prof_counts();
   wait_idle(5000);
 endtask
 
+// Resize test: the test's own view of the tables and of the decisions
+
+int unsigned hv_tags[HvMaxDomains];
+int unsigned hv_region;
+bit hv_traffic_on;
+int unsigned hv_gap;
+rl_tb_rng hv_rng;
+int check_owner[LlcChunks][NumColumns];
+int unsigned check_chunk[HvMaxDomains][HvLchunks];
+int unsigned check_group[HvMaxDomains][HvLchunks];
+
+// Reads and write-backs of one core on its domain's working set
+task automatic hv_traffic(int unsigned core);
+  rl_tb_core l2;
+  line_addr_t addr;
+  int unsigned index;
+  l2 = cores[core];
+  index = core % hv_count;
+  while (hv_traffic_on) begin
+    if (l2.pick_line(MesiM, addr)) void'(l2.issue(ReqWriteback, addr));
+    if (l2.pick_line(MesiE, addr)) begin
+      if (hv_rng.chance(30)) void'(l2.store(addr));
+      else void'(l2.drop(addr));
+    end
+    if (l2.pick_line(MesiS, addr)) void'(l2.drop(addr));
+    addr = tb_addr(hv_id[index], hv_rng.below(HvLchunks), hv_rng.below(TbCfg.BlockSets),
+                   hv_rng.below(hv_tags[index]) + 1);
+    void'(l2.issue(hv_rng.chance(20) ? ReqRdUnique : ReqRdShared, addr));
+    tick(hv_gap + hv_rng.below(hv_gap));
+  end
+endtask
+
+// Read the owners of every chunk and the maps of every managed domain
+task automatic hv_read_tables();
+  logic [31:0] value;
+  for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) begin
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      check_owner[chunk][column] = -1;
+    end
+  end
+  for (int unsigned chunk = 0; chunk < hv_region; chunk++) begin
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      table_read(TblLlcOwner, 0, chunk, column, value);
+      check_owner[chunk][column] = reg_field(value, RL_LLC_TBL_OWNER_FREE_MASK,
+                                             RL_LLC_TBL_OWNER_FREE_SHIFT) ? -1 : int'(reg_field(
+          value, RL_LLC_TBL_OWNER_DOMAIN_MASK, RL_LLC_TBL_OWNER_DOMAIN_SHIFT));
+    end
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
+      table_read(TblLlcMap, hv_slot[index], lchunk, 0, value);
+      expect_true(reg_field(value, RL_LLC_TBL_MAP_VALID_MASK, RL_LLC_TBL_MAP_VALID_SHIFT) == 1,
+                  $sformatf("domain %0d map entry %0d valid", hv_id[index], lchunk));
+      check_chunk[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_PCHUNK_MASK,
+                                             RL_LLC_TBL_MAP_PCHUNK_SHIFT);
+      check_group[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_GROUP_MASK,
+                                             RL_LLC_TBL_MAP_GROUP_SHIFT);
+    end
+  end
+endtask
+
+// Compare the tables with the driver's intent
+task automatic hv_check_tables(string when);
+  int unsigned mismatches;
+  hv_read_tables();
+  mismatches = 0;
+  for (int unsigned chunk = 0; chunk < hv_region; chunk++)
+  for (int unsigned column = 0; column < NumColumns; column++)
+  if (check_owner[chunk][column] != hv_owner[chunk][column]) begin
+    mismatches++;
+    tb_error($sformatf("%s: owner of %0d.%0d is %0d, the driver expects %0d", when, chunk, column,
+                       check_owner[chunk][column], hv_owner[chunk][column]));
+  end
+  for (int unsigned index = 0; index < hv_count; index++)
+  for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
+  if (check_chunk[index][lchunk] != hv_chunk[index][lchunk] ||
+      check_group[index][lchunk] != hv_group[index][lchunk]) begin
+    mismatches++;
+    tb_error($sformatf("%s: domain %0d lchunk %0d maps to %0d group %0d, the driver expects %0d group %0d",
+                       when, hv_id[index], lchunk, check_chunk[index][lchunk],
+                       check_group[index][lchunk], hv_chunk[index][lchunk],
+                       hv_group[index][lchunk]));
+  end
+  checks++;
+  tb_info($sformatf("%s: tables match the driver's intent (%0d mismatches)", when, mismatches));
+endtask
+
+function automatic int unsigned check_columns(int unsigned index, int unsigned chunk);
+  int unsigned count;
+  count = 0;
+  for (int unsigned column = 0; column < NumColumns; column++)
+  if (check_owner[chunk][column] == int'(hv_id[index])) count++;
+  return count;
+endfunction
+
+function automatic int unsigned check_mapped(int unsigned index, int unsigned chunk);
+  int unsigned count;
+  count = 0;
+  foreach (check_chunk[index][lchunk]) if (check_chunk[index][lchunk] == chunk) count++;
+  return count;
+endfunction
+
+// Recompute the step's decisions from the test's own table view and snapshots
+task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
+  real k[HvMaxDomains];
+  bit sensitive[HvMaxDomains];
+  int unsigned size[HvMaxDomains];
+  int unsigned target[HvMaxDomains];
+  int delta[HvMaxDomains];
+  real root[HvMaxDomains];
+  int unsigned total;
+  int unsigned space;
+  int unsigned rank[$];
+  real root_sum;
+  int unsigned after;
+  int unsigned units;
+  int lost;
+  int got;
+
+  total = 0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    real xs[$];
+    real ys[$];
+    real mean_u;
+    real mean_y;
+    real covariance;
+    real variance;
+
+    foreach (snaps[index][counter])
+    expect_true(snaps[index][counter] == hv_snap[index][counter], $sformatf(
+                "domain %0d counter %0d read %0d by the driver and %0d by the test",
+                hv_id[index], counter, hv_snap[index][counter], snaps[index][counter]));
+
+    // Points of the miss curve from the test's own table view
+    size[index] = 0;
+    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) size[index] += check_columns(index, chunk);
+    total += size[index];
+    for (int unsigned group = 0; group < 4; group++) begin
+      real blocks;
+      int unsigned members;
+      blocks = 0.0;
+      members = 0;
+      for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
+        if (check_group[index][lchunk] != group) continue;
+        members++;
+        blocks += real'(check_columns(index, check_chunk[index][lchunk])) /
+            real'(check_mapped(index, check_chunk[index][lchunk]));
+      end
+      if (members == 0 || snaps[index][RL_LLC_SNAP_GROUP_ACCESSES(group)] == 0) continue;
+      xs.push_back(blocks * real'(HvLchunks) / real'(members));
+      ys.push_back(real'(snaps[index][RL_LLC_SNAP_GROUP_MISSES(group)]) * real'(HvLchunks) /
+                   real'(members));
+    end
+
+    // Least squares in 1/size with centred sums
+    mean_u = 0.0;
+    mean_y = 0.0;
+    foreach (xs[point]) begin
+      mean_u += 1.0 / xs[point] / real'(xs.size());
+      mean_y += ys[point] / real'(xs.size());
+    end
+    covariance = 0.0;
+    variance = 0.0;
+    foreach (xs[point]) begin
+      covariance += (1.0 / xs[point] - mean_u) * (ys[point] - mean_y);
+      variance += (1.0 / xs[point] - mean_u) * (1.0 / xs[point] - mean_u);
+    end
+    if (xs.size() >= 2 && variance * real'(xs.size()) > 1.0e-9) k[index] = covariance / variance;
+    else if (xs.size() > 0) k[index] = mean_y / mean_u;
+    else k[index] = 0.0;
+    expect_true(k[index] - hv_k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])) &&
+                hv_k[index] - k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])),
+                $sformatf("domain %0d: driver's k %0.3f, test's k %0.3f", hv_id[index],
+                          hv_k[index], k[index]));
+    sensitive[index] = snaps[index][RL_LLC_SNAP_ALL_MISSES] >= HvFewMisses && k[index] > 0.0 &&
+        k[index] >= HvFlatShare * real'(snaps[index][RL_LLC_SNAP_ALL_MISSES]) * real'(size[index]);
+    expect_true(sensitive[index] == hv_sensitive[index], $sformatf(
+                "domain %0d: sensitivity %0d, the test finds %0d", hv_id[index],
+                hv_sensitive[index], sensitive[index]));
+    expect_true(size[index] == hv_size[index], $sformatf(
+                "domain %0d: size %0d blocks, the driver counted %0d", hv_id[index], size[index],
+                hv_size[index]));
+  end
+
+  // Targets: minimum for the insensitive, square-root shares with largest remainders
+  space = total;
+  root_sum = 0.0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    root[index] = sensitive[index] ? $sqrt(k[index]) : 0.0;
+    root_sum += root[index];
+    if (!sensitive[index]) space -= HvMinPartition;
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    target[index] = sensitive[index] ? int'($floor(real'(space) * root[index] / root_sum)) :
+        HvMinPartition;
+    if (sensitive[index]) rank.push_back(index);
+  end
+  rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
+                                                                  root_sum));
+  after = 0;
+  for (int unsigned index = 0; index < hv_count; index++) after += target[index];
+  foreach (rank[position]) if (after < total) begin
+    target[rank[position]]++;
+    after++;
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    while (target[index] < HvMinPartition) begin
+      int unsigned largest;
+      largest = 0;
+      for (int unsigned other = 1; other < hv_count; other++)
+      if (target[other] > target[largest]) largest = other;
+      target[largest]--;
+      target[index]++;
+    end
+    delta[index] = int'(target[index]) - int'(size[index]);
+    if (delta[index] < -int'(HvMaxLoss)) delta[index] = -int'(HvMaxLoss);
+    expect_true(target[index] == hv_target[index] && delta[index] == hv_delta[index], $sformatf(
+                "domain %0d: driver's target %0d delta %0d, the test's %0d and %0d",
+                hv_id[index], hv_target[index], hv_delta[index], target[index], delta[index]));
+  end
+
+  // Donations come from the least dense chunk and receipts relieve a dense one
+  foreach (hv_moves[number]) begin
+    expect_true(hv_moves[number].density == hv_moves[number].min_density, $sformatf(
+                "donation %0d: domain %0d gave chunk %0d of density %0.2f, least %0.2f", number,
+                hv_moves[number].donor, hv_moves[number].chunk, hv_moves[number].density,
+                hv_moves[number].min_density));
+    if (hv_moves[number].moved_in)
+      expect_true(hv_moves[number].from_density >= 2.0, $sformatf(
+                  "receipt %0d: domain %0d relieved chunk %0d of density %0.2f (densest %0.2f)",
+                  number, hv_moves[number].receiver, hv_moves[number].from_chunk,
+                  hv_moves[number].from_density, hv_moves[number].max_density));
+  end
+
+  // Tables, sizes, limits and budgets after the step
+  hv_check_tables($sformatf("step %0d", hv_steps));
+  lost = 0;
+  got = 0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    logic [31:0] value;
+    bit error;
+    after = 0;
+    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) after += check_columns(index, chunk);
+    expect_true(int'(after) == int'(size[index]) + hv_done_delta[index], $sformatf(
+                "domain %0d: %0d blocks after the step, expected %0d", hv_id[index], after,
+                int'(size[index]) + hv_done_delta[index]));
+    expect_true(after >= HvMinPartition || after >= size[index], $sformatf(
+                "domain %0d keeps the minimum partition (%0d blocks)", hv_id[index], after));
+    expect_true(int'(after) >= int'(size[index]) - int'(HvMaxLoss), $sformatf(
+                "domain %0d lost at most %0d blocks", hv_id[index], HvMaxLoss));
+    expect_true((hv_done_delta[index] >= 0) == (delta[index] >= 0) || hv_done_delta[index] == 0,
+                $sformatf("domain %0d moved in the planned direction", hv_id[index]));
+    if (hv_done_delta[index] < 0) lost -= hv_done_delta[index];
+    else got += hv_done_delta[index];
+    reg_read(reg_budget(hv_id[index]), value, error);
+    units = reg_field(value, RL_LLC_BUDGET_UNITS_MASK, RL_LLC_BUDGET_UNITS_SHIFT);
+    expect_true(units == hv_budget[index] - hv_spent[index], $sformatf(
+                "domain %0d: budget %0d after %0d MIGRATEs from %0d", hv_id[index], units,
+                hv_spent[index], hv_budget[index]));
+    expect_true(hv_spent[index] <= hv_budget[index], $sformatf(
+                "domain %0d spent %0d of its budget of %0d", hv_id[index], hv_spent[index],
+                hv_budget[index]));
+  end
+  expect_true(lost == got, $sformatf("blocks lost %0d, gained %0d", lost, got));
+  tb_info($sformatf("step %0d checked: %0d blocks moved, %0d donations", hv_steps, got,
+                    hv_moves.size()));
+endtask
+
+// Four domains whose working sets change phase while the driver resizes them
+task automatic test_hv_resize();
+  longint unsigned ready;
+  snap_t snaps[HvMaxDomains];
+  cmd_status_e status;
+  int unsigned sizes[$];
+  int unsigned interval;
+  int unsigned intervals;
+  int unsigned logged;
+  int chunk;
+  int column;
+  bit ok;
+
+  watchdog_limit = 3000000;
+  reset_dut(16);
+  wait_ready(ready);
+  hv_init();
+  hv_rng = new(seed * 131 + 7);
+  interval = 20000;
+  hv_gap = 12;
+
+  // Five blocks each: densities 1/2, 1, 2 and 4 logical chunks a column
+  for (int unsigned index = 0; index < HvMaxDomains; index++) begin
+    int unsigned base;
+    base = 4 * index;
+    hv_add_domain(index + 1, index, 2 * index, '{base * NumColumns, base * NumColumns + 1,
+                                                (base + 1) * NumColumns, (base + 2) * NumColumns,
+                                                (base + 3) * NumColumns},
+                  '{base, base + 1, base + 2, base + 2, base + 3, base + 3, base + 3, base + 3});
+    write_budget(index + 1, 24);
+  end
+
+  // Domains 3 and 4 also hold a spare block, which goes first by an owner write
+  hv_region = 4 * HvMaxDomains + 2;
+  for (int unsigned index = 2; index < HvMaxDomains; index++) begin
+    table_write_ok(TblLlcOwner, 0, 4 * HvMaxDomains + index - 2, 0, owner_value(1'b0, index + 1),
+                   "spare LLC block");
+    hv_owner[4*HvMaxDomains+index-2][0] = index + 1;
+  end
+  hv_check_tables("setup");
+  hv_read_tables();
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    cores[core].domain = domain_id_t'(core % HvMaxDomains + 1);
+    cores[core].keep_log = 1'b0;
+  end
+
+  // Phase A: domains 1 and 2 reuse large working sets, 3 and 4 small ones
+  hv_tags = '{8, 8, 1, 1};
+  hv_traffic_on = 1'b1;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      hv_traffic(number);
+    join_none
+  end
+  prof_start(interval);
+
+  for (int unsigned step = 1; step <= 6; step++) begin
+    if (step == 4) begin
+      hv_tags = '{1, 1, 8, 8};
+      tb_info("phase B: domains 3 and 4 now reuse large working sets, 1 and 2 small ones");
+    end
+    prof_wait(2 * interval, intervals);
+    for (int unsigned index = 0; index < hv_count; index++)
+    read_snapshot(hv_id[index], snaps[index]);
+    prof_clear();
+    hv_step();
+    expect_true(tb_cycle - irq_rises[$] < interval, "the step ended within its interval");
+    hv_check_step(snaps);
+    sizes.delete();
+    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+    tb_info($sformatf("step %0d sizes %p, %0d commands and %0d owner writes so far", step, sizes,
+                      hv_commands, hv_owner_writes));
+    if (step == 3) begin
+      expect_true(sizes[2] == HvMinPartition && sizes[3] == HvMinPartition,
+                  "phase A shrinks domains 3 and 4 to the minimum");
+      expect_true(sizes[0] > 5 && sizes[1] > 5, "phase A grows domains 1 and 2");
+    end
+  end
+  expect_true(sizes[0] < sizes[2] && sizes[1] < sizes[3],
+              "phase B moves blocks back to domains 3 and 4");
+
+  // A donation that would overdraw a budget is rejected and logged
+  err_clear(ErrRegister);
+  write_budget(hv_id[2], 0);
+  hv_budget[2] = 0;
+  hv_spent[2] = 0;
+  hv_ignore_budget = 1'b1;
+  sizes.delete();
+  for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+  hv_moves.delete();
+  hv_donate(2, 0, chunk, column, ok);
+  hv_ignore_budget = 1'b0;
+  expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
+  check_cmd_log(hv_id[2], chunk, column, 1);
+  hv_check_tables("after the rejected donation");
+  for (int unsigned index = 0; index < hv_count; index++)
+  expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
+                                                          hv_id[index], sizes[index]));
+
+  // Drain and read every line back
+  hv_traffic_on = 1'b0;
+  reg_write(RegProfCtrl, 32'h0, ok);
+  tick(200);
+  wait_idle(40000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
+                    hv_steps, hv_commands, hv_owner_writes, hv_spares));
+  final_check(HvMaxDomains);
+  wait_idle(5000);
+endtask
+
 task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -890,6 +1271,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
+    "hv_resize": test_hv_resize();
     default: found = 1'b0;
   endcase
 endtask
