@@ -981,7 +981,8 @@ endfunction
 function automatic int unsigned check_mapped(int unsigned index, int unsigned chunk);
   int unsigned count;
   count = 0;
-  foreach (check_chunk[index][lchunk]) if (check_chunk[index][lchunk] == chunk) count++;
+  for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
+  if (check_chunk[index][lchunk] == chunk) count++;
   return count;
 endfunction
 
@@ -1011,7 +1012,7 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
     real covariance;
     real variance;
 
-    foreach (snaps[index][counter])
+    for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++)
     expect_true(snaps[index][counter] == hv_snap[index][counter], $sformatf(
                 "domain %0d counter %0d read %0d by the driver and %0d by the test",
                 hv_id[index], counter, hv_snap[index][counter], snaps[index][counter]));
@@ -1264,6 +1265,239 @@ task automatic test_hv_resize();
   wait_idle(5000);
 endtask
 
+// Tracker use by domain, seen at the ports: a request holds a tracker at least
+// from its first issue until its grant, so these counts never exceed the truth
+bit resv_watch;
+longint unsigned resv_sent[int unsigned];
+int unsigned resv_issued[int unsigned];
+int unsigned resv_inflight[int unsigned];
+int unsigned resv_peak[int unsigned];
+int unsigned resv_wait_max[int unsigned];
+longint unsigned resv_wait_sum[int unsigned];
+int unsigned resv_wait_count[int unsigned];
+
+always @(posedge clk_i) begin
+  if (resv_watch) begin
+    int unsigned key;
+    int unsigned domain;
+    int unsigned done[$];
+    done.delete();
+    if (req_valid_i) resv_sent[int'(req_flit_i.core)*256+int'(req_flit_i.txn)] = tb_cycle;
+    if (obs_o.issue_valid && obs_o.issue_first) begin
+      key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+      domain = int'(obs_o.issue_domain);
+      if (resv_sent.exists(key) && !resv_issued.exists(key)) begin
+        int unsigned wait_cycles;
+        wait_cycles = int'(tb_cycle - resv_sent[key]);
+        resv_issued[key] = domain;
+        if (!resv_inflight.exists(domain)) begin
+          resv_inflight[domain] = 0;
+          resv_peak[domain] = 0;
+          resv_wait_max[domain] = 0;
+          resv_wait_sum[domain] = 0;
+          resv_wait_count[domain] = 0;
+        end
+        resv_inflight[domain]++;
+        if (resv_inflight[domain] > resv_peak[domain]) resv_peak[domain] = resv_inflight[domain];
+        if (wait_cycles > resv_wait_max[domain]) resv_wait_max[domain] = wait_cycles;
+        resv_wait_sum[domain] += wait_cycles;
+        resv_wait_count[domain]++;
+      end
+    end
+    foreach (resv_issued[number])
+    if (!cores[number/256].txns.exists(number % 256)) done.push_back(number);
+    foreach (done[index]) begin
+      resv_inflight[resv_issued[done[index]]]--;
+      resv_issued.delete(done[index]);
+      resv_sent.delete(done[index]);
+    end
+  end
+end
+
+function automatic void resv_clear();
+  resv_sent.delete();
+  resv_issued.delete();
+  resv_inflight.delete();
+  resv_peak.delete();
+  resv_wait_max.delete();
+  resv_wait_sum.delete();
+  resv_wait_count.delete();
+endfunction
+
+function automatic void resv_report(string what, int unsigned domain);
+  if (!resv_wait_count.exists(domain)) begin
+    tb_info($sformatf("%s: domain %0d issued nothing", what, domain));
+    return;
+  end
+  tb_info($sformatf(
+          "%s: domain %0d peak %0d trackers seen, queue wait mean %0d max %0d cycles over %0d requests",
+          what,
+          domain,
+          resv_peak[domain],
+          resv_wait_sum[domain] / resv_wait_count[domain],
+          resv_wait_max[domain],
+          resv_wait_count[domain]
+          ));
+endfunction
+
+int unsigned resv_fresh;
+bit resv_flood_on;
+
+// Read misses of fresh lines from every flooding core, dropped once granted
+task automatic resv_flood(int unsigned core);
+  line_addr_t addr;
+  while (resv_flood_on) begin
+    if (cores[core].pick_line(MesiE, addr)) void'(cores[core].drop(addr));
+    if (cores[core].pick_line(MesiS, addr)) void'(cores[core].drop(addr));
+    addr = tb_addr(2, resv_fresh % 4, (resv_fresh / 4) % TbCfg.BlockSets, 200 + resv_fresh / 64);
+    if (cores[core].issue(ReqRdShared, addr) >= 0) resv_fresh++;
+    tick(1);
+  end
+endtask
+
+// Domain 1 sends a burst of read misses from its two cores and waits for them.
+// A burst no larger than the reservation never needs the shared pool.
+task automatic resv_burst(int unsigned round, int unsigned count);
+  int uids[$];
+  core_done_t done;
+  for (int unsigned number = 0; number < count; number++) begin
+    int uid;
+    request(number % 2, ReqRdShared, tb_addr(1, number % 4, number / 4, 10 + round), uid);
+    uids.push_back(uid);
+  end
+  foreach (uids[index]) begin
+    longint unsigned start;
+    start = tb_cycle;
+    while (!cores[index % 2].done_log.exists(uids[index])) begin
+      tick(1);
+      if (tb_cycle - start > 20000) fail_now("domain 1 burst not completed within 20000 cycles");
+    end
+    done = cores[index % 2].done_log[uids[index]];
+    expect_true(!done.error && done.with_data, "domain 1 read completes with data");
+    void'(cores[index % 2].drop(done.addr));
+  end
+endtask
+
+// A reservation keeps trackers for its domain while another floods the pool
+task automatic test_tracker_reservation();
+  longint unsigned ready;
+  logic [31:0] value;
+  bit error;
+  int unsigned reserve;
+  int unsigned idle_wait;
+  int unsigned open_wait;
+  int unsigned open_peak;
+  int unsigned held_wait;
+  int unsigned held_peak;
+  int unsigned logged;
+  int unsigned trackers;
+
+  watchdog_limit = 800000;
+  reset_dut(16);
+  wait_ready(ready);
+  reserve = 8;
+  trackers = TbCfg.NumTrackers;
+
+  // Reservation registers: the sum may not pass the tracker count
+  err_clear(ErrRegister);
+  reg_read(reg_reserve(1), value, error);
+  expect_true(!error && value == 0, $sformatf("RESERVE[1] resets to %0d", value));
+  reg_write(reg_reserve(3), trackers - 8, error);
+  expect_true(!error, "RESERVE[3] of 40 taken");
+  reg_write(reg_reserve(4), 8, error);
+  expect_true(!error, "RESERVE[4] of 8 taken, sum 48");
+  reg_write(reg_reserve(5), 1, error);
+  expect_true(error, "RESERVE[5] of 1 refused, sum would be 49");
+  reg_read(reg_reserve(5), value, error);
+  expect_true(value == 0, $sformatf("refused RESERVE[5] reads %0d", value));
+  reg_write(reg_reserve(4), 9, error);
+  expect_true(error, "RESERVE[4] raised to 9 refused");
+  reg_read(reg_reserve(4), value, error);
+  expect_true(value == 8, $sformatf("refused RESERVE[4] keeps %0d", value));
+  reg_write(reg_reserve(3), 30, error);
+  expect_true(!error, "RESERVE[3] lowered to 30");
+  reg_write(reg_reserve(4), 18, error);
+  expect_true(!error, "RESERVE[4] raised to 18 after the other was lowered");
+  reg_write(reg_reserve(3), 0, error);
+  reg_write(reg_reserve(4), 0, error);
+  reg_write(reg_reserve(6), 32'hc1, error);
+  expect_true(!error, "RESERVE[6] written with bits above the field");
+  reg_read(reg_reserve(6), value, error);
+  expect_true(value == 1, $sformatf("RESERVE keeps 6 bits (reads %0d)", value));
+  reg_read(reg_reserve(NumDomains), value, error);
+  expect_true(error, "RESERVE past the build's domains refused");
+  err_count(ErrRegister, logged);
+  expect_true(logged == 3, $sformatf("%0d ErrRegister events for 3 refusals", logged));
+  check_error_log(ErrRegister, 0, line_addr_t'(RL_LLC_RESERVE_OFFSET(5)), 3);
+  reg_write(reg_reserve(6), 0, error);
+
+  // Domain 1 on two cores, domain 2 floods from all the others
+  setup_domain(1, 0, 0, 4, 0, std_lchunks);
+  setup_domain(2, 1, 4, 4, 0, std_lchunks);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(core < 2 ? 1 : 2);
+    if (core >= 2) begin
+      cores[core].max_txns = 16;
+      cores[core].keep_log = 1'b0;
+    end
+  end
+
+  // Queue wait of domain 1 alone
+  resv_clear();
+  resv_watch = 1'b1;
+  resv_burst(0, reserve);
+  resv_report("domain 1 alone", 1);
+  idle_wait = resv_wait_max[1];
+
+  // Flood without a reservation
+  resv_flood_on = 1'b1;
+  for (int unsigned core = 2; core < NumCores; core++) begin
+    fork
+      automatic int unsigned number = core;
+      resv_flood(number);
+    join_none
+  end
+  tick(3000);
+  resv_clear();
+  tick(1);
+  resv_burst(1, reserve);
+  tick(500);
+  resv_report("no reservation", 1);
+  resv_report("no reservation", 2);
+  open_wait = resv_wait_max[1];
+  open_peak = resv_peak[2];
+
+  // Flood with a reservation of 8 for domain 1
+  reg_write(reg_reserve(1), reserve, error);
+  expect_true(!error, "RESERVE[1] of 8 taken");
+  tick(3000);
+  resv_clear();
+  tick(1);
+  resv_burst(2, reserve);
+  tick(500);
+  resv_report("reservation of 8", 1);
+  resv_report("reservation of 8", 2);
+  held_wait = resv_wait_max[1];
+  held_peak = resv_peak[2];
+  resv_flood_on = 1'b0;
+  wait_idle(40000);
+  resv_watch = 1'b0;
+
+  $display("MEASURE reserved_queue_wait_max %0d %0d", held_wait, open_wait);
+  expect_true(open_peak > trackers - reserve, $sformatf(
+              "the flood alone took %0d trackers, more than %0d", open_peak, trackers - reserve));
+  expect_true(held_peak <= trackers - reserve, $sformatf(
+              "with the reservation the flood held at most %0d trackers (%0d seen)",
+              trackers - reserve, held_peak));
+  expect_true(held_wait < open_wait, $sformatf(
+              "the reservation cut domain 1's longest queue wait from %0d to %0d cycles",
+              open_wait, held_wait));
+  expect_true(held_wait <= idle_wait + 64, $sformatf(
+              "with the reservation domain 1 waits at most %0d cycles, %0d alone", held_wait,
+              idle_wait));
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+endtask
+
 task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1272,6 +1506,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
     "hv_resize": test_hv_resize();
+    "tracker_reservation": test_tracker_reservation();
     default: found = 1'b0;
   endcase
 endtask
