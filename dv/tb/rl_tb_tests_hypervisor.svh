@@ -879,6 +879,25 @@ task automatic test_prof_counts();
               "a re-enabled timer runs a full interval");
   prof_compare(1, "after re-enabling");
   prof_clear();
+
+  // Record which map's group is counted when the LLC and filter entries differ
+  table_write_ok(TblLlcOwner, 0, 8, 0, owner_value(1'b0, 3), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 8, 0, owner_value(1'b0, 3), "filter owner");
+  table_write_ok(TblLlcMap, 2, 0, 0, map_value(8, 1, 1'b1, 3), "LLC map entry in group 1");
+  table_write_ok(TblSfMap, 2, 0, 0, map_value(8, 2, 1'b1, 3), "filter map entry in group 2");
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b1, 3), "CAM entry");
+  cores[2].domain = domain_id_t'(3);
+  do_request(2, ReqRdShared, tb_addr(3, 0, 0, 1), done);
+  expect_true(!done.error, "domain 3 read completes");
+  prof_wait(interval, intervals);
+  read_snapshot(3, first);
+  prof_clear();
+  tb_info($sformatf("a lookup with LLC group 1 and filter group 2 counted in group %0s",
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1 ? "1 (LLC map)" :
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1 ? "2 (filter map)" : "neither"));
+  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] +
+                  first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1,
+              "the lookup is counted once, in the group of one of its map entries");
   reg_write(RegProfCtrl, 32'h0, error);
   wait_idle(5000);
 endtask
@@ -1081,8 +1100,9 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
         HvMinPartition;
     if (sensitive[index]) rank.push_back(index);
   end
+  // Larger remainders first, equal ones to the lower domain
   rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
-                                                                  root_sum));
+                                                                  root_sum) - real'(item) * 1.0e-9);
   after = 0;
   for (int unsigned index = 0; index < hv_count; index++) after += target[index];
   foreach (rank[position]) if (after < total) begin
