@@ -183,6 +183,7 @@ int hv_delta[HvMaxDomains];
 int hv_done_delta[HvMaxDomains];
 int unsigned hv_budget[HvMaxDomains];
 int unsigned hv_spent[HvMaxDomains];
+int unsigned hv_committed[HvMaxDomains];
 int unsigned hv_steps;
 int unsigned hv_commands;
 int unsigned hv_owner_writes;
@@ -353,6 +354,7 @@ function automatic void hv_init();
   hv_spares = 0;
   hv_rejects = 0;
   hv_ignore_budget = 1'b0;
+  foreach (hv_committed[index]) hv_committed[index] = 0;
   for (int unsigned chunk = 0; chunk < LlcChunks; chunk++)
   for (int unsigned column = 0; column < NumColumns; column++) hv_owner[chunk][column] = -1;
 endfunction
@@ -389,6 +391,7 @@ task automatic hv_migrate(int unsigned index, int unsigned lchunk, int unsigned 
           ));
   if (status == CmdOk) begin
     hv_spent[index]++;
+    hv_committed[index]++;
     hv_chunk[index][lchunk] = dst_chunk;
     hv_group[index][lchunk] = group;
     if (release_src) hv_owner[src_chunk][src_column] = int'(new_owner);

@@ -1181,6 +1181,9 @@ task automatic test_hv_resize();
   int unsigned interval;
   int unsigned intervals;
   int unsigned logged;
+  int unsigned windows;
+  int unsigned committed;
+  int unsigned shortest;
   int chunk;
   int column;
   bit ok;
@@ -1271,6 +1274,22 @@ task automatic test_hv_resize();
   for (int unsigned index = 0; index < hv_count; index++)
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
                                                           hv_id[index], sizes[index]));
+
+  // Every committed MIGRATE held its blocks for exactly one window
+  windows = 0;
+  shortest = SpecLlcWindow;
+  foreach (mesh.llc_windows[index]) begin
+    windows++;
+    if (mesh.llc_windows[index] < shortest) shortest = mesh.llc_windows[index];
+    if (mesh.llc_windows[index] != SpecLlcWindow)
+      tb_error($sformatf("window %0d held its blocks %0d cycles, expected %0d", index,
+                         mesh.llc_windows[index], SpecLlcWindow));
+  end
+  committed = 0;
+  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[index];
+  tb_info($sformatf("%0d LLC windows for %0d committed MIGRATEs", windows, committed));
+  expect_true(windows == committed, "one LLC window for each committed MIGRATE");
+  $display("MEASURE hv_resize_window_shortest %0d %0d", shortest, SpecLlcWindow);
 
   // Drain and read every line back
   hv_traffic_on = 1'b0;
