@@ -609,16 +609,19 @@ bit prof_placed[line_addr_t];
 
 function automatic void prof_note(int unsigned domain, int unsigned group, bit miss);
   snap_t counts;
-  if (!prof_expected.exists(domain)) begin
-    foreach (counts[index]) counts[index] = 0;
-    prof_expected[domain] = counts;
-  end
-  prof_expected[domain][RL_LLC_SNAP_ALL_ACCESSES]++;
-  prof_expected[domain][RL_LLC_SNAP_GROUP_ACCESSES(group)]++;
+  int unsigned accesses;
+  int unsigned misses;
+  foreach (counts[index]) counts[index] = 0;
+  if (prof_expected.exists(domain)) counts = prof_expected[domain];
+  accesses = RL_LLC_SNAP_GROUP_ACCESSES(group);
+  misses = RL_LLC_SNAP_GROUP_MISSES(group);
+  counts[RL_LLC_SNAP_ALL_ACCESSES]++;
+  counts[accesses]++;
   if (miss) begin
-    prof_expected[domain][RL_LLC_SNAP_ALL_MISSES]++;
-    prof_expected[domain][RL_LLC_SNAP_GROUP_MISSES(group)]++;
+    counts[RL_LLC_SNAP_ALL_MISSES]++;
+    counts[misses]++;
   end
+  prof_expected[domain] = counts;
 endfunction
 
 // Send one request and count it: a line that the LLC has never held misses
@@ -1172,6 +1175,58 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
                     hv_moves.size()));
 endtask
 
+// Read back every line that was written, from both cores of its domain at once;
+// the reference model checks each grant's data
+task automatic hv_readback();
+  line_addr_t lines[HvMaxDomains][$];
+  int unsigned errors;
+  int unsigned grants;
+  int unsigned total;
+  longint unsigned start;
+
+  total = 0;
+  foreach (model.latest[addr]) begin
+    int index;
+    index = hv_index(int'(addr[36+:6]));
+    if (index < 0 || model.lost.exists(addr)) continue;
+    lines[index].push_back(addr);
+    total++;
+  end
+  errors = 0;
+  foreach (cores[core]) errors += cores[core].errors_seen;
+  grants = model.grants_checked;
+  tb_info($sformatf("read-back of %0d written lines", total));
+  start = tb_cycle;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      begin
+        int unsigned index;
+        line_addr_t addr;
+        index = number % HvMaxDomains;
+        foreach (lines[index][position]) begin
+          if (position % 2 != number / HvMaxDomains) continue;
+          while (!cores[number].can_issue(ReqRdShared, lines[index][position])) begin
+            if (cores[number].pick_line(MesiE, addr)) void'(cores[number].drop(addr));
+            if (cores[number].pick_line(MesiS, addr)) void'(cores[number].drop(addr));
+            tick(1);
+          end
+          void'(cores[number].issue(ReqRdShared, lines[index][position]));
+        end
+      end
+    join_none
+  end
+  wait fork;
+  wait_idle(40000);
+  foreach (cores[core]) errors -= cores[core].errors_seen;
+  tb_info($sformatf("read-back: %0d grants checked by the model in %0d cycles",
+                    model.grants_checked - grants, tb_cycle - start));
+  expect_true(errors == 0, "no read-back request answered with ERROR");
+  expect_true(model.grants_checked - grants >= total, $sformatf(
+              "every written line read back (%0d grants for %0d lines)",
+              model.grants_checked - grants, total));
+endtask
+
 // Four domains whose working sets change phase while the driver resizes them
 task automatic test_hv_resize();
   longint unsigned ready;
@@ -1300,7 +1355,7 @@ task automatic test_hv_resize();
   empty_caches();
   tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
                     hv_steps, hv_commands, hv_owner_writes, hv_spares));
-  final_check(HvMaxDomains);
+  hv_readback();
   wait_idle(5000);
 endtask
 
