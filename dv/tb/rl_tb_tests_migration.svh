@@ -1,8 +1,999 @@
 // Migration, filter resize and error-injection tests
 
+// Window lengths derived from the slot schedule: the close slot, for each
+// offset two row reads and two slots a way of a column (LLC) or four row
+// slots (filter), and the commit slot, at one migration slot a frame
+localparam int unsigned MigFrameCycles = 8;
+localparam int unsigned MigLlcSlots = 1 + TbCfg.BlockSets * (2 + 2 * TbCfg.ColumnWays) + 1;
+localparam int unsigned MigSfSlots = 1 + TbCfg.BlockSets * 4 + 1;
+localparam int unsigned MigLlcHold = MigFrameCycles * MigLlcSlots;
+localparam int unsigned MigSfHold = MigFrameCycles * MigSfSlots;
+
+// Issues of core requests on the observation port, by core and txn
+bit mig_issue_watch;
+longint unsigned mig_first_issue[int unsigned];
+longint unsigned mig_last_issue[int unsigned];
+
+// BACK_INV snoops by core and line, and AXI write addresses by line
+int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
+int unsigned mig_mem_writes[line_addr_t];
+longint unsigned mig_write_cycle[line_addr_t];
+longint unsigned mig_llc_opens[$];
+longint unsigned mig_sf_opens[$];
+
+// Read hits of domains other than the migrating one, issued during a window
+bit mig_hit_watch;
+domain_id_t mig_hit_skip;
+longint unsigned mig_hit_issue[int unsigned];
+bit mig_hit_windowed[int unsigned];
+int unsigned mig_window_hits;
+int unsigned mig_window_hit_min;
+int unsigned mig_window_hit_max;
+
+// Sample at the falling edge, so that a value seen here is the one the
+// mesh model takes at the next rising edge (cycle tb_cycle + 1)
+always @(negedge clk_i) begin
+  if (env_ready && rst_ni && !finished) begin
+    int unsigned key;
+    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
+      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
+      mig_last_issue[key] = tb_cycle + 1;
+    end
+    if (snp_valid_o && snp_flit_o.op == SnpBackInv)
+      mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
+    if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
+      mig_mem_writes[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]]++;
+      mig_write_cycle[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]] = tb_cycle + 1;
+    end
+    if (mig_hit_watch) mig_watch_hits();
+    mig_note_windows();
+  end
+end
+
+// Report each window edge as it happens
+bit mig_llc_seen;
+bit mig_sf_seen;
+function automatic void mig_note_windows();
+  if (obs_o.llc_blocks_closed != mig_llc_seen) begin
+    tb_info($sformatf("LLC window %s", obs_o.llc_blocks_closed ? "opens" : "ends"));
+    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle + 1);
+  end
+  if (obs_o.sf_blocks_closed != mig_sf_seen) begin
+    tb_info($sformatf("filter window %s", obs_o.sf_blocks_closed ? "opens" : "ends"));
+    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle + 1);
+  end
+  mig_llc_seen = obs_o.llc_blocks_closed;
+  mig_sf_seen  = obs_o.sf_blocks_closed;
+endfunction
+
+function automatic void mig_watch_hits();
+  int unsigned key;
+  int unsigned latency;
+  longint unsigned issued;
+  line_addr_t addr;
+
+  if (obs_o.issue_valid && obs_o.issue_first && obs_o.issue_req != ReqWriteback &&
+      obs_o.issue_domain != mig_hit_skip) begin
+    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+    mig_hit_issue[key] = tb_cycle + 1;
+    mig_hit_windowed[key] = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
+  end
+  if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
+  key = int'(dout_flit_o.core) * 256 + int'(dout_flit_o.txn);
+  if (!mig_hit_issue.exists(key)) return;
+  issued = mig_hit_issue[key];
+  mig_hit_issue.delete(key);
+  if (!mig_hit_windowed[key]) return;
+  if (int'(dout_flit_o.core) >= cores.size()) return;
+  if (!cores[dout_flit_o.core].txns.exists(int'(dout_flit_o.txn))) return;
+  addr = cores[dout_flit_o.core].txns[int'(dout_flit_o.txn)].addr;
+
+  // A read that no snoop and no memory read touched since its issue is a hit
+  if (model.last_snoop.exists(addr) && model.last_snoop[addr] >= issued) return;
+  if (model.last_mem_read.exists(addr) && model.last_mem_read[addr] >= issued) return;
+  latency = int'(tb_cycle + 1 - issued);
+  if (mig_window_hits == 0 || latency < mig_window_hit_min) mig_window_hit_min = latency;
+  if (latency > mig_window_hit_max) mig_window_hit_max = latency;
+  mig_window_hits++;
+  if (latency != SpecHitLatency)
+    tb_error($sformatf(
+             "core %0d txn %0d %s: read hit during a window returned its first beat after %0d cycles",
+             dout_flit_o.core,
+             dout_flit_o.txn,
+             addr_str(
+                 addr
+             ),
+             latency
+             ));
+endfunction
+
+function automatic int unsigned mig_key(int unsigned core, int uid);
+  return core * 256 + protocol_txn(core, uid);
+endfunction
+
+function automatic int unsigned mig_binv_count(int unsigned core, line_addr_t addr);
+  logic [LineAddrWidth+MaxCoreWidth-1:0] key;
+  key = {core_id_t'(core), addr};
+  return mig_binv_seen.exists(key) ? mig_binv_seen[key] : 0;
+endfunction
+
+function automatic int unsigned mig_writes_of(line_addr_t addr);
+  return mig_mem_writes.exists(addr) ? mig_mem_writes[addr] : 0;
+endfunction
+
+// Give a block of one array to a domain
+task automatic mig_give(bit sf, int unsigned chunk, int unsigned column, int unsigned domain);
+  table_write_ok(sf ? TblSfOwner : TblLlcOwner, 0, chunk, column, owner_value(1'b0, domain),
+                 $sformatf("%s owner of chunk %0d column %0d", sf ? "filter" : "LLC", chunk, column
+                 ));
+endtask
+
+// Map one logical chunk of a slot in both arrays
+task automatic mig_map(int unsigned slot, int unsigned lchunk, int unsigned llc_chunk,
+                       int unsigned sf_chunk, int unsigned domain);
+  table_write_ok(TblLlcMap, slot, lchunk, 0, map_value(llc_chunk, 0, 1'b1, domain), "LLC map");
+  table_write_ok(TblSfMap, slot, lchunk, 0, map_value(sf_chunk, 0, 1'b1, domain), "filter map");
+endtask
+
+task automatic mig_set_budget(int unsigned domain, int unsigned units);
+  bit error;
+  reg_write(RegBudgetBase + 16'(4 * domain), units, error);
+  expect_true(!error, $sformatf("budget of domain %0d written", domain));
+endtask
+
+// Push a command with every field of CMD_CTRL given
+task automatic mig_push(cmd_kind_e kind, bit sf, bit free_src, int unsigned domain,
+                        int unsigned new_owner, int unsigned group, int unsigned lchunk,
+                        int unsigned src_chunk, int unsigned src_column, int unsigned dst_chunk,
+                        int unsigned dst_column, output bit error);
+  bit unused;
+  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), unused);
+  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), unused);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(kind, sf, free_src, domain, new_owner, group), error);
+endtask
+
+// Wait for a command result and check its status
+task automatic mig_expect_result(cmd_status_e status, string label);
+  logic [31:0] result;
+  wait_result(result);
+  expect_true(result[2:0] == status, $sformatf(
+              "%s: command status %0d, expected %0d", label, result[2:0], status));
+endtask
+
+// Wait quietly for a list of requests
+task automatic mig_wait_all(int unsigned owners[$], int uids[$], int unsigned limit = 20000);
+  longint unsigned start;
+  bit all_done;
+  start = tb_cycle;
+  do begin
+    all_done = 1'b1;
+    foreach (uids[index]) all_done = all_done && cores[owners[index]].done_log.exists(uids[index]);
+    if (!all_done) tick(1);
+    if (tb_cycle - start > limit) fail_now($sformatf("requests not completed within %0d cycles", limit));
+  end while (!all_done);
+endtask
+
+// Send one request for each line, spread over the given cores, and wait for all
+task automatic mig_batch(int unsigned core_list[$], req_op_e op, line_addr_t lines[$],
+                         output int unsigned holder[$]);
+  int uids[$];
+  int uid;
+  int unsigned core;
+  holder.delete();
+  foreach (lines[index]) begin
+    core = core_list[index%core_list.size()];
+    request(core, op, lines[index], uid);
+    uids.push_back(uid);
+    holder.push_back(core);
+  end
+  mig_wait_all(holder, uids);
+  foreach (uids[index])
+  expect_true(!cores[holder[index]].done_log[uids[index]].error, $sformatf(
+              "%s %s completes", req_str(op), addr_str(lines[index])));
+endtask
+
+// Write back lines from the cores that hold them in M
+task automatic mig_writeback(line_addr_t lines[$], int unsigned holder[$]);
+  int uids[$];
+  int unsigned owners[$];
+  int uid;
+  foreach (lines[index]) begin
+    if (cores[holder[index]].state_of(lines[index]) != MesiM) continue;
+    request(holder[index], ReqWriteback, lines[index], uid);
+    uids.push_back(uid);
+    owners.push_back(holder[index]);
+  end
+  mig_wait_all(owners, uids);
+endtask
+
+// Lines of a logical chunk: the first tags of every offset
+function automatic void mig_lines(int unsigned domain, int unsigned lchunk, int unsigned first_tag,
+                                  int unsigned tags, ref line_addr_t lines[$]);
+  for (int unsigned tag = first_tag; tag < first_tag + tags; tag++)
+  for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++)
+  lines.push_back(tb_addr(domain, lchunk, offset, tag));
+endfunction
+
+// Commit slot of the last window of an array: it rose in the cycle after the
+// close slot and the commit is the last slot of the schedule
+function automatic longint unsigned mig_commit_slot(bit sf);
+  return sf ? mesh.sf_closed_from + MigSfHold - MigFrameCycles - 1 :
+      mesh.llc_closed_from + MigLlcHold - MigFrameCycles - 1;
+endfunction
+
+task automatic mig_wait_window(bit sf, string label);
+  longint unsigned start;
+  start = tb_cycle;
+  while (!(sf ? mesh.sf_closed_prev : mesh.llc_closed_prev)) begin
+    tick(1);
+    if (tb_cycle - start > 50000) fail_now($sformatf("%s: window never opened", label));
+  end
+endtask
+
+// Window constant under saturating traffic of every other domain
+task automatic test_mig_window_saturated();
+  longint unsigned ready;
+  line_addr_t lines[$];
+  line_addr_t held[$];
+  int unsigned holder[$];
+  int unsigned own_cores[$];
+  int unsigned llc_before;
+  int unsigned sf_before;
+  logic [31:0] hold;
+  bit error;
+  string labels[4] = '{"empty", "full_clean", "full_dirty", "destination_full"};
+
+  watchdog_limit = 3000000;
+  reset_dut(16);
+  wait_ready(ready);
+  tb_info($sformatf(
+          "derived window constants: LLC %0d slots, %0d cycles; filter %0d slots, %0d cycles",
+          MigLlcSlots,
+          MigLlcHold,
+          MigSfSlots,
+          MigSfHold
+          ));
+
+  // Domain 1 migrates. LLC scenario s moves logical chunk 8+s between the
+  // columns of chunk 16+s, filter scenario s moves logical chunk 12+s between
+  // the filter columns of chunk 20+s.
+  for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  for (int unsigned s = 0; s < 4; s++) begin
+    mig_give(1'b0, 16 + s, 0, 1);
+    mig_give(1'b0, 16 + s, 1, 1);
+    mig_give(1'b1, 16 + s, 0, 1);
+    mig_give(1'b1, 16 + s, 1, 1);
+    mig_give(1'b0, 20 + s, 0, 1);
+    mig_give(1'b1, 20 + s, 0, 1);
+    mig_give(1'b1, 20 + s, 1, 1);
+    mig_map(0, 8 + s, 16 + s, 16 + s, 1);
+    mig_map(0, 12 + s, 20 + s, 20 + s, 1);
+  end
+  for (int unsigned lchunk = 0; lchunk < 4; lchunk++) mig_map(0, lchunk, lchunk % 2, lchunk % 2, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 64);
+
+  // Seven other domains with static partitions, as the traffic generator expects
+  for (int unsigned index = 1; index < 8; index++)
+  setup_domain(index + 1, index, 2 * index, 2, index % NumColumns, std_lchunks);
+  traffic_domains = 8;
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'((core % 8) + 1);
+    if (core % 8 == 0) begin
+      own_cores.push_back(core);
+      traffic_skip[core] = 1'b1;
+      cores[core].capacity = 1024;
+    end else begin
+      cores[core].keep_log = 1'b0;
+    end
+  end
+
+  // Hits of the all-hit cores and filter misses of the others, from now on
+  traffic_mix = MixMixed;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  memory.latency = 160;
+  tick(500);
+  tb_info($sformatf("other domains have sent %0d requests", traffic_issued));
+
+  // LLC: clean source, dirty source, dirty source and dirty destination
+  lines.delete();
+  mig_lines(1, 9, 1, TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdShared, lines, holder);
+  foreach (lines[index]) void'(cores[holder[index]].drop(lines[index]));
+  lines.delete();
+  mig_lines(1, 10, 1, TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdUnique, lines, holder);
+  mig_writeback(lines, holder);
+  lines.delete();
+  mig_lines(1, 11, 1, 2 * TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdUnique, lines, holder);
+  mig_writeback(lines, holder);
+  tb_info("LLC source and destination blocks filled");
+
+  // Filter: entries held clean, held modified, and both columns held modified
+  lines.delete();
+  mig_lines(1, 13, 1, TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdShared, lines, holder);
+  foreach (lines[index]) held.push_back(lines[index]);
+  lines.delete();
+  mig_lines(1, 14, 1, TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdUnique, lines, holder);
+  foreach (lines[index]) held.push_back(lines[index]);
+  lines.delete();
+  mig_lines(1, 15, 1, 2 * TbCfg.ColumnWays, lines);
+  mig_batch(own_cores, ReqRdUnique, lines, holder);
+  foreach (lines[index]) held.push_back(lines[index]);
+  tb_info($sformatf("filter blocks filled with %0d live entries", held.size()));
+
+  // Queue all eight commands. The destination-full LLC window leaves its
+  // displaced dirty lines draining when the first filter command starts.
+  llc_before = mesh.llc_windows.size();
+  sf_before = mesh.sf_windows.size();
+  mig_hit_skip = domain_id_t'(1);
+  mig_window_hits = 0;
+  mig_hit_watch = 1'b1;
+  for (int unsigned s = 0; s < 4; s++) begin
+    mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 8 + s, 16 + s, 0, 16 + s, 1, error);
+    expect_true(!error, $sformatf("LLC %s command pushed", labels[s]));
+  end
+  for (int unsigned s = 0; s < 4; s++) begin
+    mig_push(CmdMigrate, 1'b1, 1'b0, 1, 0, 0, 12 + s, 20 + s, 0, 20 + s, 1, error);
+    expect_true(!error, $sformatf("filter %s command pushed", labels[s]));
+  end
+  for (int unsigned s = 0; s < 8; s++)
+  mig_expect_result(CmdOk, $sformatf("%s %s", s < 4 ? "LLC" : "filter", labels[s%4]));
+  tick(16);
+  reg_read(RegHold, hold, error);
+  mig_hit_watch = 1'b0;
+
+  // Compare every window with the derived constant
+  expect_true(mesh.llc_windows.size() == llc_before + 4, $sformatf(
+              "four LLC windows seen (%0d)", mesh.llc_windows.size() - llc_before));
+  expect_true(mesh.sf_windows.size() == sf_before + 4, $sformatf(
+              "four filter windows seen (%0d)", mesh.sf_windows.size() - sf_before));
+  for (int unsigned s = 0; s < 4; s++) begin
+    int unsigned length;
+    length = mesh.llc_windows.size() > llc_before + s ? mesh.llc_windows[llc_before+s] : 0;
+    $display("MEASURE window_saturated_llc_%s %0d %0d", labels[s], length, MigLlcHold);
+    expect_true(length == MigLlcHold, $sformatf(
+                "LLC %s window of %0d cycles, derived %0d", labels[s], length, MigLlcHold));
+    length = mesh.sf_windows.size() > sf_before + s ? mesh.sf_windows[sf_before+s] : 0;
+    $display("MEASURE window_saturated_filter_%s %0d %0d", labels[s], length, MigSfHold);
+    expect_true(length == MigSfHold, $sformatf(
+                "filter %s window of %0d cycles, derived %0d", labels[s], length, MigSfHold));
+  end
+  $display("MEASURE window_saturated_hold_register %0d %0d", hold[15:0], MigSfHold);
+  expect_true(hold[15:0] == MigSfHold, $sformatf("HOLD reads %0d after the last filter window",
+                                                 hold[15:0]));
+
+  // The first filter command started only once the eviction buffer was empty,
+  // so at most a write-back buffer of displaced lines reached AXI after it
+  begin
+    int unsigned late;
+    int unsigned written;
+    longint unsigned opened;
+    late = 0;
+    written = 0;
+    opened = mig_sf_opens.size() > 0 ? mig_sf_opens[0] : 0;
+    for (int unsigned tag = 1; tag <= 2 * TbCfg.ColumnWays; tag++)
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      line_addr_t addr;
+      addr = tb_addr(1, 11, offset, tag);
+      if (mig_write_cycle.exists(addr) && mig_write_cycle[addr] > mesh.llc_closed_from) begin
+        written++;
+        if (mig_write_cycle[addr] > opened) late++;
+      end
+    end
+    tb_info($sformatf(
+            "%0d displaced dirty lines written after the destination-full window, %0d of them after the next window opened",
+            written,
+            late
+            ));
+    $display("MEASURE window_saturated_displaced_writes %0d %0d", written, TbCfg.BlockSets * TbCfg.ColumnWays);
+    expect_true(late <= TbCfg.WbEntries, $sformatf(
+                "%0d displaced lines written after the next window opened, at most %0d expected", late,
+                TbCfg.WbEntries));
+  end
+
+  // Read hits of the other domains during the windows
+  $display("MEASURE window_other_domain_hits %0d -", mig_window_hits);
+  if (mig_window_hits > 0) begin
+    $display("MEASURE window_other_hit_latency_min %0d %0d", mig_window_hit_min, SpecHitLatency);
+    $display("MEASURE window_other_hit_latency_max %0d %0d", mig_window_hit_max, SpecHitLatency);
+  end
+  expect_true(mig_window_hits >= 20, $sformatf(
+              "%0d read hits of other domains measured during windows", mig_window_hits));
+  tb_info($sformatf("other domains sent %0d requests in all", traffic_issued));
+
+  // Drain and read every line of domain 1 back
+  traffic_on = 1'b0;
+  wait_idle(40000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
+// Filter MIGRATE and FLUSH_DOMAIN of a domain without a slot are rejected,
+// and a WRITEBACK of that domain gets ERROR and a log entry
+task automatic test_cmd_nonresident_reject();
+  core_done_t done;
+  longint unsigned ready;
+  logic [31:0] result;
+  logic [31:0] value;
+  logic [31:0] snapshot[string];
+  line_addr_t lines[$];
+  line_addr_t orphan;
+  int unsigned holder[$];
+  int unsigned llc_windows;
+  int unsigned sf_windows;
+  int unsigned reads;
+  int unsigned pulls;
+  bit error;
+
+  watchdog_limit = 300000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns column 0 of chunk 0 and column 2 of chunk 1 in both arrays
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  mig_give(1'b0, 1, 2, 1);
+  mig_give(1'b1, 1, 2, 1);
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 8);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Dirty and clean lines in the LLC, none held by a core
+  mig_lines(1, 1, 1, 2, lines);
+  mig_batch('{0, 1, 2, 3}, ReqRdUnique, lines, holder);
+  mig_writeback(lines, holder);
+  for (int unsigned offset = 0; offset < 8; offset++) begin
+    lines.push_back(tb_addr(1, 0, offset, 7));
+    do_request(4, ReqRdShared, lines[$], done);
+    void'(cores[4].drop(lines[$]));
+  end
+
+  // Core 5 keeps one line modified, against the write-back rule
+  orphan = tb_addr(1, 0, 12, 9);
+  do_request(5, ReqRdUnique, orphan, done);
+  expect_true(done.state == MesiM, "core 5 holds a line in M");
+  wait_idle(5000);
+
+  // Release the slot and take a snapshot of what the commands may not change
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot 0 released");
+  for (int unsigned sel = TblLlcMap; sel <= TblSfOwner; sel++)
+  for (int unsigned chunk = 0; chunk < 2; chunk++)
+  for (int unsigned column = 0; column < NumColumns; column++) begin
+    if (sel <= TblSfMap && column > 0) continue;
+    table_read(tbl_sel_e'(sel), 0, chunk, column, value);
+    snapshot[$sformatf("%0d.%0d.%0d", sel, chunk, column)] = value;
+  end
+  reg_read(RegBudgetBase + 4, value, error);
+  snapshot["budget"] = value;
+  reg_read(RegHold, value, error);
+  snapshot["hold"] = value;
+  reg_write(reg_err(ErrRegister, 0), 0, error);
+  reg_write(reg_err(ErrWbNonResident, 0), 0, error);
+  llc_windows = mesh.llc_windows.size();
+  sf_windows = mesh.sf_windows.size();
+
+  // Filter MIGRATE that passes every other check
+  mig_push(CmdMigrate, 1'b1, 1'b0, 1, 0, 0, 1, 1, 2, 0, 0, error);
+  expect_true(!error, "filter MIGRATE pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdMigrate && result[13:8] == 1,
+              $sformatf("filter MIGRATE of a non-resident domain: result 0x%0h, status %0d expected",
+                        result, CmdErrSlot));
+  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 1);
+  reg_read(reg_err(ErrRegister, 1), value, error);
+  expect_true(value[10:0] == 11'(1 * TbCfg.BlockSets) && value[19:16] == 4'(2 * TbCfg.ColumnWays),
+              $sformatf("rejection logged at set %0d way %0d, expected the source block's first (%0d, %0d)",
+                        value[10:0], value[19:16], TbCfg.BlockSets, 2 * TbCfg.ColumnWays));
+
+  // FLUSH_DOMAIN of the same domain
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdFlushDomain && result[13:8] == 1,
+              $sformatf("FLUSH_DOMAIN of a non-resident domain: result 0x%0h, status %0d expected",
+                        result, CmdErrSlot));
+  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 2);
+  tick(MigLlcHold);
+
+  // Check that neither command changed anything
+  expect_true(mesh.llc_windows.size() == llc_windows && mesh.sf_windows.size() == sf_windows,
+              "the rejected commands opened no window");
+  for (int unsigned sel = TblLlcMap; sel <= TblSfOwner; sel++)
+  for (int unsigned chunk = 0; chunk < 2; chunk++)
+  for (int unsigned column = 0; column < NumColumns; column++) begin
+    string key;
+    if (sel <= TblSfMap && column > 0) continue;
+    key = $sformatf("%0d.%0d.%0d", sel, chunk, column);
+    table_read(tbl_sel_e'(sel), 0, chunk, column, value);
+    expect_true(value[15:0] == snapshot[key][15:0], $sformatf(
+                "table %s unchanged (0x%0h, was 0x%0h)", key, value, snapshot[key]));
+  end
+  reg_read(RegBudgetBase + 4, value, error);
+  expect_true(value == snapshot["budget"], $sformatf("budget unchanged (%0d)", value));
+  reg_read(RegHold, value, error);
+  expect_true(value == snapshot["hold"], $sformatf("HOLD unchanged (%0d)", value));
+
+  // WRITEBACK of the modified line: ERROR, not pulled, logged once
+  pulls = cores[5].pulls;
+  do_request(5, ReqWriteback, orphan, done);
+  expect_true(done.error && cores[5].pulls == pulls, "WRITEBACK of a non-resident domain refused unpulled");
+  check_error_log(ErrWbNonResident, 1, orphan, 1);
+
+  // Make the domain resident again: every line is still in the LLC
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b1, 1), "domain 1 resident in slot 2");
+  table_write(TblLlcMap, 2, 0, 0, map_value(0, 0, 1'b1, 1), error);
+  expect_true(error, "map write to a resident slot refused");
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b0, 1), "slot 2 released");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "domain 1 resident in slot 0 again");
+  reads = memory.reads;
+  foreach (lines[index]) begin
+    do_request(6, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("line %0d read back", index));
+    void'(cores[6].drop(lines[index]));
+  end
+  expect_true(memory.reads == reads, $sformatf(
+              "every line hit where it was (%0d memory reads)", memory.reads - reads));
+  wait_idle(5000);
+endtask
+
+// Start a register access and return the cycle in which it completes
+task automatic mig_timed_access(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] data,
+                                output longint unsigned completed, output logic [31:0] rdata,
+                                output bit error);
+  apb_access(write, addr, data, rdata, error);
+  completed = tb_cycle;
+endtask
+
+// Table accesses during a window: one a frame, and those that touch the
+// migrating domain's CAM entry, map or two blocks wait for the commit
+task automatic test_regs_during_window();
+  longint unsigned ready;
+  longint unsigned completed;
+  longint unsigned commit;
+  longint unsigned previous;
+  logic [31:0] value;
+  logic [31:0] result;
+  bit error;
+  int unsigned src;
+  int unsigned group;
+  int unsigned spacing_min;
+  int unsigned spacing_max;
+  int unsigned round;
+  logic [31:0] free_index[$];
+  logic [31:0] held_index[$];
+  string held_name[$];
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 in slot 0 migrates between columns 0 and 1 of chunk 0 in both
+  // arrays and owns column 0 of chunk 1 besides. Domain 2 sits in slot 1.
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b0, 0, 1, 1);
+  mig_give(1'b1, 0, 0, 1);
+  mig_give(1'b1, 0, 1, 1);
+  mig_give(1'b0, 1, 0, 1);
+  mig_give(1'b1, 1, 0, 1);
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  setup_domain(2, 1, 2, 2, 0, std_lchunks);
+  mig_set_budget(1, 256);
+
+  round = 0;
+  spacing_min = 0;
+  spacing_max = 0;
+  for (int unsigned sf = 0; sf < 2; sf++) begin
+    tbl_sel_e owner_sel;
+    owner_sel = sf ? TblSfOwner : TblLlcOwner;
+
+    // Accesses that must be served during the window, one a frame
+    free_index.delete();
+    free_index.push_back(tbl_index_value(TblCam, 1, 0, 0));
+    free_index.push_back(tbl_index_value(TblLlcMap, 1, 0, 0));
+    free_index.push_back(tbl_index_value(TblSfMap, 1, 1, 0));
+    free_index.push_back(tbl_index_value(owner_sel, 0, 1, 0));
+    free_index.push_back(tbl_index_value(sf ? TblLlcOwner : TblSfOwner, 0, 0, 0));
+    free_index.push_back(tbl_index_value(owner_sel, 0, 2, 0));
+    free_index.push_back(tbl_index_value(owner_sel, 0, 0, 2));
+    free_index.push_back(tbl_index_value(TblCam, 3, 0, 0));
+
+    // Accesses that must wait for the commit, one a window
+    held_index.delete();
+    held_name.delete();
+    held_index.push_back(tbl_index_value(TblCam, 0, 0, 0));
+    held_name.push_back("CAM entry of the migrating domain");
+    held_index.push_back(tbl_index_value(TblLlcMap, 0, 1, 0));
+    held_name.push_back("LLC map entry of the migrating domain");
+    held_index.push_back(tbl_index_value(TblSfMap, 0, 0, 0));
+    held_name.push_back("filter map entry of the migrating domain");
+    held_index.push_back(tbl_index_value(owner_sel, 0, 0, 0));
+    held_name.push_back("owner of the column-0 block");
+    held_index.push_back(tbl_index_value(owner_sel, 0, 0, 1));
+    held_name.push_back("owner of the column-1 block");
+
+    foreach (held_index[probe]) begin
+      src = round % 2;
+      group = (round % 3) + 1;
+      mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, group, 0, 0, src, 0, 1 - src, error);
+      expect_true(!error, $sformatf("round %0d: MIGRATE pushed", round));
+      mig_wait_window(sf[0], $sformatf("round %0d", round));
+      commit = mig_commit_slot(sf[0]);
+      tick(24);
+
+      // Back-to-back table reads of other entries, and a CAM write of another slot
+      if (probe == 0) begin
+        previous = 0;
+        foreach (free_index[access]) begin
+          mig_timed_access(1'b1, RegTblIndex, free_index[access], completed, value, error);
+          expect_true(!error, $sformatf("round %0d: table read %0d accepted", round, access));
+          expect_true(completed < commit, $sformatf(
+                      "round %0d: table read 0x%0h of another entry served %0d cycles before the commit",
+                      round, free_index[access], longint'(commit) - longint'(completed)));
+          if (previous != 0) begin
+            int unsigned spacing;
+            spacing = int'(completed - previous);
+            if (spacing_min == 0 || spacing < spacing_min) spacing_min = spacing;
+            if (spacing > spacing_max) spacing_max = spacing;
+            expect_true(spacing >= MigFrameCycles, $sformatf(
+                        "round %0d: table accesses %0d cycles apart, one a frame expected", round,
+                        spacing));
+          end
+          previous = completed;
+        end
+        table_write(TblCam, 3, 0, 0, cam_value(1'b1, 3), error);
+        completed = tb_cycle;
+        expect_true(!error && completed < commit, $sformatf(
+                    "round %0d: CAM write of another slot served during the window", round));
+        table_write_ok(TblCam, 3, 0, 0, cam_value(1'b0, 3), "slot 3 released");
+        tb_info($sformatf("round %0d: other table accesses served during the %s window", round,
+                          sf ? "filter" : "LLC"));
+      end
+
+      // One access to the migrating domain's tables, served after the commit
+      mig_timed_access(1'b1, RegTblIndex, held_index[probe], completed, value, error);
+      reg_read(RegTblData, value, error);
+      tb_info($sformatf("round %0d: %s served %0d cycles after the commit slot, reads 0x%0h",
+                        round, held_name[probe], longint'(completed) - longint'(commit), value));
+      expect_true(completed > commit, $sformatf(
+                  "round %0d: %s waited for the commit (%0d cycles from it)", round,
+                  held_name[probe], longint'(completed) - longint'(commit)));
+      case (probe)
+        0: expect_true(value[6:0] == cam_value(1'b1, 1), $sformatf(
+                       "round %0d: CAM entry reads 0x%0h", round, value));
+        1: expect_true(value[9:0] == map_value(1, 0, 1'b1, 0), $sformatf(
+                       "round %0d: unmoved LLC map entry reads 0x%0h", round, value));
+        2: begin
+          // The filter map entry of the moved chunk carries the new group after a filter commit
+          if (sf) expect_true(value[9:0] == map_value(0, group, 1'b1, 0), $sformatf(
+                              "round %0d: filter map entry after the commit reads 0x%0h", round,
+                              value));
+          else expect_true(value[9] && value[6:0] == 0, $sformatf(
+                           "round %0d: filter map entry reads 0x%0h", round, value));
+        end
+        default: expect_true(value[6:0] == owner_value(1'b0, 1), $sformatf(
+                             "round %0d: owner reads 0x%0h", round, value));
+      endcase
+      wait_result(result);
+      expect_true(result[2:0] == CmdOk, $sformatf("round %0d: status %0d", round, result[2:0]));
+      round++;
+    end
+
+    // An owner write of an unrelated block waits until the command completes
+    src = round % 2;
+    mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, 0, 0, 0, src, 0, 1 - src, error);
+    mig_wait_window(sf[0], $sformatf("round %0d", round));
+    commit = mig_commit_slot(sf[0]);
+    tick(24);
+    reg_write(RegTblIndex, tbl_index_value(owner_sel, 0, 5, 3), error);
+    mig_timed_access(1'b1, RegTblData, owner_value(1'b0, 2), completed, value, error);
+    expect_true(!error && completed > commit, $sformatf(
+                "round %0d: owner write of an unrelated block waited for the command (%0d cycles from the commit)",
+                round, longint'(completed) - longint'(commit)));
+    wait_result(result);
+    expect_true(result[2:0] == CmdOk, $sformatf("round %0d: status %0d", round, result[2:0]));
+    table_write_ok(owner_sel, 0, 5, 3, owner_value(1'b1, 0), "unrelated block freed");
+    round++;
+  end
+  $display("MEASURE window_table_access_spacing_min %0d %0d", spacing_min, MigFrameCycles);
+  $display("MEASURE window_table_access_spacing_max %0d -", spacing_max);
+endtask
+
+// Measure how long a request takes from the core to its first issue in an idle block
+task automatic mig_issue_delay(int unsigned core, line_addr_t addr, output longint unsigned delay);
+  core_done_t done;
+  int uid;
+  int unsigned key;
+  longint unsigned start;
+  mig_first_issue.delete();
+  mig_issue_watch = 1'b1;
+  start = tb_cycle;
+  request(core, ReqRdUnique, addr, uid);
+  key = mig_key(core, uid);
+  wait_done(core, uid, done);
+  expect_true(mig_first_issue.exists(key), "issue of the calibration read seen on the observation port");
+  delay = mig_first_issue.exists(key) ? mig_first_issue[key] - start : 0;
+
+  // Write the line back, which also removes its filter entry
+  do_request(core, ReqWriteback, addr, done);
+  tb_info($sformatf("a request issues %0d cycles after the core sends it", delay));
+endtask
+
+// Send the six racing requests, each only if its core still holds the line
+// as set up, because a filter victim may have taken it back meanwhile
+task automatic mig_race_send(line_addr_t lines[6], ref int uids[6], ref int unsigned keys[6]);
+  for (int unsigned index = 0; index < 6; index++) begin
+    req_op_e op;
+    op = index < 3 ? ReqWriteback : ReqUpgrade;
+    uids[index] = -1;
+    if (!cores[index].can_issue(op, lines[index])) begin
+      tb_info($sformatf("core %0d no longer holds %s, %s not sent", index, addr_str(lines[index]),
+                        req_str(op)));
+      continue;
+    end
+    request(index, op, lines[index], uids[index]);
+    keys[index] = mig_key(index, uids[index]);
+  end
+endtask
+
+// Write-backs and upgrades of lines in the source block (moving and staying)
+// and in the destination block, placed before the close, inside the window
+// and around the commit slot. The observation port places them: the window
+// edges give the close and commit slots, and the issue fields give the
+// cycle in which each request first entered the pipeline.
+task automatic test_mig_wb_race();
+  longint unsigned ready;
+  longint unsigned delay;
+  longint unsigned anchor;
+  longint unsigned commit;
+  longint unsigned close_slot;
+  longint unsigned send_at;
+  logic [31:0] result;
+  line_addr_t lines[6];
+  int unsigned requester[6];
+  int unsigned keys[6];
+  int unsigned pulls[3];
+  int uids[6];
+  int unsigned owners[$];
+  int uid_list[$];
+  int unsigned at[2];
+  int unsigned base_chunk;
+  int unsigned base_lchunk;
+  int unsigned offset;
+  int unsigned tag;
+  int unsigned waited;
+  int unsigned in_window;
+  int unsigned near_commit;
+  int unsigned near_close;
+  int unsigned back_invs[6];
+  int unsigned upgrades_dataless;
+  int unsigned upgrades_with_data;
+  int unsigned skipped;
+  bit error;
+  core_done_t done;
+  string kind_name[6] = '{"WRITEBACK of a moving line", "WRITEBACK of a staying source line",
+                          "WRITEBACK of a destination line", "UPGRADE of a moving line",
+                          "UPGRADE of a staying source line", "UPGRADE of a destination line"};
+
+  watchdog_limit = 1500000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // LLC rounds use chunks 0 and 1 with logical chunks 0 to 2, filter rounds
+  // chunks 2 and 3 with logical chunks 3 to 5. The first logical chunk of each
+  // moves between the two chunks, the second stays in the first chunk and the
+  // third in the second.
+  for (int unsigned sf = 0; sf < 2; sf++) begin
+    base_chunk  = 2 * sf;
+    base_lchunk = 3 * sf;
+    for (int unsigned chunk = base_chunk; chunk < base_chunk + 2; chunk++) begin
+      mig_give(1'b0, chunk, 0, 1);
+      mig_give(1'b1, chunk, 0, 1);
+    end
+    mig_map(0, base_lchunk, base_chunk, base_chunk, 1);
+    mig_map(0, base_lchunk + 1, base_chunk, base_chunk, 1);
+    mig_map(0, base_lchunk + 2, base_chunk + 1, base_chunk + 1, 1);
+    at[sf] = 0;
+  end
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 64);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  mig_issue_delay(7, tb_addr(1, 1, 15, 999), delay);
+
+  in_window = 0;
+  near_commit = 0;
+  near_close = 0;
+  upgrades_dataless = 0;
+  upgrades_with_data = 0;
+  skipped = 0;
+  for (int unsigned sf = 0; sf < 2; sf++) begin
+    int unsigned hold;
+    hold = sf ? MigSfHold : MigLlcHold;
+    base_chunk = 2 * sf;
+    base_lchunk = 3 * sf;
+    for (int unsigned round = 0; round < 20; round++) begin
+      int unsigned phase;
+      int aim;
+      int unsigned src;
+      int unsigned dst;
+      string label;
+
+      // Rounds 0-5 around the close, 6-7 inside the window, 8-19 around the commit
+      phase  = round < 6 ? 0 : (round < 8 ? 1 : 2);
+      aim    = phase == 0 ? 2 * int'(round) : (phase == 1 ? (round == 6 ? 100 : int'(hold) / 2) :
+                                                int'(round) - 18);
+      offset = round % TbCfg.BlockSets;
+      tag    = 20 + round;
+      src    = base_chunk + at[sf];
+      dst    = base_chunk + 1 - at[sf];
+      label  = $sformatf("%s round %0d", sf ? "filter" : "LLC", round);
+
+      lines[0] = tb_addr(1, base_lchunk, offset, tag);
+      lines[1] = tb_addr(1, base_lchunk + 1 + at[sf], offset, tag);
+      lines[2] = tb_addr(1, base_lchunk + 2 - at[sf], offset, tag);
+      for (int unsigned index = 0; index < 3; index++)
+      lines[index+3] = tb_addr(1, int'(lines[index][OffsetBits+:LlcChunkBits]), offset, tag + 1000);
+
+      // Cores 0-2 hold the write-back lines in M, cores 3-5 and 6 share the others
+      for (int unsigned index = 0; index < 3; index++) begin
+        do_request(index, ReqRdUnique, lines[index], done);
+        expect_true(done.state == MesiM, $sformatf("%s: core %0d holds its line in M", label, index));
+        do_request(index + 3, ReqRdShared, lines[index+3], done);
+        do_request(6, ReqRdShared, lines[index+3], done);
+        expect_true(cores[index+3].state_of(lines[index+3]) == MesiS, $sformatf(
+                    "%s: core %0d shares its line", label, index + 3));
+        pulls[index] = cores[index].pulls;
+      end
+      mig_first_issue.delete();
+      mig_issue_watch = 1'b1;
+
+      for (int unsigned index = 0; index < 6; index++)
+      back_invs[index] = mig_binv_count(index, lines[index]);
+
+      if (phase == 0) begin
+        // Command first, then the requests a few cycles later, so that they
+        // reach the pipeline in the frames before the close slot
+        mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, 0, base_lchunk, src, 0, dst, 0, error);
+        expect_true(!error, $sformatf("%s: MIGRATE pushed", label));
+        tick(aim);
+        mig_race_send(lines, uids, keys);
+        mig_wait_window(sf[0], label);
+      end else begin
+        // Command first, then the requests at the aimed cycle
+        mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, 0, base_lchunk, src, 0, dst, 0, error);
+        expect_true(!error, $sformatf("%s: MIGRATE pushed", label));
+        mig_wait_window(sf[0], label);
+        anchor = phase == 1 ? (sf ? mesh.sf_closed_from : mesh.llc_closed_from) + 64'(aim) :
+            mig_commit_slot(sf[0]) + 64'(aim);
+        send_at = anchor - delay;
+        while (tb_cycle < send_at) tick(1);
+        mig_race_send(lines, uids, keys);
+      end
+      close_slot = (sf ? mesh.sf_closed_from : mesh.llc_closed_from) - 1;
+      commit = mig_commit_slot(sf[0]);
+
+      owners.delete();
+      uid_list.delete();
+      for (int unsigned index = 0; index < 6; index++) begin
+        if (uids[index] < 0) continue;
+        owners.push_back(index);
+        uid_list.push_back(uids[index]);
+      end
+      mig_wait_all(owners, uid_list);
+      wait_result(result);
+      expect_true(result[2:0] == CmdOk, $sformatf("%s: status %0d", label, result[2:0]));
+      tick(16);
+      begin
+        int unsigned length;
+        if (sf) length = mesh.sf_windows[$];
+        else length = mesh.llc_windows[$];
+        expect_true(length == hold, $sformatf("%s: window of %0d cycles", label, length));
+      end
+      at[sf] = 1 - at[sf];
+
+      // Check each outcome, and that a request first issued inside the window
+      // completed only after the commit
+      for (int unsigned index = 0; index < 6; index++) begin
+        longint issue;
+        if (uids[index] < 0) begin
+          skipped++;
+          continue;
+        end
+        done = cores[index].done_log[uids[index]];
+        issue = mig_first_issue.exists(keys[index]) ? longint'(mig_first_issue[keys[index]]) : -1;
+        expect_true(issue >= 0, $sformatf("%s: issue of the %s seen", label, kind_name[index]));
+        tb_info($sformatf(
+                "%s: %s issued %0d cycles from the close slot and %0d from the commit slot, done %0d after the commit",
+                label, kind_name[index], issue - longint'(close_slot), issue - longint'(commit),
+                longint'(done.cycle) - longint'(commit)));
+        if (index < 3) begin
+          expect_true(!done.error && cores[index].pulls == pulls[index] + 1, $sformatf(
+                      "%s: %s pulled once and done", label, kind_name[index]));
+        end else begin
+          expect_true(!done.error && done.state == MesiM, $sformatf(
+                      "%s: %s granted M", label, kind_name[index]));
+
+          // A listed sharer gets a dataless GRANT, one that lost its copy to
+          // BACK_INV first is served as RD_UNIQUE
+          if (mig_binv_count(index, lines[index]) != back_invs[index]) begin
+            upgrades_with_data++;
+            expect_true(done.with_data, $sformatf(
+                        "%s: %s after BACK_INV of the sharer granted with data", label,
+                        kind_name[index]));
+          end else begin
+            upgrades_dataless++;
+            expect_true(!done.with_data, $sformatf(
+                        "%s: %s of a listed sharer granted without data", label, kind_name[index]));
+          end
+          expect_true(cores[6].state_of(lines[index]) == MesiI, $sformatf(
+                      "%s: the other sharer of the %s gave up its copy", label, kind_name[index]));
+        end
+        if (issue > longint'(close_slot) && issue <= longint'(commit) - MigFrameCycles) begin
+          in_window++;
+          expect_true(done.cycle > commit, $sformatf(
+                      "%s: %s issued inside the window completed before the commit", label,
+                      kind_name[index]));
+        end
+        if (issue >= longint'(commit) - MigFrameCycles && issue <= longint'(commit) + 2)
+          near_commit++;
+        if (issue >= longint'(close_slot) - 6 && issue < longint'(close_slot)) near_close++;
+      end
+
+      // The upgraded lines go back, and a seventh core reads all six. It
+      // reads them for ownership and writes them back, so that no stale filter
+      // entry is left for a later round at the same offset.
+      for (int unsigned index = 3; index < 6; index++) begin
+        if (cores[index].state_of(lines[index]) == MesiM)
+          do_request(index, ReqWriteback, lines[index], done);
+      end
+      foreach (lines[index]) begin
+        int unsigned version;
+        version = model.latest_of(lines[index]);
+        do_request(7, ReqRdUnique, lines[index], done);
+        expect_true(!done.error && done.with_data && cores[7].cache.exists(lines[index]) &&
+                    cores[7].cache[lines[index]].version == version + 1, $sformatf(
+                    "%s: line %0d read at its latest version %0d", label, index, version));
+        do_request(7, ReqWriteback, lines[index], done);
+      end
+    end
+  end
+  mig_issue_watch = 1'b0;
+  $display("MEASURE wb_race_requests_inside_window %0d -", in_window);
+  $display("MEASURE wb_race_requests_in_commit_frame %0d -", near_commit);
+  $display("MEASURE wb_race_requests_in_flight_at_close %0d -", near_close);
+  $display("MEASURE wb_race_upgrades_dataless %0d -", upgrades_dataless);
+  $display("MEASURE wb_race_upgrades_with_data %0d -", upgrades_with_data);
+  $display("MEASURE wb_race_requests_not_sent %0d 0", skipped);
+  expect_true(in_window >= 12 && near_commit >= 24 && near_close >= 6, $sformatf(
+              "%0d requests issued inside windows, %0d in the commit frames, %0d in the six cycles before a close",
+              in_window, near_commit, near_close));
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "mig_window_saturated": test_mig_window_saturated();
+    "cmd_nonresident_reject": test_cmd_nonresident_reject();
+    "regs_during_window": test_regs_during_window();
+    "mig_wb_race": test_mig_wb_race();
     default: found = 1'b0;
   endcase
 endtask
