@@ -99,6 +99,17 @@ module rl_ram_1r1w #(
 
     assign rdata_o = rdata;
 
+`ifndef SYNTHESIS
+    // Flip stored bits of one word, for error injection in simulation
+    task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Width-1:0] mask);
+      memory[address] = memory[address] ^ mask;
+    endtask
+
+    task automatic peek(input logic [AddrWidth-1:0] address, output logic [Width-1:0] data);
+      data = memory[address];
+    endtask
+`endif
+
   end else begin : g_macros
     localparam int unsigned Kind = cheapest_kind();
     localparam int unsigned MacroWords = macro_words(Kind);
@@ -123,6 +134,19 @@ module rl_ram_1r1w #(
     logic [PaddedWidth-1:0] tile_rdata[2**RowWidth];
     // verilator lint_on UNUSEDSIGNAL
 
+`ifndef SYNTHESIS
+    // Reach the stored words through the macro models, for error injection in simulation
+    event flip_start;
+    event peek_start;
+    logic [FullAddrWidth-1:0] probe_addr;
+    logic [PaddedWidth-1:0] probe_mask;
+    logic [MacroBits-1:0] probe_word[Rows][Columns];
+
+    function automatic int unsigned probe_row(logic [FullAddrWidth-1:0] address);
+      return (Rows > 1) ? int'(address >> MacroAddrWidth) : 0;
+    endfunction
+`endif
+
     // Split the addresses into macro row and word
     assign full_raddr   = FullAddrWidth'(raddr_i);
     assign full_waddr   = FullAddrWidth'(waddr_i);
@@ -145,7 +169,7 @@ module rl_ram_1r1w #(
 
       for (genvar column = 0; column < Columns; column++) begin : g_tile
         case (Kind)
-          0: begin : g_128x64
+          0: begin : g_macro
             fakeregfile_128x64 u_macro (
                 .rclk     (clk_i),
                 .ren_in   (read_enable),
@@ -158,7 +182,7 @@ module rl_ram_1r1w #(
                 .wmask_in (padded_mask[column*MacroBits+:MacroBits])
             );
           end
-          1: begin : g_64x64
+          1: begin : g_macro
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
                 .ren_in   (read_enable),
@@ -172,7 +196,7 @@ module rl_ram_1r1w #(
             );
           end
           default:
-          begin : g_32x46
+          begin : g_macro
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
                 .ren_in   (read_enable),
@@ -186,6 +210,23 @@ module rl_ram_1r1w #(
             );
           end
         endcase
+
+`ifndef SYNTHESIS
+`ifdef RL_MACROS
+        // The macro models exist only when the macros are built
+        always @(flip_start) begin
+          if (probe_row(probe_addr) == row_index) begin
+            g_macro.u_macro.u_model.flip_bits(probe_addr[MacroAddrWidth-1:0],
+                                              probe_mask[column*MacroBits+:MacroBits]);
+          end
+        end
+
+        always @(peek_start) begin
+          probe_word[row_index][column] = g_macro.u_macro.u_model.peek(
+              probe_addr[MacroAddrWidth-1:0]);
+        end
+`endif
+`endif
       end
     end
 
@@ -203,6 +244,28 @@ module rl_ram_1r1w #(
     end
 
     assign rdata_o = tile_rdata[last_read_row][Width-1:0];
+
+`ifndef SYNTHESIS
+    // Flip stored bits of one word, for error injection in simulation. The tiles act on the
+    // event before the zero delay ends.
+    task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Width-1:0] mask);
+      probe_addr = FullAddrWidth'(address);
+      probe_mask = PaddedWidth'(mask);
+      ->flip_start;
+      #0;
+    endtask
+
+    task automatic peek(input logic [AddrWidth-1:0] address, output logic [Width-1:0] data);
+      logic [PaddedWidth-1:0] word;
+      probe_addr = FullAddrWidth'(address);
+      ->peek_start;
+      #0;
+      for (int column = 0; column < Columns; column++) begin
+        word[column*MacroBits+:MacroBits] = probe_word[probe_row(probe_addr)][column];
+      end
+      data = word[Width-1:0];
+    endtask
+`endif
   end
 
 `ifndef SYNTHESIS

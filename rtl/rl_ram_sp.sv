@@ -97,6 +97,17 @@ module rl_ram_sp #(
 
     assign rdata_o = rdata;
 
+`ifndef SYNTHESIS
+    // Flip stored bits of one word, for error injection in simulation
+    task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Width-1:0] mask);
+      memory[address] = memory[address] ^ mask;
+    endtask
+
+    task automatic peek(input logic [AddrWidth-1:0] address, output logic [Width-1:0] data);
+      data = memory[address];
+    endtask
+`endif
+
   end else begin : g_macros
     localparam int unsigned Kind = cheapest_kind();
     localparam int unsigned MacroWords = macro_words(Kind);
@@ -121,6 +132,19 @@ module rl_ram_sp #(
     logic [PaddedWidth-1:0] tile_rdata[2**RowWidth];
     // verilator lint_on UNUSEDSIGNAL
 
+`ifndef SYNTHESIS
+    // Reach the stored words through the macro models, for error injection in simulation
+    event flip_start;
+    event peek_start;
+    logic [FullAddrWidth-1:0] probe_addr;
+    logic [PaddedWidth-1:0] probe_mask;
+    logic [MacroBits-1:0] probe_word[Rows][Columns];
+
+    function automatic int unsigned probe_row(logic [FullAddrWidth-1:0] address);
+      return (Rows > 1) ? int'(address >> MacroAddrWidth) : 0;
+    endfunction
+`endif
+
     // Split the address into macro row and word
     assign full_addr = FullAddrWidth'(addr_i);
     assign macro_addr = full_addr[MacroAddrWidth-1:0];
@@ -138,7 +162,7 @@ module rl_ram_sp #(
 
       for (genvar column = 0; column < Columns; column++) begin : g_tile
         case (Kind)
-          0: begin : g_2048x39
+          0: begin : g_macro
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -148,7 +172,7 @@ module rl_ram_sp #(
                 .rd_out (tile_rdata[row_index][column*MacroBits+:MacroBits])
             );
           end
-          1: begin : g_256x256
+          1: begin : g_macro
             fakeram7_256x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -158,7 +182,7 @@ module rl_ram_sp #(
                 .rd_out (tile_rdata[row_index][column*MacroBits+:MacroBits])
             );
           end
-          2: begin : g_256x128
+          2: begin : g_macro
             fakeram_256x128 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -168,7 +192,7 @@ module rl_ram_sp #(
                 .rd_out (tile_rdata[row_index][column*MacroBits+:MacroBits])
             );
           end
-          3: begin : g_256x64
+          3: begin : g_macro
             fakeram_256x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -178,7 +202,7 @@ module rl_ram_sp #(
                 .rd_out (tile_rdata[row_index][column*MacroBits+:MacroBits])
             );
           end
-          4: begin : g_128x64
+          4: begin : g_macro
             fakeram7_128x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -188,7 +212,7 @@ module rl_ram_sp #(
                 .rd_out (tile_rdata[row_index][column*MacroBits+:MacroBits])
             );
           end
-          5: begin : g_256x32
+          5: begin : g_macro
             fakeram7_256x32 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -199,7 +223,7 @@ module rl_ram_sp #(
             );
           end
           default:
-          begin : g_64x256
+          begin : g_macro
             fakeram7_64x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
@@ -210,6 +234,23 @@ module rl_ram_sp #(
             );
           end
         endcase
+
+`ifndef SYNTHESIS
+`ifdef RL_MACROS
+        // The macro models exist only when the macros are built
+        always @(flip_start) begin
+          if (probe_row(probe_addr) == row_index) begin
+            g_macro.u_macro.u_model.flip_bits(probe_addr[MacroAddrWidth-1:0],
+                                              probe_mask[column*MacroBits+:MacroBits]);
+          end
+        end
+
+        always @(peek_start) begin
+          probe_word[row_index][column] = g_macro.u_macro.u_model.peek(
+              probe_addr[MacroAddrWidth-1:0]);
+        end
+`endif
+`endif
       end
     end
 
@@ -232,6 +273,28 @@ module rl_ram_sp #(
     end
 
     assign rdata_o = read ? tile_rdata[read_row][Width-1:0] : held_rdata;
+
+`ifndef SYNTHESIS
+    // Flip stored bits of one word, for error injection in simulation. The tiles act on the
+    // event before the zero delay ends.
+    task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Width-1:0] mask);
+      probe_addr = FullAddrWidth'(address);
+      probe_mask = PaddedWidth'(mask);
+      ->flip_start;
+      #0;
+    endtask
+
+    task automatic peek(input logic [AddrWidth-1:0] address, output logic [Width-1:0] data);
+      logic [PaddedWidth-1:0] word;
+      probe_addr = FullAddrWidth'(address);
+      ->peek_start;
+      #0;
+      for (int column = 0; column < Columns; column++) begin
+        word[column*MacroBits+:MacroBits] = probe_word[probe_row(probe_addr)][column];
+      end
+      data = word[Width-1:0];
+    endtask
+`endif
   end
 
 `ifndef SYNTHESIS

@@ -16,8 +16,9 @@ module fakeram_model #(
   logic [Bits-1:0] memory[Words];
 
   // Drive the output only after a read. It goes unknown after a write or an idle cycle, so a
-  // wrapper that needs the old word must keep it.
-  always_ff @(posedge clk) begin
+  // wrapper that needs the old word must keep it. The block is a plain always, because the
+  // error-injection task writes the array too.
+  always @(posedge clk) begin
     if (ce_in && we_in) begin
       memory[addr_in] <= wd_in;
     end
@@ -27,5 +28,14 @@ module fakeram_model #(
       rd_out <= 'x;
     end
   end
+
+  // Flip stored bits of one word, for error injection
+  task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Bits-1:0] mask);
+    memory[address] = memory[address] ^ mask;
+  endtask
+
+  function automatic logic [Bits-1:0] peek(input logic [AddrWidth-1:0] address);
+    return memory[address];
+  endfunction
 
 endmodule

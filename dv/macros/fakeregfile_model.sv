@@ -19,7 +19,8 @@ module fakeregfile_model #(
   logic [Bits-1:0] memory[Words];
 
   // Write the bits whose mask bit is high
-  always_ff @(posedge wclk) begin
+  // Plain always, because the error-injection task writes the array too
+  always @(posedge wclk) begin
     if (wen_in) begin
       memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
@@ -31,5 +32,14 @@ module fakeregfile_model #(
       rdata_out <= memory[raddr_in];
     end
   end
+
+  // Flip stored bits of one word, for error injection
+  task automatic flip_bits(input logic [AddrWidth-1:0] address, input logic [Bits-1:0] mask);
+    memory[address] = memory[address] ^ mask;
+  endtask
+
+  function automatic logic [Bits-1:0] peek(input logic [AddrWidth-1:0] address);
+    return memory[address];
+  endfunction
 
 endmodule
