@@ -1415,6 +1415,7 @@ task automatic run_test();
     "owner_write_race": test_owner_write_race();
     "mig_columns_rule": test_mig_columns_rule();
     "flush_under_traffic": test_flush_under_traffic();
+    "backdoor_access": test_backdoor_access();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
