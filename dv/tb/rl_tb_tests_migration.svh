@@ -18,6 +18,16 @@ longint unsigned mig_last_issue[int unsigned];
 int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
 int unsigned mig_mem_writes[line_addr_t];
 longint unsigned mig_write_cycle[line_addr_t];
+
+// AXI writes paired with their data, in address order: writes that carry a
+// newer version than the line's previous write, and writes that repeat it
+line_addr_t mig_aw_q[$];
+line_t mig_w_q[$];
+beat_t mig_w_beat0;
+bit mig_w_half;
+int unsigned mig_newer_writes[line_addr_t];
+int unsigned mig_repeat_writes[line_addr_t];
+int unsigned mig_written_version[line_addr_t];
 longint unsigned mig_llc_opens[$];
 longint unsigned mig_sf_opens[$];
 
@@ -45,7 +55,14 @@ always @(negedge clk_i) begin
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
       mig_mem_writes[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]]++;
       mig_write_cycle[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]] = tb_cycle + 1;
+      mig_aw_q.push_back(axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]);
     end
+    if (axi_req_o.w_valid && axi_rsp_i.w_ready) begin
+      if (!mig_w_half) mig_w_beat0 = axi_req_o.w.data;
+      else mig_w_q.push_back({axi_req_o.w.data, mig_w_beat0});
+      mig_w_half = !mig_w_half;
+    end
+    mig_pair_writes();
     if (mig_hit_watch) mig_watch_hits();
     mig_note_windows();
   end
@@ -65,6 +82,21 @@ function automatic void mig_note_windows();
   end
   mig_llc_seen = obs_o.llc_blocks_closed;
   mig_sf_seen  = obs_o.sf_blocks_closed;
+endfunction
+
+function automatic void mig_pair_writes();
+  line_addr_t addr;
+  line_addr_t got_addr;
+  int unsigned got_version;
+  int unsigned previous;
+  while (mig_aw_q.size() > 0 && mig_w_q.size() > 0) begin
+    addr = mig_aw_q.pop_front();
+    void'(line_decode(mig_w_q.pop_front(), got_addr, got_version));
+    previous = mig_written_version.exists(addr) ? mig_written_version[addr] : 0;
+    if (got_version > previous) mig_newer_writes[addr]++;
+    else mig_repeat_writes[addr]++;
+    mig_written_version[addr] = got_version;
+  end
 endfunction
 
 function automatic void mig_watch_hits();
@@ -987,6 +1019,235 @@ task automatic test_mig_wb_race();
   wait_idle(5000);
 endtask
 
+// Fill lines into the filter: kind 0 modified in one core, kind 1 shared by
+// two cores, kind 2 exclusive and clean in one core
+task automatic mig_hold_lines(line_addr_t lines[$], int unsigned kinds[$], int unsigned first[$],
+                              int unsigned second[$]);
+  int uids[$];
+  int unsigned owners[$];
+  int uid;
+  foreach (lines[index]) begin
+    request(first[index], kinds[index] == 0 ? ReqRdUnique : ReqRdShared, lines[index], uid);
+    uids.push_back(uid);
+    owners.push_back(first[index]);
+  end
+  mig_wait_all(owners, uids);
+  uids.delete();
+  owners.delete();
+  foreach (lines[index]) begin
+    if (kinds[index] != 1) continue;
+    request(second[index], ReqRdShared, lines[index], uid);
+    uids.push_back(uid);
+    owners.push_back(second[index]);
+  end
+  mig_wait_all(owners, uids);
+endtask
+
+// A filter MIGRATE with release into a full destination displaces every
+// live entry of the source block
+task automatic test_mig_sf_full_displace();
+  core_done_t done;
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned released;
+  logic [31:0] value;
+  line_addr_t source[$];
+  line_addr_t destination[$];
+  int unsigned kinds[$];
+  int unsigned first[$];
+  int unsigned second[$];
+  int unsigned holders[line_addr_t][$];
+  int unsigned fill_cores;
+  int unsigned racer_upgrade;
+  int unsigned racer_writeback;
+  int unsigned racer_owner;
+  int unsigned racer_reader;
+  line_addr_t upgrade_line;
+  line_addr_t writeback_line;
+  line_addr_t read_line;
+  int upgrade_uid;
+  int writeback_uid;
+  int read_uid;
+  int unsigned pulls;
+  int unsigned missing;
+  int unsigned extra;
+  int unsigned sharers;
+  int unsigned modified;
+  int unsigned once;
+  bit error;
+
+  watchdog_limit = 1000000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns filter columns 0 and 1 of chunk 0 and one LLC column, so
+  // that some displaced dirty lines find their copy in the LLC and some not
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  mig_give(1'b1, 0, 1, 1);
+  mig_map(0, 0, 0, 0, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].capacity = 256;
+  end
+
+  // The last four cores race with the back-invalidations, the others fill
+  fill_cores = NumCores - 4;
+  racer_upgrade = NumCores - 4;
+  racer_writeback = NumCores - 3;
+  racer_owner = NumCores - 2;
+  racer_reader = NumCores - 1;
+  upgrade_line = tb_addr(1, 0, 3, 2);
+  writeback_line = tb_addr(1, 0, 7, 3);
+  read_line = tb_addr(1, 0, 11, 4);
+
+  // Source column first, because a fill takes the lowest free way
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    line_addr_t lines[$];
+    kinds.delete();
+    first.delete();
+    second.delete();
+    mig_lines(1, 0, 1 + pass * TbCfg.ColumnWays, TbCfg.ColumnWays, lines);
+    foreach (lines[index]) begin
+      kinds.push_back(index % 3);
+      first.push_back(index % fill_cores);
+      second.push_back((index + 1) % fill_cores);
+      if (lines[index] == upgrade_line) begin
+        kinds[index] = 1;
+        first[index] = racer_upgrade;
+      end
+      if (lines[index] == writeback_line) begin
+        kinds[index] = 0;
+        first[index] = racer_writeback;
+      end
+      if (lines[index] == read_line) begin
+        kinds[index] = 0;
+        first[index] = racer_owner;
+      end
+      if (pass == 0) source.push_back(lines[index]);
+      else destination.push_back(lines[index]);
+    end
+    mig_hold_lines(lines, kinds, first, second);
+  end
+  tb_info($sformatf("filter columns 0 and 1 hold %0d live entries", source.size() + destination.size()));
+
+  // Note the holders of every source line
+  sharers = 0;
+  foreach (source[index]) begin
+    foreach (cores[core])
+    if (cores[core].holds(source[index]) != MesiI) holders[source[index]].push_back(core);
+    sharers += holders[source[index]].size();
+  end
+  expect_true(holders[upgrade_line].size() == 2, "the upgrade line is shared by two cores");
+
+  // Hold the racers' back-invalidations and shrink the filter partition
+  cores[racer_upgrade].hold_back_inv = 1'b1;
+  cores[racer_writeback].hold_back_inv = 1'b1;
+  cores[racer_owner].hold_back_inv = 1'b1;
+  mig_push(CmdMigrateRelease, 1'b1, 1'b1, 1, 0, 0, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "filter MIGRATE with release pushed");
+  mig_wait_window(1'b1, "filter window");
+
+  // Send each race once its BACK_INV is held at the core
+  start = tb_cycle;
+  while (cores[racer_upgrade].held_q.size() == 0 || cores[racer_writeback].held_q.size() == 0 ||
+         cores[racer_owner].held_q.size() == 0) begin
+    tick(1);
+    if (tb_cycle - start > 5000) fail_now("BACK_INV to the racing cores never arrived");
+  end
+  tb_info($sformatf("BACK_INV of the three race lines held, %0d cycles after the window opened",
+                    tb_cycle - mesh.sf_closed_from));
+  pulls = cores[racer_writeback].pulls;
+  request(racer_upgrade, ReqUpgrade, upgrade_line, upgrade_uid);
+  request(racer_writeback, ReqWriteback, writeback_line, writeback_uid);
+  request(racer_reader, ReqRdShared, read_line, read_uid);
+  tick(200);
+  expect_true(!cores[racer_upgrade].done_log.exists(upgrade_uid),
+              "UPGRADE waits behind the back-invalidation of its line");
+  expect_true(!cores[racer_writeback].done_log.exists(writeback_uid),
+              "WRITEBACK waits behind the back-invalidation of its line");
+  expect_true(!cores[racer_reader].done_log.exists(read_uid),
+              "RD_SHARED waits behind the back-invalidation of its line");
+  released = tb_cycle;
+  cores[racer_upgrade].hold_back_inv = 1'b0;
+  cores[racer_writeback].hold_back_inv = 1'b0;
+  cores[racer_owner].hold_back_inv = 1'b0;
+  cores[racer_upgrade].release_held();
+  cores[racer_writeback].release_held();
+  cores[racer_owner].release_held();
+
+  // Check the outcomes that the specification gives for each race
+  wait_done(racer_upgrade, upgrade_uid, done);
+  expect_true(!done.error && done.with_data && done.state == MesiM && done.cycle > released,
+              "UPGRADE behind BACK_INV answered as RD_UNIQUE, with data and M");
+  wait_done(racer_writeback, writeback_uid, done);
+  expect_true(!done.error && done.cycle > released && cores[racer_writeback].pulls == pulls + 1,
+              "WRITEBACK behind BACK_INV pulled once and done");
+  wait_done(racer_reader, read_uid, done);
+  expect_true(!done.error && done.with_data && done.state == MesiE && done.cycle > released,
+              $sformatf("RD_SHARED behind BACK_INV granted %s, expected E", mesi_str(done.state)));
+  protocol_migrate_done(1'b1, "sf_full_displace");
+  table_read(TblSfOwner, 0, 0, 0, value);
+  expect_true(value[6], $sformatf("released source block is free (0x%0h)", value));
+  wait_idle(20000);
+
+  // Every sharer of every source line got exactly one BACK_INV
+  missing = 0;
+  extra = 0;
+  foreach (source[index]) begin
+    foreach (holders[source[index]][position]) begin
+      int unsigned core;
+      int unsigned seen;
+      core = holders[source[index]][position];
+      seen = mig_binv_count(core, source[index]);
+      if (seen == 0) missing++;
+      if (seen > 1) extra++;
+      if (core != racer_upgrade)
+        expect_true(cores[core].holds(source[index]) == MesiI, $sformatf(
+                    "core %0d gave up %s", core, addr_str(source[index])));
+    end
+  end
+  $display("MEASURE sf_full_displace_sharers %0d -", sharers);
+  $display("MEASURE sf_full_displace_binv_missing %0d 0", missing);
+  $display("MEASURE sf_full_displace_binv_repeated %0d 0", extra);
+  expect_true(missing == 0 && extra == 0, $sformatf(
+              "each of %0d sharers got one BACK_INV (%0d missing, %0d repeated)", sharers, missing,
+              extra));
+
+  // Write everything back and flush, then count the memory writes of each modified line
+  empty_caches();
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  mig_expect_result(CmdOk, "FLUSH_DOMAIN");
+  wait_idle(20000);
+  // A line read again after its BACK_INV can be filled clean into the LLC
+  // after its dirty data went to memory, and the flush then writes that
+  // clean copy once more with the same data
+  modified = 0;
+  once = 0;
+  foreach (source[index]) begin
+    line_addr_t got_addr;
+    int unsigned got_version;
+    int unsigned newer;
+    int unsigned repeated;
+    if (model.latest_of(source[index]) == 0) continue;
+    modified++;
+    newer = mig_newer_writes.exists(source[index]) ? mig_newer_writes[source[index]] : 0;
+    repeated = mig_repeat_writes.exists(source[index]) ? mig_repeat_writes[source[index]] : 0;
+    if (newer == 1 && (repeated == 0 || (source[index] == read_line && repeated == 1))) once++;
+    else tb_error($sformatf(
+                  "modified line %s written to memory %0d times with new data and %0d times repeated",
+                  addr_str(source[index]), newer, repeated));
+    void'(line_decode(memory.read_line(source[index]), got_addr, got_version));
+    expect_true(got_version == model.latest_of(source[index]), $sformatf(
+                "memory holds version %0d of %s, latest %0d", got_version, addr_str(source[index]),
+                model.latest_of(source[index])));
+  end
+  $display("MEASURE sf_full_displace_modified_lines %0d -", modified);
+  $display("MEASURE sf_full_displace_written_once %0d %0d", once, modified);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -994,6 +1255,7 @@ task automatic run_migration_test(input string name, output bit found);
     "cmd_nonresident_reject": test_cmd_nonresident_reject();
     "regs_during_window": test_regs_during_window();
     "mig_wb_race": test_mig_wb_race();
+    "mig_sf_full_displace": test_mig_sf_full_displace();
     default: found = 1'b0;
   endcase
 endtask
