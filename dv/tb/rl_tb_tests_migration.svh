@@ -1248,6 +1248,183 @@ task automatic test_mig_sf_full_displace();
   $display("MEASURE sf_full_displace_written_once %0d %0d", once, modified);
 endtask
 
+// Save both maps of a slot through the register port
+task automatic mig_save_map(int unsigned slot, ref logic [9:0] llc_map[], ref logic [9:0] sf_map[]);
+  logic [31:0] value;
+  llc_map = new[LlcChunks];
+  sf_map  = new[SfChunks];
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++) begin
+    table_read(TblLlcMap, slot, lchunk, 0, value);
+    llc_map[lchunk] = value[9:0];
+  end
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++) begin
+    table_read(TblSfMap, slot, lchunk, 0, value);
+    sf_map[lchunk] = value[9:0];
+  end
+endtask
+
+// Restore both maps into a slot, every entry, then the CAM entry last
+task automatic mig_restore_map(int unsigned slot, int unsigned domain, logic [9:0] llc_map[],
+                               logic [9:0] sf_map[]);
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++)
+  table_write_ok(TblLlcMap, slot, lchunk, 0, {16'(domain) << 10} | 32'(llc_map[lchunk]),
+                 $sformatf("LLC map entry %0d restored", lchunk));
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++)
+  table_write_ok(TblSfMap, slot, lchunk, 0, {16'(domain) << 10} | 32'(sf_map[lchunk]),
+                 $sformatf("filter map entry %0d restored", lchunk));
+  table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, domain), "CAM entry restored");
+  tb_info($sformatf("map of domain %0d restored into slot %0d", domain, slot));
+endtask
+
+// Read lines of a domain and count those that missed
+task automatic mig_read_back(int unsigned core, line_addr_t lines[$], string label,
+                             output int unsigned misses);
+  core_done_t done;
+  int unsigned reads;
+  misses = 0;
+  foreach (lines[index]) begin
+    reads = memory.reads;
+    do_request(core, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("%s: %s read", label, addr_str(lines[index])));
+    if (memory.reads != reads) misses++;
+    void'(cores[core].drop(lines[index]));
+  end
+endtask
+
+// A map restored over lines still resident, unchanged, updated by a
+// migration while the domain was away, and changed against the rules
+task automatic test_mig_map_restore();
+  core_done_t done;
+  longint unsigned ready;
+  logic [9:0] llc_map[];
+  logic [9:0] sf_map[];
+  line_addr_t lines[$];
+  line_addr_t stale[$];
+  int unsigned holder[$];
+  int unsigned misses;
+  int unsigned expected;
+  bit error;
+
+  watchdog_limit = 800000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 in slot 0 owns column 0 of chunks 0 to 2 in both arrays, and
+  // maps logical chunks 0 and 2 to chunk 0, 1 and 3 to chunk 1
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  for (int unsigned lchunk = 0; lchunk < 4; lchunk++) mig_map(0, lchunk, lchunk % 2, lchunk % 2, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  setup_domain(2, 1, 4, 2, 1, std_lchunks);
+  traffic_domains = 3;
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 3) + 1);
+
+  // Dirty lines at even offsets and clean lines at odd ones, none held by a core
+  for (int unsigned lchunk = 0; lchunk < 4; lchunk++)
+  for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++)
+  lines.push_back(tb_addr(1, lchunk, offset, 3));
+  foreach (lines[index]) begin
+    if (index % 2 == 0) begin
+      do_request(0, ReqRdUnique, lines[index], done);
+      do_request(0, ReqWriteback, lines[index], done);
+    end else begin
+      do_request(3, ReqRdShared, lines[index], done);
+      void'(cores[3].drop(lines[index]));
+    end
+  end
+  tb_info($sformatf("domain 1 has %0d lines in the LLC", lines.size()));
+
+  // Save the map, release the slot and give it to domain 3
+  mig_save_map(0, llc_map, sf_map);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot 0 released");
+  setup_domain(3, 0, 8, 2, 2, std_lchunks);
+
+  // Domains 2 and 3 run random traffic, domain 1 is idle
+  make_pool(3, 64);
+  foreach (cores[core]) begin
+    if (core % 3 == 0) traffic_skip[core] = 1'b1;
+    else cores[core].keep_log = 1'b0;
+  end
+  traffic_mix = MixRandom;
+  traffic_percent = 40;
+  traffic_issued = 0;
+  traffic_limit = 1500;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("domains 2 and 3 sent %0d requests", traffic_issued));
+
+  // Restore unchanged into slot 2: every line hits with its latest data
+  mig_restore_map(2, 1, llc_map, sf_map);
+  mig_read_back(6, lines, "unchanged map", misses);
+  $display("MEASURE map_restore_unchanged_misses %0d 0", misses);
+  expect_true(misses == 0, $sformatf("%0d of %0d lines missed after an unchanged restore", misses,
+                                     lines.size()));
+
+  // While the domain is away, an LLC MIGRATE moves logical chunk 1 to chunk 2
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b0, 1), "slot 2 released");
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 1, 1, 0, 2, 0, error);
+  expect_true(!error, "LLC MIGRATE of the non-resident domain pushed");
+  mig_expect_result(CmdOk, "LLC MIGRATE of a non-resident domain");
+  begin
+    logic [31:0] value;
+    table_read(TblLlcMap, 2, 1, 0, value);
+    expect_true(value[9:0] == llc_map[1], $sformatf(
+                "the MIGRATE wrote no map entry (0x%0h, saved 0x%0h)", value, llc_map[1]));
+  end
+
+  // Restore into slot 3 with the saved copy updated by that migration
+  llc_map[1] = map_value(2, 0, 1'b1, 0);
+  mig_restore_map(3, 1, llc_map, sf_map);
+  mig_read_back(6, lines, "updated map", misses);
+  $display("MEASURE map_restore_updated_misses %0d 0", misses);
+  expect_true(misses == 0, $sformatf("%0d of %0d lines missed after the updated restore", misses,
+                                     lines.size()));
+
+  // Restore into slot 4 with logical chunk 3 pointed at chunk 2 against the
+  // rules: its lines cannot be reached, so reads miss and return what memory
+  // holds, which is stale for the dirty ones
+  table_write_ok(TblCam, 3, 0, 0, cam_value(1'b0, 1), "slot 3 released");
+  llc_map[3] = map_value(2, 0, 1'b1, 0);
+  mig_restore_map(4, 1, llc_map, sf_map);
+  stale.delete();
+  expected = 0;
+  foreach (lines[index]) begin
+    if (int'(lines[index][OffsetBits+:LlcChunkBits]) != 3) continue;
+    stale.push_back(lines[index]);
+    if (model.latest_of(lines[index]) != model.mem_version_of(lines[index])) begin
+      model.mark_lost(lines[index]);
+      expected++;
+    end
+  end
+  foreach (stale[index]) begin
+    int unsigned reads;
+    int unsigned version;
+    version = model.mem_version_of(stale[index]);
+    reads = memory.reads;
+    do_request(6, ReqRdShared, stale[index], done);
+    expect_true(!done.error && memory.reads == reads + 1, $sformatf(
+                "line %s of the changed chunk missed", addr_str(stale[index])));
+    expect_true(cores[6].cache.exists(stale[index]) && cores[6].cache[stale[index]].version == version,
+                $sformatf("line %s returned the memory version %0d", addr_str(stale[index]), version));
+    void'(cores[6].drop(stale[index]));
+  end
+  $display("MEASURE map_restore_changed_stale_lines %0d -", expected);
+  tb_info($sformatf("%0d lines of the changed chunk read from memory, %0d of them stale", stale.size(),
+                    expected));
+
+  // Lines of the other logical chunks are still found
+  stale.delete();
+  foreach (lines[index]) if (int'(lines[index][OffsetBits+:LlcChunkBits]) != 3) stale.push_back(lines[index]);
+  mig_read_back(6, stale, "unchanged chunks", misses);
+  expect_true(misses == 0, $sformatf("%0d lines of the unchanged chunks missed", misses));
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1256,6 +1433,7 @@ task automatic run_migration_test(input string name, output bit found);
     "regs_during_window": test_regs_during_window();
     "mig_wb_race": test_mig_wb_race();
     "mig_sf_full_displace": test_mig_sf_full_displace();
+    "mig_map_restore": test_mig_map_restore();
     default: found = 1'b0;
   endcase
 endtask
