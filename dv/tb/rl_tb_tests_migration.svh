@@ -1425,6 +1425,142 @@ task automatic test_mig_map_restore();
   wait_idle(5000);
 endtask
 
+// Line of a logical chunk of either array: the filter has more logical chunks
+// than the LLC in the small build, and its extra chunk bits sit above the LLC's
+function automatic line_addr_t mig_fold_addr(int unsigned lchunk, int unsigned offset,
+                                             int unsigned tag);
+  line_addr_t addr;
+  addr = tb_addr(1, lchunk % LlcChunks, offset, tag);
+  addr[OffsetBits+LlcChunkBits+:2] = 2'(lchunk / LlcChunks);
+  return addr;
+endfunction
+
+// Run one command and check that it committed
+task automatic mig_run(cmd_kind_e kind, bit sf, bit free_src, int unsigned lchunk,
+                       int unsigned src_chunk, int unsigned dst_chunk, string label);
+  bit error;
+  mig_push(kind, sf, free_src, 1, 0, 0, lchunk, src_chunk, 0, dst_chunk, 0, error);
+  expect_true(!error, $sformatf("%s: command pushed", label));
+  mig_expect_result(CmdOk, label);
+endtask
+
+// Every logical chunk of domain 1 folded onto its minimum partition, one
+// block in each array, under random traffic with the widened-tag compare.
+// The partition then grows to five blocks an array by migrations and shrinks
+// back to one.
+task automatic test_mig_fold_min_partition();
+  longint unsigned ready;
+  logic [31:0] value;
+  int unsigned chunks;
+  int unsigned llc_step;
+  int unsigned sf_step;
+  int unsigned llc_before;
+  int unsigned sf_before;
+  int unsigned wrong;
+
+  watchdog_limit = 3000000;
+  reset_dut(16);
+  wait_ready(ready);
+  chunks = LlcChunks > SfChunks ? LlcChunks : SfChunks;
+
+  // Minimum partition: column 0 of chunk 0 in each array
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++)
+  table_write_ok(TblLlcMap, 0, lchunk, 0, map_value(0, lchunk % 4, 1'b1, 1), "LLC map");
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++)
+  table_write_ok(TblSfMap, 0, lchunk, 0, map_value(0, lchunk % 4, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 256);
+  tb_info($sformatf("%0d LLC and %0d filter logical chunks folded onto one block each", LlcChunks,
+                    SfChunks));
+
+  // Two lines of every logical chunk, whose tag and offset bits repeat
+  // across chunks, so that only the logical chunk in the tag tells them apart
+  traffic_domains = 1;
+  traffic_pool[0].delete();
+  for (int unsigned lchunk = 0; lchunk < chunks; lchunk++)
+  for (int unsigned tag = 1; tag <= 2; tag++)
+  traffic_pool[0].push_back(mig_fold_addr(lchunk, lchunk % TbCfg.BlockSets, tag));
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].keep_log = 1'b0;
+    cores[core].keep_percent = 50;
+  end
+  traffic_mix = MixRandom;
+  traffic_percent = 15;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  while (traffic_issued < 2000) tick(100);
+  tb_info($sformatf("folded partition: %0d requests, %0d plain read hits", traffic_issued,
+                    mesh.hits));
+  $display("MEASURE fold_folded_read_hits %0d -", mesh.hits);
+  expect_true(mesh.hits >= 50, $sformatf("%0d read hits among the folded chunks", mesh.hits));
+
+  // Grow: sixteen logical chunks of each array move out to chunks 1 to 4
+  llc_step = LlcChunks / 16;
+  sf_step  = SfChunks / 16;
+  for (int unsigned chunk = 1; chunk <= 4; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  llc_before = mesh.llc_windows.size();
+  sf_before  = mesh.sf_windows.size();
+  for (int unsigned k = 0; k < 16; k++) begin
+    mig_run(CmdMigrate, 1'b0, 1'b0, 1 + k * llc_step, 0, 1 + k % 4, $sformatf("grow LLC %0d", k));
+    mig_run(CmdMigrate, 1'b1, 1'b0, 1 + k * sf_step, 0, 1 + k % 4, $sformatf("grow filter %0d", k));
+  end
+  tb_info($sformatf("grown to five blocks an array: %0d requests", traffic_issued));
+  tick(2000);
+
+  // Shrink back, releasing and freeing each block with its last logical chunk
+  for (int unsigned k = 0; k < 16; k++) begin
+    bit last;
+    last = k >= 12;
+    mig_run(last ? CmdMigrateRelease : CmdMigrate, 1'b0, last, 1 + k * llc_step, 1 + k % 4, 0,
+            $sformatf("shrink LLC %0d", k));
+    mig_run(last ? CmdMigrateRelease : CmdMigrate, 1'b1, last, 1 + k * sf_step, 1 + k % 4, 0,
+            $sformatf("shrink filter %0d", k));
+  end
+  tb_info($sformatf("shrunk back to one block an array: %0d requests", traffic_issued));
+  tick(2000);
+  traffic_on = 1'b0;
+  wait_idle(40000);
+
+  // Check every window, the tables and the freed blocks
+  wrong = 0;
+  for (int unsigned index = llc_before; index < mesh.llc_windows.size(); index++)
+  if (mesh.llc_windows[index] != MigLlcHold) wrong++;
+  for (int unsigned index = sf_before; index < mesh.sf_windows.size(); index++)
+  if (mesh.sf_windows[index] != MigSfHold) wrong++;
+  expect_true(mesh.llc_windows.size() == llc_before + 32 && mesh.sf_windows.size() == sf_before + 32,
+              "64 windows seen");
+  $display("MEASURE fold_windows_off_constant %0d 0", wrong);
+  expect_true(wrong == 0, $sformatf("%0d windows differ from the constant", wrong));
+  for (int unsigned chunk = 1; chunk <= 4; chunk++) begin
+    table_read(TblLlcOwner, 0, chunk, 0, value);
+    expect_true(value[6], $sformatf("LLC block of chunk %0d freed (0x%0h)", chunk, value));
+    table_read(TblSfOwner, 0, chunk, 0, value);
+    expect_true(value[6], $sformatf("filter block of chunk %0d freed (0x%0h)", chunk, value));
+  end
+  for (int unsigned k = 0; k < 16; k++) begin
+    table_read(TblLlcMap, 0, 1 + k * llc_step, 0, value);
+    expect_true(value[9] && value[6:0] == 0, $sformatf("LLC map entry %0d points to chunk 0 (0x%0h)",
+                                                       1 + k * llc_step, value));
+    table_read(TblSfMap, 0, 1 + k * sf_step, 0, value);
+    expect_true(value[9] && value[6:0] == 0, $sformatf(
+                "filter map entry %0d points to chunk 0 (0x%0h)", 1 + k * sf_step, value));
+  end
+
+  // Read every line back
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1434,6 +1570,7 @@ task automatic run_migration_test(input string name, output bit found);
     "mig_wb_race": test_mig_wb_race();
     "mig_sf_full_displace": test_mig_sf_full_displace();
     "mig_map_restore": test_mig_map_restore();
+    "mig_fold_min_partition": test_mig_fold_min_partition();
     default: found = 1'b0;
   endcase
 endtask
