@@ -1561,6 +1561,128 @@ task automatic test_mig_fold_min_partition();
   report_hit_latency();
 endtask
 
+// A migration starts while a dirty back-invalidation and a snoop that finds
+// no copy are in flight on its source chunk, and both are answered inside
+// the window
+task automatic test_mig_inflight_passes();
+  core_done_t done;
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned commit;
+  line_addr_t dirty_lines[4];
+  line_addr_t pusher;
+  line_addr_t snooped;
+  int read_uid;
+  int unsigned held;
+  int unsigned holder;
+  bit error;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Chunk 0 for the LLC round and chunk 1 for the filter round. The domain
+  // owns two LLC columns and one filter column of each, the second filter
+  // column of chunk 1 is given before its window.
+  for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b0, chunk, 1, 1);
+    mig_give(1'b1, chunk, 0, 1);
+    mig_map(0, chunk, chunk, chunk, 1);
+  end
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  for (int unsigned sf = 0; sf < 2; sf++) begin
+    string label;
+    label = sf ? "filter round" : "LLC round";
+
+    // Cores 1 to 4 hold a line of one set each in M, which fills the filter set
+    for (int unsigned index = 0; index < 4; index++) begin
+      dirty_lines[index] = tb_addr(1, sf, 5, index + 1);
+      do_request(index + 1, ReqRdUnique, dirty_lines[index], done);
+      expect_true(done.state == MesiM, $sformatf("%s: core %0d holds its line in M", label, index + 1));
+      cores[index+1].hold_back_inv = 1'b1;
+    end
+
+    // A fifth line pushes one of them out, and its BACK_INV answer is held
+    pusher = tb_addr(1, sf, 5, 9);
+    do_request(5, ReqRdShared, pusher, done);
+    start = tb_cycle;
+    do begin
+      held = 0;
+      for (int unsigned index = 1; index <= 4; index++) begin
+        if (cores[index].held_q.size() > 0) holder = index;
+        held += cores[index].held_q.size();
+      end
+      if (held == 0) tick(1);
+      if (tb_cycle - start > 5000) fail_now($sformatf("%s: BACK_INV of a dirty line never arrived", label));
+    end while (held == 0);
+    tb_info($sformatf("%s: BACK_INV to core %0d held", label, holder));
+
+    // Core 6 read a line and dropped it silently, so core 7's RD_UNIQUE
+    // sends it a SNP_INV, whose NO_COPY answer is held back
+    snooped = tb_addr(1, sf, 9, 3);
+    do_request(6, ReqRdShared, snooped, done);
+    void'(cores[6].drop(snooped));
+    cores[6].snoop_delay_max = 1 << 30;
+    request(7, ReqRdUnique, snooped, read_uid);
+    start = tb_cycle;
+    while (cores[6].snoop_q.size() == 0) begin
+      tick(1);
+      if (tb_cycle - start > 5000) fail_now($sformatf("%s: SNP_INV to core 6 never arrived", label));
+    end
+    cores[6].snoop_q[0].due = tb_cycle + 100000;
+    cores[6].snoop_delay_max = 3;
+    tb_info($sformatf("%s: SNP_INV to core 6 held", label));
+
+    // Migrate the source block, and answer both snoops inside the window
+    if (sf) mig_give(1'b1, 1, 1, 1);
+    mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, 0, sf, sf, 0, sf, 1, error);
+    expect_true(!error, $sformatf("%s: MIGRATE pushed", label));
+    mig_wait_window(sf[0], label);
+    commit = mig_commit_slot(sf[0]);
+    tick(sf ? 200 : 400);
+    cores[6].snoop_q[0].due = tb_cycle;
+    for (int unsigned index = 1; index <= 4; index++) begin
+      cores[index].hold_back_inv = 1'b0;
+      cores[index].release_held();
+    end
+    tb_info($sformatf("%s: both answers released %0d cycles before the commit slot", label,
+                      commit - tb_cycle));
+
+    wait_done(7, read_uid, done);
+    expect_true(!done.error && done.with_data && done.state == MesiM, $sformatf(
+                "%s: RD_UNIQUE behind the held snoop granted M with data", label));
+    expect_true(done.cycle > commit, $sformatf(
+                "%s: its read pass after the snoop waited for the commit (done %0d cycles after it)",
+                label, longint'(done.cycle) - longint'(commit)));
+    protocol_migrate_done(sf[0], $sformatf("inflight_%s", sf ? "filter" : "llc"));
+    wait_idle(5000);
+    expect_true(cores[holder].holds(dirty_lines[holder-1]) == MesiI, $sformatf(
+                "%s: core %0d gave its dirty line to BACK_INV", label, holder));
+
+    // Every line reads back at its latest version
+    for (int unsigned index = 1; index <= 4; index++)
+    if (cores[index].state_of(dirty_lines[index-1]) == MesiM)
+      do_request(index, ReqWriteback, dirty_lines[index-1], done);
+    if (cores[7].state_of(snooped) == MesiM) do_request(7, ReqWriteback, snooped, done);
+    for (int unsigned index = 0; index < 4; index++) begin
+      do_request(0, ReqRdShared, dirty_lines[index], done);
+      expect_true(!done.error && cores[0].cache[dirty_lines[index]].version ==
+                  model.latest_of(dirty_lines[index]), $sformatf(
+                  "%s: line %0d reads its latest version", label, index));
+      void'(cores[0].drop(dirty_lines[index]));
+    end
+    do_request(0, ReqRdShared, snooped, done);
+    expect_true(!done.error && cores[0].cache[snooped].version == model.latest_of(snooped),
+                $sformatf("%s: the snooped line reads its latest version", label));
+    void'(cores[0].drop(snooped));
+  end
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1571,6 +1693,7 @@ task automatic run_migration_test(input string name, output bit found);
     "mig_sf_full_displace": test_mig_sf_full_displace();
     "mig_map_restore": test_mig_map_restore();
     "mig_fold_min_partition": test_mig_fold_min_partition();
+    "mig_inflight_passes": test_mig_inflight_passes();
     default: found = 1'b0;
   endcase
 endtask
