@@ -18,6 +18,16 @@ longint unsigned mig_last_issue[int unsigned];
 int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
 int unsigned mig_mem_writes[line_addr_t];
 longint unsigned mig_write_cycle[line_addr_t];
+
+// AXI writes paired with their data, in address order: writes that carry a
+// newer version than the line's previous write, and writes that repeat it
+line_addr_t mig_aw_q[$];
+line_t mig_w_q[$];
+beat_t mig_w_beat0;
+bit mig_w_half;
+int unsigned mig_newer_writes[line_addr_t];
+int unsigned mig_repeat_writes[line_addr_t];
+int unsigned mig_written_version[line_addr_t];
 longint unsigned mig_llc_opens[$];
 longint unsigned mig_sf_opens[$];
 
@@ -45,7 +55,14 @@ always @(negedge clk_i) begin
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
       mig_mem_writes[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]]++;
       mig_write_cycle[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]] = tb_cycle + 1;
+      mig_aw_q.push_back(axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]);
     end
+    if (axi_req_o.w_valid && axi_rsp_i.w_ready) begin
+      if (!mig_w_half) mig_w_beat0 = axi_req_o.w.data;
+      else mig_w_q.push_back({axi_req_o.w.data, mig_w_beat0});
+      mig_w_half = !mig_w_half;
+    end
+    mig_pair_writes();
     if (mig_hit_watch) mig_watch_hits();
     mig_note_windows();
   end
@@ -65,6 +82,21 @@ function automatic void mig_note_windows();
   end
   mig_llc_seen = obs_o.llc_blocks_closed;
   mig_sf_seen  = obs_o.sf_blocks_closed;
+endfunction
+
+function automatic void mig_pair_writes();
+  line_addr_t addr;
+  line_addr_t got_addr;
+  int unsigned got_version;
+  int unsigned previous;
+  while (mig_aw_q.size() > 0 && mig_w_q.size() > 0) begin
+    addr = mig_aw_q.pop_front();
+    void'(line_decode(mig_w_q.pop_front(), got_addr, got_version));
+    previous = mig_written_version.exists(addr) ? mig_written_version[addr] : 0;
+    if (got_version > previous) mig_newer_writes[addr]++;
+    else mig_repeat_writes[addr]++;
+    mig_written_version[addr] = got_version;
+  end
 endfunction
 
 function automatic void mig_watch_hits();
@@ -987,6 +1019,670 @@ task automatic test_mig_wb_race();
   wait_idle(5000);
 endtask
 
+// Fill lines into the filter: kind 0 modified in one core, kind 1 shared by
+// two cores, kind 2 exclusive and clean in one core
+task automatic mig_hold_lines(line_addr_t lines[$], int unsigned kinds[$], int unsigned first[$],
+                              int unsigned second[$]);
+  int uids[$];
+  int unsigned owners[$];
+  int uid;
+  foreach (lines[index]) begin
+    request(first[index], kinds[index] == 0 ? ReqRdUnique : ReqRdShared, lines[index], uid);
+    uids.push_back(uid);
+    owners.push_back(first[index]);
+  end
+  mig_wait_all(owners, uids);
+  uids.delete();
+  owners.delete();
+  foreach (lines[index]) begin
+    if (kinds[index] != 1) continue;
+    request(second[index], ReqRdShared, lines[index], uid);
+    uids.push_back(uid);
+    owners.push_back(second[index]);
+  end
+  mig_wait_all(owners, uids);
+endtask
+
+// A filter MIGRATE with release into a full destination displaces every
+// live entry of the source block
+task automatic test_mig_sf_full_displace();
+  core_done_t done;
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned released;
+  logic [31:0] value;
+  line_addr_t source[$];
+  line_addr_t destination[$];
+  int unsigned kinds[$];
+  int unsigned first[$];
+  int unsigned second[$];
+  int unsigned holders[line_addr_t][$];
+  int unsigned fill_cores;
+  int unsigned racer_upgrade;
+  int unsigned racer_writeback;
+  int unsigned racer_owner;
+  int unsigned racer_reader;
+  line_addr_t upgrade_line;
+  line_addr_t writeback_line;
+  line_addr_t read_line;
+  int upgrade_uid;
+  int writeback_uid;
+  int read_uid;
+  int unsigned pulls;
+  int unsigned missing;
+  int unsigned extra;
+  int unsigned sharers;
+  int unsigned modified;
+  int unsigned once;
+  bit error;
+
+  watchdog_limit = 1000000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns filter columns 0 and 1 of chunk 0 and one LLC column, so
+  // that some displaced dirty lines find their copy in the LLC and some not
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  mig_give(1'b1, 0, 1, 1);
+  mig_map(0, 0, 0, 0, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].capacity = 256;
+  end
+
+  // The last four cores race with the back-invalidations, the others fill
+  fill_cores = NumCores - 4;
+  racer_upgrade = NumCores - 4;
+  racer_writeback = NumCores - 3;
+  racer_owner = NumCores - 2;
+  racer_reader = NumCores - 1;
+  upgrade_line = tb_addr(1, 0, 3, 2);
+  writeback_line = tb_addr(1, 0, 7, 3);
+  read_line = tb_addr(1, 0, 11, 4);
+
+  // Source column first, because a fill takes the lowest free way
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    line_addr_t lines[$];
+    kinds.delete();
+    first.delete();
+    second.delete();
+    mig_lines(1, 0, 1 + pass * TbCfg.ColumnWays, TbCfg.ColumnWays, lines);
+    foreach (lines[index]) begin
+      kinds.push_back(index % 3);
+      first.push_back(index % fill_cores);
+      second.push_back((index + 1) % fill_cores);
+      if (lines[index] == upgrade_line) begin
+        kinds[index] = 1;
+        first[index] = racer_upgrade;
+      end
+      if (lines[index] == writeback_line) begin
+        kinds[index] = 0;
+        first[index] = racer_writeback;
+      end
+      if (lines[index] == read_line) begin
+        kinds[index] = 0;
+        first[index] = racer_owner;
+      end
+      if (pass == 0) source.push_back(lines[index]);
+      else destination.push_back(lines[index]);
+    end
+    mig_hold_lines(lines, kinds, first, second);
+  end
+  tb_info($sformatf("filter columns 0 and 1 hold %0d live entries", source.size() + destination.size()));
+
+  // Note the holders of every source line
+  sharers = 0;
+  foreach (source[index]) begin
+    foreach (cores[core])
+    if (cores[core].holds(source[index]) != MesiI) holders[source[index]].push_back(core);
+    sharers += holders[source[index]].size();
+  end
+  expect_true(holders[upgrade_line].size() == 2, "the upgrade line is shared by two cores");
+
+  // Hold the racers' back-invalidations and shrink the filter partition
+  cores[racer_upgrade].hold_back_inv = 1'b1;
+  cores[racer_writeback].hold_back_inv = 1'b1;
+  cores[racer_owner].hold_back_inv = 1'b1;
+  mig_push(CmdMigrateRelease, 1'b1, 1'b1, 1, 0, 0, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "filter MIGRATE with release pushed");
+  mig_wait_window(1'b1, "filter window");
+
+  // Send each race once its BACK_INV is held at the core
+  start = tb_cycle;
+  while (cores[racer_upgrade].held_q.size() == 0 || cores[racer_writeback].held_q.size() == 0 ||
+         cores[racer_owner].held_q.size() == 0) begin
+    tick(1);
+    if (tb_cycle - start > 5000) fail_now("BACK_INV to the racing cores never arrived");
+  end
+  tb_info($sformatf("BACK_INV of the three race lines held, %0d cycles after the window opened",
+                    tb_cycle - mesh.sf_closed_from));
+  pulls = cores[racer_writeback].pulls;
+  request(racer_upgrade, ReqUpgrade, upgrade_line, upgrade_uid);
+  request(racer_writeback, ReqWriteback, writeback_line, writeback_uid);
+  request(racer_reader, ReqRdShared, read_line, read_uid);
+  tick(200);
+  expect_true(!cores[racer_upgrade].done_log.exists(upgrade_uid),
+              "UPGRADE waits behind the back-invalidation of its line");
+  expect_true(!cores[racer_writeback].done_log.exists(writeback_uid),
+              "WRITEBACK waits behind the back-invalidation of its line");
+  expect_true(!cores[racer_reader].done_log.exists(read_uid),
+              "RD_SHARED waits behind the back-invalidation of its line");
+  released = tb_cycle;
+  cores[racer_upgrade].hold_back_inv = 1'b0;
+  cores[racer_writeback].hold_back_inv = 1'b0;
+  cores[racer_owner].hold_back_inv = 1'b0;
+  cores[racer_upgrade].release_held();
+  cores[racer_writeback].release_held();
+  cores[racer_owner].release_held();
+
+  // Check the outcomes that the specification gives for each race
+  wait_done(racer_upgrade, upgrade_uid, done);
+  expect_true(!done.error && done.with_data && done.state == MesiM && done.cycle > released,
+              "UPGRADE behind BACK_INV answered as RD_UNIQUE, with data and M");
+  wait_done(racer_writeback, writeback_uid, done);
+  expect_true(!done.error && done.cycle > released && cores[racer_writeback].pulls == pulls + 1,
+              "WRITEBACK behind BACK_INV pulled once and done");
+  wait_done(racer_reader, read_uid, done);
+  expect_true(!done.error && done.with_data && done.state == MesiE && done.cycle > released,
+              $sformatf("RD_SHARED behind BACK_INV granted %s, expected E", mesi_str(done.state)));
+  protocol_migrate_done(1'b1, "sf_full_displace");
+  table_read(TblSfOwner, 0, 0, 0, value);
+  expect_true(value[6], $sformatf("released source block is free (0x%0h)", value));
+  wait_idle(20000);
+
+  // Every sharer of every source line got exactly one BACK_INV
+  missing = 0;
+  extra = 0;
+  foreach (source[index]) begin
+    foreach (holders[source[index]][position]) begin
+      int unsigned core;
+      int unsigned seen;
+      core = holders[source[index]][position];
+      seen = mig_binv_count(core, source[index]);
+      if (seen == 0) missing++;
+      if (seen > 1) extra++;
+      if (core != racer_upgrade)
+        expect_true(cores[core].holds(source[index]) == MesiI, $sformatf(
+                    "core %0d gave up %s", core, addr_str(source[index])));
+    end
+  end
+  $display("MEASURE sf_full_displace_sharers %0d -", sharers);
+  $display("MEASURE sf_full_displace_binv_missing %0d 0", missing);
+  $display("MEASURE sf_full_displace_binv_repeated %0d 0", extra);
+  expect_true(missing == 0 && extra == 0, $sformatf(
+              "each of %0d sharers got one BACK_INV (%0d missing, %0d repeated)", sharers, missing,
+              extra));
+
+  // Write everything back and flush, then count the memory writes of each modified line
+  empty_caches();
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  mig_expect_result(CmdOk, "FLUSH_DOMAIN");
+  wait_idle(20000);
+  // A line read again after its BACK_INV can be filled clean into the LLC
+  // after its dirty data went to memory, and the flush then writes that
+  // clean copy once more with the same data
+  modified = 0;
+  once = 0;
+  foreach (source[index]) begin
+    line_addr_t got_addr;
+    int unsigned got_version;
+    int unsigned newer;
+    int unsigned repeated;
+    if (model.latest_of(source[index]) == 0) continue;
+    modified++;
+    newer = mig_newer_writes.exists(source[index]) ? mig_newer_writes[source[index]] : 0;
+    repeated = mig_repeat_writes.exists(source[index]) ? mig_repeat_writes[source[index]] : 0;
+    if (newer == 1 && (repeated == 0 || (source[index] == read_line && repeated == 1))) once++;
+    else tb_error($sformatf(
+                  "modified line %s written to memory %0d times with new data and %0d times repeated",
+                  addr_str(source[index]), newer, repeated));
+    void'(line_decode(memory.read_line(source[index]), got_addr, got_version));
+    expect_true(got_version == model.latest_of(source[index]), $sformatf(
+                "memory holds version %0d of %s, latest %0d", got_version, addr_str(source[index]),
+                model.latest_of(source[index])));
+  end
+  $display("MEASURE sf_full_displace_modified_lines %0d -", modified);
+  $display("MEASURE sf_full_displace_written_once %0d %0d", once, modified);
+endtask
+
+// Save both maps of a slot through the register port
+task automatic mig_save_map(int unsigned slot, ref logic [9:0] llc_map[], ref logic [9:0] sf_map[]);
+  logic [31:0] value;
+  llc_map = new[LlcChunks];
+  sf_map  = new[SfChunks];
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++) begin
+    table_read(TblLlcMap, slot, lchunk, 0, value);
+    llc_map[lchunk] = value[9:0];
+  end
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++) begin
+    table_read(TblSfMap, slot, lchunk, 0, value);
+    sf_map[lchunk] = value[9:0];
+  end
+endtask
+
+// Restore both maps into a slot, every entry, then the CAM entry last
+task automatic mig_restore_map(int unsigned slot, int unsigned domain, logic [9:0] llc_map[],
+                               logic [9:0] sf_map[]);
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++)
+  table_write_ok(TblLlcMap, slot, lchunk, 0, {16'(domain) << 10} | 32'(llc_map[lchunk]),
+                 $sformatf("LLC map entry %0d restored", lchunk));
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++)
+  table_write_ok(TblSfMap, slot, lchunk, 0, {16'(domain) << 10} | 32'(sf_map[lchunk]),
+                 $sformatf("filter map entry %0d restored", lchunk));
+  table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, domain), "CAM entry restored");
+  tb_info($sformatf("map of domain %0d restored into slot %0d", domain, slot));
+endtask
+
+// Read lines of a domain and count those that missed
+task automatic mig_read_back(int unsigned core, line_addr_t lines[$], string label,
+                             output int unsigned misses);
+  core_done_t done;
+  int unsigned reads;
+  misses = 0;
+  foreach (lines[index]) begin
+    reads = memory.reads;
+    do_request(core, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("%s: %s read", label, addr_str(lines[index])));
+    if (memory.reads != reads) misses++;
+    void'(cores[core].drop(lines[index]));
+  end
+endtask
+
+// A map restored over lines still resident, unchanged, updated by a
+// migration while the domain was away, and changed against the rules
+task automatic test_mig_map_restore();
+  core_done_t done;
+  longint unsigned ready;
+  logic [9:0] llc_map[];
+  logic [9:0] sf_map[];
+  line_addr_t lines[$];
+  line_addr_t stale[$];
+  int unsigned holder[$];
+  int unsigned misses;
+  int unsigned expected;
+  bit error;
+
+  watchdog_limit = 800000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 in slot 0 owns column 0 of chunks 0 to 2 in both arrays, and
+  // maps logical chunks 0 and 2 to chunk 0, 1 and 3 to chunk 1
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  for (int unsigned lchunk = 0; lchunk < 4; lchunk++) mig_map(0, lchunk, lchunk % 2, lchunk % 2, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  setup_domain(2, 1, 4, 2, 1, std_lchunks);
+  traffic_domains = 3;
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 3) + 1);
+
+  // Dirty lines at even offsets and clean lines at odd ones, none held by a core
+  for (int unsigned lchunk = 0; lchunk < 4; lchunk++)
+  for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++)
+  lines.push_back(tb_addr(1, lchunk, offset, 3));
+  foreach (lines[index]) begin
+    if (index % 2 == 0) begin
+      do_request(0, ReqRdUnique, lines[index], done);
+      do_request(0, ReqWriteback, lines[index], done);
+    end else begin
+      do_request(3, ReqRdShared, lines[index], done);
+      void'(cores[3].drop(lines[index]));
+    end
+  end
+  tb_info($sformatf("domain 1 has %0d lines in the LLC", lines.size()));
+
+  // Save the map, release the slot and give it to domain 3
+  mig_save_map(0, llc_map, sf_map);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot 0 released");
+  setup_domain(3, 0, 8, 2, 2, std_lchunks);
+
+  // Domains 2 and 3 run random traffic, domain 1 is idle
+  make_pool(3, 64);
+  foreach (cores[core]) begin
+    if (core % 3 == 0) traffic_skip[core] = 1'b1;
+    else cores[core].keep_log = 1'b0;
+  end
+  traffic_mix = MixRandom;
+  traffic_percent = 40;
+  traffic_issued = 0;
+  traffic_limit = 1500;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("domains 2 and 3 sent %0d requests", traffic_issued));
+
+  // Restore unchanged into slot 2: every line hits with its latest data
+  mig_restore_map(2, 1, llc_map, sf_map);
+  mig_read_back(6, lines, "unchanged map", misses);
+  $display("MEASURE map_restore_unchanged_misses %0d 0", misses);
+  expect_true(misses == 0, $sformatf("%0d of %0d lines missed after an unchanged restore", misses,
+                                     lines.size()));
+
+  // While the domain is away, an LLC MIGRATE moves logical chunk 1 to chunk 2
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b0, 1), "slot 2 released");
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 1, 1, 0, 2, 0, error);
+  expect_true(!error, "LLC MIGRATE of the non-resident domain pushed");
+  mig_expect_result(CmdOk, "LLC MIGRATE of a non-resident domain");
+  begin
+    logic [31:0] value;
+    table_read(TblLlcMap, 2, 1, 0, value);
+    expect_true(value[9:0] == llc_map[1], $sformatf(
+                "the MIGRATE wrote no map entry (0x%0h, saved 0x%0h)", value, llc_map[1]));
+  end
+
+  // Restore into slot 3 with the saved copy updated by that migration
+  llc_map[1] = map_value(2, 0, 1'b1, 0);
+  mig_restore_map(3, 1, llc_map, sf_map);
+  mig_read_back(6, lines, "updated map", misses);
+  $display("MEASURE map_restore_updated_misses %0d 0", misses);
+  expect_true(misses == 0, $sformatf("%0d of %0d lines missed after the updated restore", misses,
+                                     lines.size()));
+
+  // Restore into slot 4 with logical chunk 3 pointed at chunk 2 against the
+  // rules: its lines cannot be reached, so reads miss and return what memory
+  // holds, which is stale for the dirty ones
+  table_write_ok(TblCam, 3, 0, 0, cam_value(1'b0, 1), "slot 3 released");
+  llc_map[3] = map_value(2, 0, 1'b1, 0);
+  mig_restore_map(4, 1, llc_map, sf_map);
+  stale.delete();
+  expected = 0;
+  foreach (lines[index]) begin
+    if (int'(lines[index][OffsetBits+:LlcChunkBits]) != 3) continue;
+    stale.push_back(lines[index]);
+    if (model.latest_of(lines[index]) != model.mem_version_of(lines[index])) begin
+      model.mark_lost(lines[index]);
+      expected++;
+    end
+  end
+  foreach (stale[index]) begin
+    int unsigned reads;
+    int unsigned version;
+    version = model.mem_version_of(stale[index]);
+    reads = memory.reads;
+    do_request(6, ReqRdShared, stale[index], done);
+    expect_true(!done.error && memory.reads == reads + 1, $sformatf(
+                "line %s of the changed chunk missed", addr_str(stale[index])));
+    expect_true(cores[6].cache.exists(stale[index]) && cores[6].cache[stale[index]].version == version,
+                $sformatf("line %s returned the memory version %0d", addr_str(stale[index]), version));
+    void'(cores[6].drop(stale[index]));
+  end
+  $display("MEASURE map_restore_changed_stale_lines %0d -", expected);
+  tb_info($sformatf("%0d lines of the changed chunk read from memory, %0d of them stale", stale.size(),
+                    expected));
+
+  // Lines of the other logical chunks are still found
+  stale.delete();
+  foreach (lines[index]) if (int'(lines[index][OffsetBits+:LlcChunkBits]) != 3) stale.push_back(lines[index]);
+  mig_read_back(6, stale, "unchanged chunks", misses);
+  expect_true(misses == 0, $sformatf("%0d lines of the unchanged chunks missed", misses));
+  wait_idle(5000);
+endtask
+
+// Line of a logical chunk of either array: the filter has more logical chunks
+// than the LLC in the small build, and its extra chunk bits sit above the LLC's
+function automatic line_addr_t mig_fold_addr(int unsigned lchunk, int unsigned offset,
+                                             int unsigned tag);
+  line_addr_t addr;
+  addr = tb_addr(1, lchunk % LlcChunks, offset, tag);
+  addr[OffsetBits+LlcChunkBits+:2] = 2'(lchunk / LlcChunks);
+  return addr;
+endfunction
+
+// Run one command and check that it committed
+task automatic mig_run(cmd_kind_e kind, bit sf, bit free_src, int unsigned lchunk,
+                       int unsigned src_chunk, int unsigned dst_chunk, string label);
+  bit error;
+  mig_push(kind, sf, free_src, 1, 0, 0, lchunk, src_chunk, 0, dst_chunk, 0, error);
+  expect_true(!error, $sformatf("%s: command pushed", label));
+  mig_expect_result(CmdOk, label);
+endtask
+
+// Every logical chunk of domain 1 folded onto its minimum partition, one
+// block in each array, under random traffic with the widened-tag compare.
+// The partition then grows to five blocks an array by migrations and shrinks
+// back to one.
+task automatic test_mig_fold_min_partition();
+  longint unsigned ready;
+  logic [31:0] value;
+  int unsigned chunks;
+  int unsigned llc_step;
+  int unsigned sf_step;
+  int unsigned llc_before;
+  int unsigned sf_before;
+  int unsigned wrong;
+
+  watchdog_limit = 3000000;
+  reset_dut(16);
+  wait_ready(ready);
+  chunks = LlcChunks > SfChunks ? LlcChunks : SfChunks;
+
+  // Minimum partition: column 0 of chunk 0 in each array
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++)
+  table_write_ok(TblLlcMap, 0, lchunk, 0, map_value(0, lchunk % 4, 1'b1, 1), "LLC map");
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++)
+  table_write_ok(TblSfMap, 0, lchunk, 0, map_value(0, lchunk % 4, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 256);
+  tb_info($sformatf("%0d LLC and %0d filter logical chunks folded onto one block each", LlcChunks,
+                    SfChunks));
+
+  // Two lines of every logical chunk, whose tag and offset bits repeat
+  // across chunks, so that only the logical chunk in the tag tells them apart
+  traffic_domains = 1;
+  traffic_pool[0].delete();
+  for (int unsigned lchunk = 0; lchunk < chunks; lchunk++)
+  for (int unsigned tag = 1; tag <= 2; tag++)
+  traffic_pool[0].push_back(mig_fold_addr(lchunk, lchunk % TbCfg.BlockSets, tag));
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].keep_log = 1'b0;
+    cores[core].keep_percent = 50;
+  end
+  traffic_mix = MixRandom;
+  traffic_percent = 15;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  while (traffic_issued < 2000) tick(100);
+  tb_info($sformatf("folded partition: %0d requests, %0d plain read hits", traffic_issued,
+                    mesh.hits));
+  $display("MEASURE fold_folded_read_hits %0d -", mesh.hits);
+  expect_true(mesh.hits >= 50, $sformatf("%0d read hits among the folded chunks", mesh.hits));
+
+  // Grow: sixteen logical chunks of each array move out to chunks 1 to 4
+  llc_step = LlcChunks / 16;
+  sf_step  = SfChunks / 16;
+  for (int unsigned chunk = 1; chunk <= 4; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  llc_before = mesh.llc_windows.size();
+  sf_before  = mesh.sf_windows.size();
+  for (int unsigned k = 0; k < 16; k++) begin
+    mig_run(CmdMigrate, 1'b0, 1'b0, 1 + k * llc_step, 0, 1 + k % 4, $sformatf("grow LLC %0d", k));
+    mig_run(CmdMigrate, 1'b1, 1'b0, 1 + k * sf_step, 0, 1 + k % 4, $sformatf("grow filter %0d", k));
+  end
+  tb_info($sformatf("grown to five blocks an array: %0d requests", traffic_issued));
+  tick(2000);
+
+  // Shrink back, releasing and freeing each block with its last logical chunk
+  for (int unsigned k = 0; k < 16; k++) begin
+    bit last;
+    last = k >= 12;
+    mig_run(last ? CmdMigrateRelease : CmdMigrate, 1'b0, last, 1 + k * llc_step, 1 + k % 4, 0,
+            $sformatf("shrink LLC %0d", k));
+    mig_run(last ? CmdMigrateRelease : CmdMigrate, 1'b1, last, 1 + k * sf_step, 1 + k % 4, 0,
+            $sformatf("shrink filter %0d", k));
+  end
+  tb_info($sformatf("shrunk back to one block an array: %0d requests", traffic_issued));
+  tick(2000);
+  traffic_on = 1'b0;
+  wait_idle(40000);
+
+  // Check every window, the tables and the freed blocks
+  wrong = 0;
+  for (int unsigned index = llc_before; index < mesh.llc_windows.size(); index++)
+  if (mesh.llc_windows[index] != MigLlcHold) wrong++;
+  for (int unsigned index = sf_before; index < mesh.sf_windows.size(); index++)
+  if (mesh.sf_windows[index] != MigSfHold) wrong++;
+  expect_true(mesh.llc_windows.size() == llc_before + 32 && mesh.sf_windows.size() == sf_before + 32,
+              "64 windows seen");
+  $display("MEASURE fold_windows_off_constant %0d 0", wrong);
+  expect_true(wrong == 0, $sformatf("%0d windows differ from the constant", wrong));
+  for (int unsigned chunk = 1; chunk <= 4; chunk++) begin
+    table_read(TblLlcOwner, 0, chunk, 0, value);
+    expect_true(value[6], $sformatf("LLC block of chunk %0d freed (0x%0h)", chunk, value));
+    table_read(TblSfOwner, 0, chunk, 0, value);
+    expect_true(value[6], $sformatf("filter block of chunk %0d freed (0x%0h)", chunk, value));
+  end
+  for (int unsigned k = 0; k < 16; k++) begin
+    table_read(TblLlcMap, 0, 1 + k * llc_step, 0, value);
+    expect_true(value[9] && value[6:0] == 0, $sformatf("LLC map entry %0d points to chunk 0 (0x%0h)",
+                                                       1 + k * llc_step, value));
+    table_read(TblSfMap, 0, 1 + k * sf_step, 0, value);
+    expect_true(value[9] && value[6:0] == 0, $sformatf(
+                "filter map entry %0d points to chunk 0 (0x%0h)", 1 + k * sf_step, value));
+  end
+
+  // Read every line back
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
+// A migration starts while a dirty back-invalidation and a snoop that finds
+// no copy are in flight on its source chunk, and both are answered inside
+// the window
+task automatic test_mig_inflight_passes();
+  core_done_t done;
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned commit;
+  line_addr_t dirty_lines[4];
+  line_addr_t pusher;
+  line_addr_t snooped;
+  int read_uid;
+  int unsigned held;
+  int unsigned holder;
+  bit error;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Chunk 0 for the LLC round and chunk 1 for the filter round. The domain
+  // owns two LLC columns and one filter column of each, the second filter
+  // column of chunk 1 is given before its window.
+  for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b0, chunk, 1, 1);
+    mig_give(1'b1, chunk, 0, 1);
+    mig_map(0, chunk, chunk, chunk, 1);
+  end
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  for (int unsigned sf = 0; sf < 2; sf++) begin
+    string label;
+    label = sf ? "filter round" : "LLC round";
+
+    // Cores 1 to 4 hold a line of one set each in M, which fills the filter set
+    for (int unsigned index = 0; index < 4; index++) begin
+      dirty_lines[index] = tb_addr(1, sf, 5, index + 1);
+      do_request(index + 1, ReqRdUnique, dirty_lines[index], done);
+      expect_true(done.state == MesiM, $sformatf("%s: core %0d holds its line in M", label, index + 1));
+      cores[index+1].hold_back_inv = 1'b1;
+    end
+
+    // A fifth line pushes one of them out, and its BACK_INV answer is held
+    pusher = tb_addr(1, sf, 5, 9);
+    do_request(5, ReqRdShared, pusher, done);
+    start = tb_cycle;
+    do begin
+      held = 0;
+      for (int unsigned index = 1; index <= 4; index++) begin
+        if (cores[index].held_q.size() > 0) holder = index;
+        held += cores[index].held_q.size();
+      end
+      if (held == 0) tick(1);
+      if (tb_cycle - start > 5000) fail_now($sformatf("%s: BACK_INV of a dirty line never arrived", label));
+    end while (held == 0);
+    tb_info($sformatf("%s: BACK_INV to core %0d held", label, holder));
+
+    // Core 6 read a line and dropped it silently, so core 7's RD_UNIQUE
+    // sends it a SNP_INV, whose NO_COPY answer is held back
+    snooped = tb_addr(1, sf, 9, 3);
+    do_request(6, ReqRdShared, snooped, done);
+    void'(cores[6].drop(snooped));
+    cores[6].snoop_delay_max = 1 << 30;
+    request(7, ReqRdUnique, snooped, read_uid);
+    start = tb_cycle;
+    while (cores[6].snoop_q.size() == 0) begin
+      tick(1);
+      if (tb_cycle - start > 5000) fail_now($sformatf("%s: SNP_INV to core 6 never arrived", label));
+    end
+    cores[6].snoop_q[0].due = tb_cycle + 100000;
+    cores[6].snoop_delay_max = 3;
+    tb_info($sformatf("%s: SNP_INV to core 6 held", label));
+
+    // Migrate the source block, and answer both snoops inside the window
+    if (sf) mig_give(1'b1, 1, 1, 1);
+    mig_push(CmdMigrate, sf[0], 1'b0, 1, 0, 0, sf, sf, 0, sf, 1, error);
+    expect_true(!error, $sformatf("%s: MIGRATE pushed", label));
+    mig_wait_window(sf[0], label);
+    commit = mig_commit_slot(sf[0]);
+    tick(sf ? 200 : 400);
+    cores[6].snoop_q[0].due = tb_cycle;
+    for (int unsigned index = 1; index <= 4; index++) begin
+      cores[index].hold_back_inv = 1'b0;
+      cores[index].release_held();
+    end
+    tb_info($sformatf("%s: both answers released %0d cycles before the commit slot", label,
+                      commit - tb_cycle));
+
+    wait_done(7, read_uid, done);
+    expect_true(!done.error && done.with_data && done.state == MesiM, $sformatf(
+                "%s: RD_UNIQUE behind the held snoop granted M with data", label));
+    expect_true(done.cycle > commit, $sformatf(
+                "%s: its read pass after the snoop waited for the commit (done %0d cycles after it)",
+                label, longint'(done.cycle) - longint'(commit)));
+    protocol_migrate_done(sf[0], $sformatf("inflight_%s", sf ? "filter" : "llc"));
+    wait_idle(5000);
+    expect_true(cores[holder].holds(dirty_lines[holder-1]) == MesiI, $sformatf(
+                "%s: core %0d gave its dirty line to BACK_INV", label, holder));
+
+    // Every line reads back at its latest version
+    for (int unsigned index = 1; index <= 4; index++)
+    if (cores[index].state_of(dirty_lines[index-1]) == MesiM)
+      do_request(index, ReqWriteback, dirty_lines[index-1], done);
+    if (cores[7].state_of(snooped) == MesiM) do_request(7, ReqWriteback, snooped, done);
+    for (int unsigned index = 0; index < 4; index++) begin
+      do_request(0, ReqRdShared, dirty_lines[index], done);
+      expect_true(!done.error && cores[0].cache[dirty_lines[index]].version ==
+                  model.latest_of(dirty_lines[index]), $sformatf(
+                  "%s: line %0d reads its latest version", label, index));
+      void'(cores[0].drop(dirty_lines[index]));
+    end
+    do_request(0, ReqRdShared, snooped, done);
+    expect_true(!done.error && cores[0].cache[snooped].version == model.latest_of(snooped),
+                $sformatf("%s: the snooped line reads its latest version", label));
+    void'(cores[0].drop(snooped));
+  end
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -994,6 +1690,10 @@ task automatic run_migration_test(input string name, output bit found);
     "cmd_nonresident_reject": test_cmd_nonresident_reject();
     "regs_during_window": test_regs_during_window();
     "mig_wb_race": test_mig_wb_race();
+    "mig_sf_full_displace": test_mig_sf_full_displace();
+    "mig_map_restore": test_mig_map_restore();
+    "mig_fold_min_partition": test_mig_fold_min_partition();
+    "mig_inflight_passes": test_mig_inflight_passes();
     default: found = 1'b0;
   endcase
 endtask
