@@ -248,16 +248,8 @@ module rl_llc_top
     err_tag
   };
 
-  // Remember which array the running command migrates
+  // Array of the window in its hold, kept by the engine past the next command's acceptance
   logic window_sf;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_sf <= 1'b0;
-    end else if (cmd_valid && cmd_ready) begin
-      window_sf <= cmd.sf;
-    end
-  end
 
   // Drive the observation port
   always_comb begin
@@ -536,6 +528,7 @@ module rl_llc_top
       .tbl_rsp_o          (tbl_rsp),
       .busy_o             (mig_busy),
       .window_active_o    (window_active),
+      .window_sf_o        (window_sf),
       .hold_cycles_o      (hold_cycles),
       .frame_count_i      (frame_count),
       .mig_op_o           (mig_op),

@@ -25,6 +25,7 @@ module rl_migrate
     // Status
     output logic                 busy_o,
     output logic                 window_active_o,
+    output logic                 window_sf_o,
     output logic [HoldWidth-1:0] hold_cycles_o,
 
     // Migration slot
@@ -160,6 +161,7 @@ module rl_migrate
 
   // Hold-time measurement
   logic                          active_q;
+  logic                          active_sf_q;
   logic                          commit_seen_q;
   logic         [ HoldWidth-1:0] hold_count_q;
   logic         [ HoldWidth-1:0] hold_last_q;
@@ -288,9 +290,10 @@ module rl_migrate
         end
 
         // Check at frame count 2, so that a table write taken in the last slot has reached the
-        // CAM and owner flip-flops before they are read.
+        // CAM and owner flip-flops before they are read. Wait for the last window's hold to end
+        // too, or a close in its final slot would join the two holds into one.
         SeqWaitBuffers: begin
-          if (buffers_free && (frame_count_i == CheckCount)) begin
+          if (buffers_free && !active_q && (frame_count_i == CheckCount)) begin
             state_q <= SeqCheckSource;
           end
         end
@@ -679,11 +682,13 @@ module rl_migrate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q      <= 1'b0;
+      active_sf_q   <= 1'b0;
       commit_seen_q <= 1'b0;
       hold_count_q  <= '0;
       hold_last_q   <= '0;
     end else if (slot && op_close_q) begin
       active_q      <= 1'b1;
+      active_sf_q   <= window_sf_q;
       commit_seen_q <= 1'b0;
       hold_count_q  <= HoldWidth'(1);
     end else if (active_q && slot && commit_seen_q) begin
@@ -699,6 +704,7 @@ module rl_migrate
   end
 
   assign window_active_o = active_q;
+  assign window_sf_o     = active_sf_q;
   assign hold_cycles_o   = hold_last_q;
 
   // Log a rejected command
@@ -748,12 +754,16 @@ module rl_migrate
   // Hold time equals the build's window constant
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q && slot && commit_seen_q |->
-                   int'(hold_count_q) == FrameSlots * (window_sf_q ? sf_window_slots(
+                   int'(hold_count_q) == FrameSlots * (active_sf_q ? sf_window_slots(
       Cfg
   ) : llc_window_slots(
       Cfg
   )))
   else $error("rl_migrate: hold time %0d cycles", hold_count_q);
+
+  // A close never lands in the last slot of the previous hold
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot && op_close_q |-> !active_q)
+  else $error("rl_migrate: window closed before the previous hold ended");
 
   // verilator lint_on SYNCASYNCNET
 `endif
