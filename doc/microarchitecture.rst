@@ -341,29 +341,68 @@ effect.
 Window constants
 ----------------
 
-The LLC window runs ``llc_window_slots`` migration slots: the close slot,
-for each of the ``BlockSets`` chunk offsets a source row read, a destination
-row read and two slots for each of the ``ColumnWays`` ways (move read, move
-write), and the commit slot. The filter window runs ``sf_window_slots``: the
-close slot, four slots an offset (two row reads, destination row write, source
-row write) and the commit slot. A command starts only in a migration slot, so
-the hold time in cycles is eight times the slot count.
+The window constant is the length of the worst case, and every window is
+padded to it. The engine owns one pipeline slot in eight (count 7), and each
+window operation takes one whole slot, so the constant is eight cycles times
+the number of slots that the worst case needs. You can derive it in four
+steps.
+
+#. Find the worst case of one chunk offset. For the LLC it is a source block
+   whose four ways all hold lines of the migrated chunk while the destination
+   row must also be read to find its free ways (destination full, or full of
+   dirty lines). The plan of the offset needs both rows, so the offset starts
+   with two row reads (source, then destination). Each line then needs two
+   accesses to the single-ported data array, a move read through the
+   corrector that also invalidates the source tag, and a write of the line and
+   its tag at the destination. A slot makes at most one data access at P5, so
+   each way needs two slots. That is 2 + 2 x 4 = 10 slots an offset.
+#. For the filter the entries carry no data. The worst offset needs the same
+   two row reads, then one masked row write that places every moved entry in
+   the destination and one that clears the moved and displaced entries in the
+   source. Displaced entries go to the reserved back-invalidation entries,
+   which need no slot. That is 4 slots an offset.
+#. Multiply by the 16 chunk offsets of a block and add the close slot and the
+   commit slot. The LLC window has 16 x 10 + 2 = 162 slots and the filter
+   window 16 x 4 + 2 = 66 slots.
+#. Convert slots to cycles. The close is made in a migration slot and the hold
+   ends in the cycle after the first migration slot that follows the commit
+   slot, so the hold spans whole frames, one for each slot, and needs no
+   further alignment term. The LLC hold is 162 x 8 = 1,296 cycles and the
+   filter hold 66 x 8 = 528 cycles.
+
+A window that has less work (empty, clean or partly filled blocks) runs the
+same schedule and leaves the unused slots empty, so its hold equals the
+constant. Other domains' traffic uses only slots 0 to 6, and the buffers that
+the window fills are reserved before the close, so no input can lengthen it.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Block (sets x ways)
      - LLC slots
      - LLC hold (cycles)
      - Filter slots
      - Filter hold (cycles)
-   * - large, small
-     - 162
+   * - large
+     - 16 x 4
+     - 16 x (2 + 2 x 4) + 2 = 162
      - 1,296
-     - 66
+     - 16 x 4 + 2 = 66
+     - 528
+   * - small
+     - 16 x 4
+     - 16 x (2 + 2 x 4) + 2 = 162
+     - 1,296
+     - 16 x 4 + 2 = 66
      - 528
    * - proof
-     - 14
+     - 2 x 2
+     - 2 x (2 + 2 x 2) + 2 = 14
      - 112
-     - 10
+     - 2 x 4 + 2 = 10
      - 80
+
+The small build has the same block shape as the large one, so its constants
+are the same. The constants are ``llc_window_cycles`` and ``sf_window_cycles``
+in ``rl_pkg``, and ``window_hold`` (``make test``) measures them on both builds.
