@@ -1108,9 +1108,11 @@ traffic or on any other domain's traffic.
 ``obs_o.llc_blocks_closed`` (or ``sf_blocks_closed`` for a filter command)
 rises in the cycle after the close slot and falls in the cycle after the first
 migration slot that follows the commit slot. For each accepted command it is
-high for exactly the hold time above, in one run of consecutive cycles. It does
-not rise for a rejected command, for an owner write or for FLUSH_DOMAIN.
-``HOLD`` reports the hold time of the last window.
+high for exactly the hold time above, in one run of consecutive cycles. A
+command is checked only after the previous command's hold has ended, so the
+runs of two commands never join, even with a filter command right behind an
+LLC one. It does not rise for a rejected command, for an owner write or for
+FLUSH_DOMAIN. ``HOLD`` reports the hold time of the last window.
 
 FLUSH_DOMAIN
 ~~~~~~~~~~~~
