@@ -205,14 +205,17 @@ module rl_migrate_window
       PhaseBody: begin
         op_o.sf     = sf_i;
         op_o.domain = domain_i;
+        // Row reads name the block's ways, in which the arrays log and mark errors
         if (step_q == StepWidth'(0)) begin
-          op_o.valid = 1'b1;
-          op_o.kind  = MigRowRead;
-          op_o.set   = src_set;
+          op_o.valid    = 1'b1;
+          op_o.kind     = MigRowRead;
+          op_o.set      = src_set;
+          op_o.way_mask = way_mask_t'({ColumnWays{1'b1}}) << src_way_base;
         end else if (step_q == StepWidth'(1)) begin
-          op_o.valid = !sweep_i;
-          op_o.kind  = MigRowRead;
-          op_o.set   = dst_set;
+          op_o.valid    = !sweep_i;
+          op_o.kind     = MigRowRead;
+          op_o.set      = dst_set;
+          op_o.way_mask = way_mask_t'({ColumnWays{1'b1}}) << dst_way_base;
         end else if (sf_i) begin
           op_o.kind = MigRowWrite;
           if (step_q == StepWidth'(2)) begin

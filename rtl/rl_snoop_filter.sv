@@ -457,6 +457,14 @@ module rl_snoop_filter
     end
   end
 
+  // Log a lookup's error with the entry's line, and a window row read's with none, as the LLC does
+  line_addr_t broken_addr;
+  line_addr_t fix_addr;
+
+  assign broken_addr = p4_row_read_q ? '0 :
+      {p4_row[broken_way].tag, p4_row[broken_way].lchunk, p4_offset};
+  assign fix_addr = p4_row_read_q ? '0 : {p4_row[fix_way].tag, p4_row[fix_way].lchunk, p4_offset};
+
   // ---------------------------------------------------------------------------
   // P5 write
   // ---------------------------------------------------------------------------
@@ -489,7 +497,7 @@ module rl_snoop_filter
             domain: mark_domain,
             set: set_idx_t'(p4_set_q),
             way: way_idx_t'(broken_way),
-            addr: {p4_row[broken_way].tag, p4_row[broken_way].lchunk, p4_offset}
+            addr: broken_addr
         };
       end else if (p4_fixable != '0) begin
         p5_err_q <= '{
@@ -498,7 +506,7 @@ module rl_snoop_filter
             domain: mark_domain,
             set: set_idx_t'(p4_set_q),
             way: way_idx_t'(fix_way),
-            addr: {p4_row[fix_way].tag, p4_row[fix_way].lchunk, p4_offset}
+            addr: fix_addr
         };
       end
     end
