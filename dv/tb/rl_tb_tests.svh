@@ -1383,6 +1383,60 @@ task automatic test_flush_under_traffic();
   wait_idle(5000);
 endtask
 
+// A flush drops an LLC line and a filter entry whose stored codes are uncorrectable. Neither
+// can be written back, so each loss must reach the error log with its set, way and domain.
+task automatic test_flush_uncorrectable_logged();
+  core_done_t done;
+  line_addr_t llc_addr;
+  line_addr_t sf_addr;
+  int llc_way;
+  int sf_way;
+  bit error;
+  logic [31:0] result;
+  logic [31:0] count;
+  logic [31:0] info;
+
+  // Domain 1 maps logical chunk 1 onto physical chunk 1 of both arrays
+  llc_addr = tb_addr(1, 1, 7, 9);
+  sf_addr  = tb_addr(1, 1, 8, 9);
+  start_block(1);
+  do_request(0, ReqRdUnique, llc_addr, done);
+  do_request(0, ReqWriteback, llc_addr, done);
+  do_request(1, ReqRdUnique, sf_addr, done);
+  wait_idle(2000);
+
+  // Make both stored codes uncorrectable
+  bd_find_llc_way(bd_llc_set(1, llc_addr), llc_addr, llc_way);
+  bd_find_sf_way(bd_sf_set(1, sf_addr), sf_addr, sf_way);
+  expect_true(llc_way >= 0 && sf_way >= 0, "dirty line and filter entry found");
+  if (llc_way < 0 || sf_way < 0) return;
+  bd_flip_llc_tag(bd_llc_set(1, llc_addr), llc_way, bd_mask_t'(3));
+  bd_flip_sf_entry(bd_sf_set(1, sf_addr), sf_way, bd_mask_t'(3));
+  model.mark_lost(llc_addr);
+  model.mark_lost(sf_addr);
+
+  push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+
+  // Check the first logged event of each kind
+  reg_read(reg_err(ErrTagUncorrected, 0), count, error);
+  reg_read(reg_err(ErrTagUncorrected, 1), info, error);
+  tb_info($sformatf("uncorrectable tag events %0d, info 0x%0h", count, info));
+  expect_true(count >= 1, "the dropped tag is logged");
+  expect_true(info[31] && info[10:0] == 11'(bd_llc_set(1, llc_addr)) &&
+              info[19:16] == 4'(llc_way) && info[29:24] == 6'd1,
+              "the tag log names its set, way and domain");
+  reg_read(reg_err(ErrSfUncorrected, 0), count, error);
+  reg_read(reg_err(ErrSfUncorrected, 1), info, error);
+  tb_info($sformatf("uncorrectable filter events %0d, info 0x%0h", count, info));
+  expect_true(count >= 1, "the dropped filter entry is logged");
+  expect_true(info[31] && info[10:0] == 11'(bd_sf_set(1, sf_addr)) &&
+              info[19:16] == 4'(sf_way) && info[29:24] == 6'd1,
+              "the filter log names its set, way and domain");
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1416,6 +1470,7 @@ task automatic run_test();
     "mig_columns_rule": test_mig_columns_rule();
     "flush_under_traffic": test_flush_under_traffic();
     "backdoor_access": test_backdoor_access();
+    "flush_uncorrectable_logged": test_flush_uncorrectable_logged();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
