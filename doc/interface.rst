@@ -1079,6 +1079,20 @@ corrected at the destination, and a poisoned line stays poisoned. The
 eviction buffer drains to memory after the window, so the window never waits
 on memory.
 
+Each row read of a window checks the four ways of its block, and each error
+that it finds is logged with the command's domain, the set and the way, and
+with line address zero. It also sets the domain's uncorrectable mark for an
+uncorrectable entry. An LLC row read writes a correctable tag back corrected.
+A filter row read writes nothing back, and the moved copy of a correctable
+filter entry is written corrected. An uncorrectable entry is never moved:
+
+* In a MIGRATE without release it stays where it is in the source block.
+* In a MIGRATE with release and in the sweeps of FLUSH_DOMAIN it is
+  invalidated. The line that an uncorrectable LLC tag may have held is not
+  written to memory, and the cores that an uncorrectable filter entry may have
+  listed get no BACK_INV, because the entry's address is unknown. The log
+  entry of the row read that found it records this loss.
+
 Hold time
 ~~~~~~~~~
 
@@ -1169,7 +1183,8 @@ entries.
    * - uncorrectable LLC tag or filter entry
      - the way never hits and is never a victim. The domain's mark for that
        array and chunk offset is set. The way is invalidated when its block
-       changes owner.
+       changes owner, or by a window with release or a flush sweep (see
+       `Window`_).
      - ``ErrTagUncorrected``, ``ErrSfUncorrected``
    * - correctable data word
      - returns the corrected line and writes it back corrected through the
