@@ -222,8 +222,8 @@ module rl_ram_1r1w #(
         end
 
         always @(peek_start) begin
-          probe_word[row_index][column] = g_macro.u_macro.u_model.peek(
-              probe_addr[MacroAddrWidth-1:0]);
+          probe_word[row_index][column] =
+              g_macro.u_macro.u_model.peek(probe_addr[MacroAddrWidth-1:0]);
         end
 `endif
 `endif

@@ -122,8 +122,10 @@ endtask
 // constant path.
 `define RL_TB_BANK(index) \
   index: \
-  if (flip) dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(set), line); \
-  else dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(set), line);
+  if (flip) \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(set), line); \
+  else \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(set), line);
 
 task automatic bd_data_bank(bit flip, int unsigned set, int unsigned way,
                             inout logic [WordsPerLine*BdDataCodeBits-1:0] line);
