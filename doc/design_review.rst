@@ -52,9 +52,12 @@ Findings
      - A command waits with its blocks open until the eviction buffer is
        empty and every reserved back-invalidation entry is free. Normal filter
        victims never use the reserve.
-     - ``mig_window_saturated`` (B saturates filter misses while an earlier
-       migration's dirty lines drain, and the hold time equals the
-       constant), not yet written
+     - ``mig_window_saturated`` (every other domain saturates filter misses
+       and read hits while an earlier migration's dirty lines drain, for
+       empty, clean, dirty and destination-full blocks of both arrays, and
+       each hold time equals the constant derived from the slot schedule),
+       fails: an LLC window that is followed in the queue by a filter command
+       is 6 cycles short. Listed as a known issue.
    * - 3
      - During the drain of the original plan, a back-invalidation data pass or
        a tracker's later pass into a closed source block is turned back, and
@@ -65,7 +68,8 @@ Findings
        window waits for none of them.
      - ``mig_inflight_passes`` (a migration starts while a dirty
        back-invalidation and a snoop that finds no copy are in flight on the
-       source chunk), not yet written. Protocol model (``make model``).
+       source chunk, and both are answered inside the window), passes.
+       Protocol model (``make model``).
    * - 4
      - Read hits issued in adjacent cycles both need the data-out link in the
        same cycle (beat 1 of the first and beat 0 of the second). One beat is
@@ -108,8 +112,9 @@ Findings
        and the specification states the rule that software writes back a
        domain's private caches before it releases the slot.
      - ``err_no_slot`` (WRITEBACK from a domain with no slot).
-       ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected),
-       not yet written.
+       ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected
+       and nothing changed, WRITEBACK refused and logged), fails on the line
+       address of the command's log entry only. Listed as a known issue.
    * - 8
      - During FLUSH_DOMAIN, a late write-back or fill of the domain is placed
        in a block that was already swept. The line never reaches memory, the
@@ -221,13 +226,14 @@ These were also fixed in the plan. Each is covered as shown.
    * - The back-invalidation buffer has 16 shared entries and 64 reserved for
        migrations, enough for a filter block in which every entry is
        displaced.
-     - ``mig_sf_full_displace``, not yet written
+     - ``mig_sf_full_displace`` (a full filter block of live entries
+       displaced into a full destination, with races on the
+       back-invalidations), passes
    * - The register port gets one table access a frame during a window, and
        an access to the migrating domain's tables waits for the commit.
-     - ``regs_during_window``, not yet written
+     - ``regs_during_window``, passes
    * - Every command check is made before any block closes.
-     - ``mig_columns_rule`` passes. ``cmd_nonresident_reject``, not yet
-       written
+     - ``mig_columns_rule`` passes. ``cmd_nonresident_reject`` (see row 7)
    * - The window constant includes the alignment to the migration slot.
      - ``window_hold``
    * - The specification states what each link does across a reset of the
