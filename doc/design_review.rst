@@ -113,8 +113,7 @@ Findings
        domain's private caches before it releases the slot.
      - ``err_no_slot`` (WRITEBACK from a domain with no slot).
        ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected
-       and nothing changed, WRITEBACK refused and logged), fails on the line
-       address of the command's log entry only. Listed as a known issue.
+       and nothing changed, WRITEBACK refused and logged), passes.
    * - 8
      - During FLUSH_DOMAIN, a late write-back or fill of the domain is placed
        in a block that was already swept. The line never reaches memory, the

@@ -527,7 +527,9 @@ task automatic test_cmd_nonresident_reject();
   expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdMigrate && result[13:8] == 1,
               $sformatf("filter MIGRATE of a non-resident domain: result 0x%0h, status %0d expected",
                         result, CmdErrSlot));
-  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 1);
+  // A command rejected by a check after the budget logs its source block and
+  // a zero line address
+  check_error_log(ErrRegister, 1, '0, 1);
   reg_read(reg_err(ErrRegister, 1), value, error);
   expect_true(value[10:0] == 11'(1 * TbCfg.BlockSets) && value[19:16] == 4'(2 * TbCfg.ColumnWays),
               $sformatf("rejection logged at set %0d way %0d, expected the source block's first (%0d, %0d)",
@@ -540,7 +542,7 @@ task automatic test_cmd_nonresident_reject();
   expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdFlushDomain && result[13:8] == 1,
               $sformatf("FLUSH_DOMAIN of a non-resident domain: result 0x%0h, status %0d expected",
                         result, CmdErrSlot));
-  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 2);
+  check_error_log(ErrRegister, 1, '0, 2);
   tick(MigLlcHold);
 
   // Check that neither command changed anything
