@@ -1685,6 +1685,250 @@ task automatic test_mig_inflight_passes();
   wait_idle(5000);
 endtask
 
+// Check the count and the whole first-event log of one error kind
+task automatic mig_check_log(err_kind_e kind, int unsigned count, int unsigned domain,
+                             int unsigned set, int unsigned way, line_addr_t addr,
+                             bit check_addr = 1'b1, bit check_place = 1'b1);
+  logic [31:0] value;
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  reg_read(reg_err(kind, 1), info, error);
+  reg_read(reg_err(kind, 2), low, error);
+  reg_read(reg_err(kind, 3), high, error);
+  tb_info($sformatf("error kind %0d: count %0d, set %0d, way %0d, domain %0d, line 0x%0h", kind,
+                    value[15:0], info[10:0], info[19:16], info[29:24], {high[9:0], low}));
+  expect_true(value[15:0] == count, $sformatf("error kind %0d counted %0d times, expected %0d", kind,
+                                              value[15:0], count));
+  expect_true(info[31], $sformatf("error kind %0d log valid", kind));
+  expect_true(info[29:24] == domain, $sformatf("error kind %0d logged domain %0d, expected %0d", kind,
+                                               info[29:24], domain));
+  if (check_place)
+    expect_true(info[10:0] == set && info[19:16] == way, $sformatf(
+              "error kind %0d logged set %0d way %0d, expected set %0d way %0d", kind, info[10:0],
+              info[19:16], set, way));
+  if (check_addr)
+    expect_true({high[9:0], low} == 42'(addr), $sformatf(
+                "error kind %0d logged line 0x%0h, expected 0x%0h", kind, {high[9:0], low}, addr));
+endtask
+
+task automatic mig_err_count(err_kind_e kind, output int unsigned count);
+  logic [31:0] value;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  count = value[15:0];
+endtask
+
+// Clear every error log and the interrupt status
+task automatic mig_clear_errors();
+  bit error;
+  for (int kind = 0; kind < NumErrKinds; kind++) reg_write(reg_err(err_kind_e'(kind), 0), 0, error);
+  reg_write(RegIrqStatus, 32'h7, error);
+endtask
+
+// Check the error interrupt, then clear it by writing one to its status bit
+task automatic mig_check_irq(bit expected, string label);
+  logic [31:0] value;
+  bit error;
+  reg_read(RegIrqStatus, value, error);
+  expect_true(value[2] == expected && irq_o == expected, $sformatf(
+              "%s: IRQ_STATUS.ERROR %0d and irq_o %0d, expected %0d", label, value[2], irq_o,
+              expected));
+  reg_write(RegIrqStatus, 32'h4, error);
+  tick(2);
+  reg_read(RegIrqStatus, value, error);
+  expect_true(!value[2] && !irq_o, $sformatf("%s: interrupt cleared by writing one", label));
+endtask
+
+// Read a line whose data must come back poisoned. The core model takes no
+// poisoned beat, so the beats are held at the mesh stop, their poison bits
+// are counted and cleared, and then they are delivered.
+task automatic mig_read_poisoned(int unsigned core, line_addr_t addr, output int unsigned poisoned,
+                                 output core_done_t done);
+  int uid;
+  int unsigned txn;
+  int unsigned beats;
+  longint unsigned start;
+  mesh.out_take_percent[LinkDout] = 0;
+  request(core, ReqRdShared, addr, uid);
+  txn = protocol_txn(core, uid);
+  start = tb_cycle;
+  do begin
+    tick(1);
+    beats = 0;
+    foreach (mesh.dout_buf[index])
+    if (int'(mesh.dout_buf[index].core) == core && int'(mesh.dout_buf[index].txn) == txn) beats++;
+    if (tb_cycle - start > 5000) fail_now($sformatf("read of %s never returned data", addr_str(addr)));
+  end while (beats < 2 && !cores[core].done_log.exists(uid));
+  poisoned = 0;
+  foreach (mesh.dout_buf[index]) begin
+    if (int'(mesh.dout_buf[index].core) != core || int'(mesh.dout_buf[index].txn) != txn) continue;
+    if (mesh.dout_buf[index].poison) poisoned++;
+    mesh.dout_buf[index].poison = 1'b0;
+  end
+  mesh.out_take_percent[LinkDout] = 100;
+  wait_done(core, uid, done);
+endtask
+
+// Domain 1 in slot 0: LLC columns 0 and 1 of chunk 0 and column 0 of chunks
+// 1 and 2, filter column 0 of chunks 0 to 2, logical chunk c on chunk c
+task automatic mig_ecc_partition();
+  longint unsigned ready;
+  bit error;
+  reset_dut(16);
+  wait_ready(ready);
+  mig_give(1'b0, 0, 1, 1);
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 8);
+  reg_write(RegIrqEnable, 32'h4, error);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+endtask
+
+// Place a dirty line in the LLC and return its set and way
+task automatic mig_dirty_line(line_addr_t addr, output int unsigned set, output int way);
+  core_done_t done;
+  do_request(0, ReqRdUnique, addr, done);
+  do_request(0, ReqWriteback, addr, done);
+  set = bd_llc_set(int'(addr[OffsetBits+:LlcChunkBits]), addr);
+  bd_find_llc_way(set, addr, way);
+  expect_true(way >= 0, $sformatf("line %s found in the LLC", addr_str(addr)));
+endtask
+
+// Corrected tag, filter and data reads, their logs and the interrupt
+task automatic test_ecc_corrected_reads();
+  core_done_t done;
+  line_addr_t addr;
+  bd_llc_code_t tag_before;
+  bd_llc_code_t tag_after;
+  bd_data_code_t word_before;
+  bd_data_code_t word_after;
+  logic [31:0] value;
+  int unsigned set;
+  int unsigned reads;
+  int unsigned count;
+  int way;
+  bit error;
+
+  watchdog_limit = 200000;
+  mig_ecc_partition();
+  expect_true(!irq_o, "no interrupt after reset");
+
+  // Tag: one flipped tag bit is corrected, used and written back
+  addr = tb_addr(1, 0, 4, 1);
+  mig_dirty_line(addr, set, way);
+  bd_read_llc_tag(set, way, tag_before);
+  bd_flip_llc_tag(set, way, bd_mask_t'(1) << 3);
+  reads = memory.reads;
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(!done.error && memory.reads == reads, "read of a line with a corrected tag hits");
+  bd_read_llc_tag(set, way, tag_after);
+  expect_true(tag_after == tag_before, "corrected tag written back in the same pass");
+  mig_check_log(ErrTagCorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b1, "corrected tag");
+  void'(cores[1].drop(addr));
+  do_request(1, ReqRdShared, addr, done);
+  mig_err_count(ErrTagCorrected, count);
+  expect_true(count == 1, "the written-back tag reads clean");
+  void'(cores[1].drop(addr));
+
+  // Filter: one flipped bit of an exclusive entry, which the next reader uses
+  addr = tb_addr(1, 0, 6, 2);
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "core 2 holds the line E");
+  begin
+    int sf_way;
+    int unsigned sf_set;
+    sf_set = bd_sf_set(0, addr);
+    bd_find_sf_way(sf_set, addr, sf_way);
+    expect_true(sf_way >= 0, "filter entry found");
+    bd_flip_sf_entry(sf_set, sf_way, bd_mask_t'(1) << 1);
+    do_request(3, ReqRdShared, addr, done);
+    expect_true(!done.error && done.state == MesiS && cores[2].snoops_got[SnpShared] == 1,
+                "reader of a corrected exclusive entry snoops the owner and is granted S");
+    mig_check_log(ErrSfCorrected, 1, 1, sf_set, sf_way, addr);
+    mig_check_irq(1'b1, "corrected filter entry");
+    do_request(4, ReqRdShared, addr, done);
+    mig_err_count(ErrSfCorrected, count);
+    expect_true(count == 1, "the written-back filter entry reads clean");
+  end
+
+  // Data: one flipped data bit, with its kind masked from the interrupt
+  reg_write(RegErrMask, 32'h7ff & ~32'h10, error);
+  addr = tb_addr(1, 0, 8, 3);
+  mig_dirty_line(addr, set, way);
+  bd_read_data_word(set, way, 5, word_before);
+  bd_flip_data_word(set, way, 5, bd_mask_t'(1) << 17);
+  do_request(5, ReqRdShared, addr, done);
+  expect_true(!done.error && done.with_data, "read of a line with a corrected data word completes");
+  wait_idle(2000);
+  bd_read_data_word(set, way, 5, word_after);
+  expect_true(word_after == word_before, "corrected data word written back");
+  mig_check_log(ErrDataCorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b0, "corrected data word with its kind masked");
+  void'(cores[5].drop(addr));
+  do_request(5, ReqRdShared, addr, done);
+  mig_err_count(ErrDataCorrected, count);
+  expect_true(count == 1, "the written-back data word reads clean");
+  reg_write(RegErrMask, 32'h7ff, error);
+
+  // A write to ERR_COUNT clears the count and the log
+  reg_write(reg_err(ErrTagCorrected, 0), 0, error);
+  reg_read(reg_err(ErrTagCorrected, 0), value, error);
+  expect_true(value[15:0] == 0, "ERR_COUNT cleared");
+  reg_read(reg_err(ErrTagCorrected, 1), value, error);
+  expect_true(!value[31], "ERR_INFO no longer valid");
+  wait_idle(2000);
+endtask
+
+// An uncorrectable data word returns the line poisoned, and the poisoned
+// dirty line is logged when it is written to memory. The flipped bits are
+// check bits, so the data bits stay right and the memory model can check them.
+task automatic test_ecc_data_poison();
+  core_done_t done;
+  line_addr_t addr;
+  logic [31:0] result;
+  int unsigned set;
+  int unsigned poisoned;
+  int way;
+  bit error;
+
+  watchdog_limit = 200000;
+  mig_ecc_partition();
+  addr = tb_addr(1, 0, 9, 1);
+  mig_dirty_line(addr, set, way);
+  bd_flip_data_word(set, way, 2, bd_mask_t'(3) << WordWidth);
+
+  mig_read_poisoned(1, addr, poisoned, done);
+  expect_true(!done.error && done.with_data && poisoned == 2, $sformatf(
+              "read of an uncorrectable word returns the line with poison on %0d of 2 beats",
+              poisoned));
+  mig_check_log(ErrDataUncorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b1, "uncorrectable data word");
+  void'(cores[1].drop(addr));
+
+  // The line stays poisoned for the next reader
+  mig_read_poisoned(2, addr, poisoned, done);
+  expect_true(poisoned == 2, $sformatf("second read poisoned on %0d of 2 beats", poisoned));
+  void'(cores[2].drop(addr));
+
+  // FLUSH_DOMAIN writes the dirty poisoned line to memory as it is
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  expect_true(mig_writes_of(addr) == 1, $sformatf("poisoned line written to memory %0d times",
+                                                  mig_writes_of(addr)));
+  mig_check_log(ErrPoisonToMemory, 1, 1, 0, 0, addr, 1'b1, 1'b0);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1696,6 +1940,8 @@ task automatic run_migration_test(input string name, output bit found);
     "mig_map_restore": test_mig_map_restore();
     "mig_fold_min_partition": test_mig_fold_min_partition();
     "mig_inflight_passes": test_mig_inflight_passes();
+    "ecc_corrected_reads": test_ecc_corrected_reads();
+    "ecc_data_poison": test_ecc_data_poison();
     default: found = 1'b0;
   endcase
 endtask
