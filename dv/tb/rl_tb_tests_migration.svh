@@ -1929,6 +1929,278 @@ task automatic test_ecc_data_poison();
   mig_check_log(ErrPoisonToMemory, 1, 1, 0, 0, addr, 1'b1, 1'b0);
 endtask
 
+// Make domain 1 resident again after a flush, on the same blocks and maps
+task automatic mig_ecc_restore();
+  mig_give(1'b0, 0, 1, 1);
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+endtask
+
+// An uncorrectable tag of a dirty line, then a migration of its chunk: reads
+// at that offset get ERROR, never stale data, until FLUSH_DOMAIN
+task automatic test_ecc_mark_migration();
+  core_done_t done;
+  line_addr_t dirty;
+  line_addr_t clean;
+  line_addr_t owned;
+  line_addr_t other_chunk;
+  logic [31:0] result;
+  int unsigned set;
+  int unsigned reads;
+  int unsigned pulls;
+  int unsigned count;
+  int way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+
+  // Logical chunk 0 lives in column 0 of chunk 0 only for this test
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b1, 0), "column 1 of chunk 0 freed");
+  dirty = tb_addr(1, 0, 6, 1);
+  clean = tb_addr(1, 0, 6, 2);
+  owned = tb_addr(1, 0, 6, 3);
+  other_chunk = tb_addr(1, 1, 6, 4);
+  mig_dirty_line(dirty, set, way);
+  do_request(1, ReqRdShared, clean, done);
+  void'(cores[1].drop(clean));
+  do_request(3, ReqRdUnique, owned, done);
+  expect_true(done.state == MesiM, "core 3 holds a line of the same set in M");
+
+  // Two check bits of the dirty line's tag: the tag is intact but uncorrectable
+  bd_flip_llc_tag(set, way, bd_mask_t'(3) << BdLlcEntryBits);
+  reads = memory.reads;
+  do_request(2, ReqRdShared, dirty, done);
+  expect_true(done.error, "read of the line behind the uncorrectable tag answered with ERROR");
+  expect_true(memory.reads == reads, "no stale memory data read for it");
+  // Every lookup of the set by the domain finds the bad way again, a later
+  // pass of core 3's request included, so the count is at least one
+  mig_err_count(ErrTagUncorrected, count);
+  mig_check_log(ErrTagUncorrected, count > 0 ? count : 1, 1, set, way, '0, 1'b0);
+  mig_check_irq(1'b1, "uncorrectable tag");
+
+  // Hits at the marked offset still work, misses there get ERROR in any chunk
+  do_request(2, ReqRdShared, clean, done);
+  expect_true(!done.error && done.with_data, "hit at the marked offset served");
+  void'(cores[2].drop(clean));
+  do_request(2, ReqRdShared, other_chunk, done);
+  expect_true(done.error, "miss at the marked offset of another chunk answered with ERROR");
+  do_request(2, ReqRdShared, tb_addr(1, 0, 7, 1), done);
+  expect_true(!done.error, "miss at an unmarked offset served");
+  void'(cores[2].drop(tb_addr(1, 0, 7, 1)));
+
+  // Move the chunk: the mark stays with the domain and the offset
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 2, 0, error);
+  protocol_migrate_done(1'b0, "ecc_mark_migration");
+  reads = memory.reads;
+  do_request(2, ReqRdShared, dirty, done);
+  expect_true(done.error && memory.reads == reads,
+              "after the migration the lost line is still answered with ERROR, not stale data");
+  do_request(2, ReqRdShared, clean, done);
+  expect_true(!done.error && done.with_data, "the moved clean line hits in its new block");
+  void'(cores[2].drop(clean));
+
+  // The owner's write-back at the marked offset is accepted
+  pulls = cores[3].pulls;
+  do_request(3, ReqWriteback, owned, done);
+  expect_true(!done.error && cores[3].pulls == pulls + 1,
+              "owner's WRITEBACK at an LLC-marked offset accepted and pulled");
+  do_request(4, ReqRdShared, owned, done);
+  if (done.error)
+    expect_true(model.mem_version_of(owned) == model.latest_of(owned),
+                "a written-back line that now misses was written to memory");
+  else void'(cores[4].drop(owned));
+  mig_err_count(ErrTagUncorrected, count);
+  tb_info($sformatf("%0d uncorrectable tag events logged", count));
+
+  // FLUSH_DOMAIN clears the mark; the line behind the bad tag was lost
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  model.mark_lost(dirty);
+  mig_ecc_restore();
+  do_request(2, ReqRdShared, other_chunk, done);
+  expect_true(!done.error, "after the flush the offset is no longer marked");
+  do_request(5, ReqRdShared, dirty, done);
+  expect_true(!done.error && cores[5].cache[dirty].version == model.mem_version_of(dirty),
+              "after the flush the lost line reads what memory holds");
+  do_request(6, ReqRdShared, owned, done);
+  expect_true(!done.error && cores[6].cache[owned].version == model.latest_of(owned),
+              "the written-back line survived the flush");
+  wait_idle(5000);
+endtask
+
+// An uncorrectable filter entry of a modified line: the next reader gets
+// ERROR, not stale data, and the owner's write-back is refused and logged
+task automatic test_ecc_sf_uncorrectable();
+  core_done_t done;
+  line_addr_t addr;
+  line_addr_t neighbour;
+  logic [31:0] result;
+  int unsigned sf_set;
+  int unsigned pulls;
+  int unsigned count;
+  int sf_way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  addr = tb_addr(1, 0, 10, 1);
+  neighbour = tb_addr(1, 1, 10, 2);
+  do_request(2, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "core 2 holds the line in M");
+  sf_set = bd_sf_set(0, addr);
+  bd_find_sf_way(sf_set, addr, sf_way);
+  expect_true(sf_way >= 0, "filter entry found");
+  bd_flip_sf_entry(sf_set, sf_way, bd_mask_t'(3) << BdSfEntryBits);
+
+  do_request(3, ReqRdShared, addr, done);
+  expect_true(done.error, "reader of a line whose filter entry is lost answered with ERROR");
+  expect_true(cores[2].snoops_got[SnpShared] == 0 && cores[2].state_of(addr) == MesiM,
+              "the owner keeps its modified copy");
+  mig_err_count(ErrSfUncorrected, count);
+  mig_check_log(ErrSfUncorrected, count > 0 ? count : 1, 1, sf_set, sf_way, '0, 1'b0);
+  mig_check_irq(1'b1, "uncorrectable filter entry");
+  do_request(3, ReqRdShared, neighbour, done);
+  expect_true(done.error, "filter miss at the marked offset of another chunk answered with ERROR");
+
+  // The owner's write-back misses in the filter at the marked offset
+  mig_err_count(ErrRequest, count);
+  pulls = cores[2].pulls;
+  do_request(2, ReqWriteback, addr, done);
+  expect_true(done.error && cores[2].pulls == pulls,
+              "WRITEBACK that misses at a filter-marked offset refused unpulled");
+  mig_check_log(ErrRequest, count + 1, 1, 0, 0, addr, 1'b1, 1'b0);
+
+  // FLUSH_DOMAIN clears the mark
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  mig_ecc_restore();
+  do_request(3, ReqRdShared, neighbour, done);
+  expect_true(!done.error, "after the flush the filter offset is no longer marked");
+  do_request(4, ReqRdShared, addr, done);
+  expect_true(!done.error && cores[4].cache[addr].version == model.mem_version_of(addr),
+              "after the flush the lost line reads what memory holds");
+  wait_idle(5000);
+endtask
+
+// A correctable data error inside a migrated line arrives corrected and is
+// logged once, and an uncorrectable one stays poisoned through the move
+task automatic test_ecc_data_migrated();
+  core_done_t done;
+  line_addr_t fixed;
+  line_addr_t poisoned_line;
+  logic [31:0] result;
+  bd_data_code_t word_before;
+  bd_data_code_t word_after;
+  int unsigned fixed_set;
+  int unsigned poison_set;
+  int unsigned poisoned;
+  int unsigned count;
+  int fixed_way;
+  int poison_way;
+  int moved_way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  fixed = tb_addr(1, 0, 3, 1);
+  poisoned_line = tb_addr(1, 0, 12, 1);
+  mig_dirty_line(fixed, fixed_set, fixed_way);
+  mig_dirty_line(poisoned_line, poison_set, poison_way);
+  bd_read_data_word(fixed_set, fixed_way, 4, word_before);
+  bd_flip_data_word(fixed_set, fixed_way, 4, bd_mask_t'(1) << 40);
+  bd_flip_data_word(poison_set, poison_way, 1, bd_mask_t'(3) << (WordWidth + 2));
+
+  // Move the source column into column 1 of the same chunk
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, fixed_way / TbCfg.ColumnWays, 0,
+           1 - fixed_way / TbCfg.ColumnWays, error);
+  protocol_migrate_done(1'b0, "ecc_data_migrated");
+  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, fixed);
+  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, poisoned_line);
+
+  // The corrected line was written corrected at the destination
+  bd_find_llc_way(fixed_set, fixed, moved_way);
+  expect_true(moved_way >= 0 && moved_way / TbCfg.ColumnWays != fixed_way / TbCfg.ColumnWays,
+              $sformatf("corrected line moved to way %0d", moved_way));
+  if (moved_way >= 0) begin
+    bd_read_data_word(fixed_set, moved_way, 4, word_after);
+    expect_true(word_after == word_before, "moved word stored corrected");
+  end
+  do_request(1, ReqRdShared, fixed, done);
+  expect_true(!done.error && cores[1].cache[fixed].version == model.latest_of(fixed),
+              "moved line reads its latest data");
+  mig_err_count(ErrDataCorrected, count);
+  expect_true(count == 1, $sformatf("the correctable error logged once (%0d)", count));
+
+  // The poisoned line is still poisoned after the move
+  mig_read_poisoned(2, poisoned_line, poisoned, done);
+  expect_true(!done.error && poisoned == 2, $sformatf(
+              "moved poisoned line returned with poison on %0d of 2 beats", poisoned));
+  wait_idle(5000);
+endtask
+
+// A corrected data read of a dirty line queues its corrected write-back, and
+// a fill of the same set in the next request slot must not take that way
+task automatic test_corrected_writeback_victim();
+  core_done_t done;
+  line_addr_t victim;
+  line_addr_t fill;
+  int unsigned set;
+  int unsigned count;
+  int way;
+  int uid_read;
+  int uid_fill;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+
+  // Logical chunk 1 has one LLC column, so four lines fill a set
+  for (int unsigned round = 0; round < TbCfg.BlockSets; round++) begin
+    victim = tb_addr(1, 1, round, 1);
+    mig_dirty_line(victim, set, way);
+    for (int unsigned tag = 2; tag <= TbCfg.ColumnWays; tag++) begin
+      do_request(1, ReqRdShared, tb_addr(1, 1, round, tag), done);
+      void'(cores[1].drop(tb_addr(1, 1, round, tag)));
+    end
+    bd_flip_data_word(set, way, round % WordsPerLine, bd_mask_t'(1) << (round * 3));
+
+    // The corrected read and the fill leave the cores in the same cycle
+    fill = tb_addr(1, 1, round, 40);
+    request(2, ReqRdShared, victim, uid_read);
+    request(3, ReqRdShared, fill, uid_fill);
+    wait_done(2, uid_read, done);
+    expect_true(!done.error && done.with_data, $sformatf("round %0d: corrected read completes", round));
+    wait_done(3, uid_fill, done);
+    expect_true(!done.error && done.with_data, $sformatf("round %0d: fill completes", round));
+    wait_idle(2000);
+    void'(cores[2].drop(victim));
+    void'(cores[3].drop(fill));
+
+    // Both lines read back with their own data
+    do_request(4, ReqRdShared, fill, done);
+    expect_true(!done.error && cores[4].cache[fill].version == model.latest_of(fill), $sformatf(
+                "round %0d: the filled line reads its own data", round));
+    void'(cores[4].drop(fill));
+    do_request(4, ReqRdShared, victim, done);
+    expect_true(!done.error && cores[4].cache[victim].version == model.latest_of(victim), $sformatf(
+                "round %0d: the corrected line reads its latest data", round));
+    void'(cores[4].drop(victim));
+  end
+  mig_err_count(ErrDataCorrected, count);
+  $display("MEASURE corrected_writeback_victim_corrections %0d %0d", count, TbCfg.BlockSets);
+  expect_true(count == TbCfg.BlockSets, $sformatf("%0d corrected data reads logged", count));
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1942,6 +2214,10 @@ task automatic run_migration_test(input string name, output bit found);
     "mig_inflight_passes": test_mig_inflight_passes();
     "ecc_corrected_reads": test_ecc_corrected_reads();
     "ecc_data_poison": test_ecc_data_poison();
+    "ecc_mark_migration": test_ecc_mark_migration();
+    "ecc_sf_uncorrectable": test_ecc_sf_uncorrectable();
+    "ecc_data_migrated": test_ecc_data_migrated();
+    "corrected_writeback_victim": test_corrected_writeback_victim();
     default: found = 1'b0;
   endcase
 endtask
