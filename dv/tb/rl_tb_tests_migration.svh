@@ -13,6 +13,7 @@ localparam int unsigned MigSfHold = MigFrameCycles * MigSfSlots;
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
 longint unsigned mig_last_issue[int unsigned];
+longint unsigned mig_fill_issue[int unsigned];
 
 // BACK_INV snoops by core and line, and AXI write addresses by line
 int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
@@ -50,6 +51,9 @@ always @(negedge clk_i) begin
       if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
       mig_last_issue[key] = tb_cycle + 1;
     end
+    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
+        !mig_fill_issue.exists(key))
+      mig_fill_issue[key] = tb_cycle + 1;
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
@@ -2149,22 +2153,44 @@ task automatic test_ecc_data_migrated();
 endtask
 
 // A corrected data read of a dirty line queues its corrected write-back, and
-// a fill of the same set in the next request slot must not take that way
+// the fill pass of a miss in the same set, issued in the next request slot,
+// must not take that way. The miss is sent first, and the read is aimed so
+// that its hit pass enters the pipeline one cycle before the fill pass.
 task automatic test_corrected_writeback_victim();
   core_done_t done;
   line_addr_t victim;
   line_addr_t fill;
+  longint unsigned start;
+  longint unsigned read_delay;
+  longint unsigned fill_delay;
   int unsigned set;
   int unsigned count;
+  int unsigned key_read;
+  int unsigned key_fill;
+  int unsigned adjacent;
   int way;
   int uid_read;
   int uid_fill;
 
   watchdog_limit = 300000;
   mig_ecc_partition();
+  adjacent = 0;
+
+  // Measure when a request and a memory fill pass issue after they are sent
+  mig_issue_delay(5, tb_addr(1, 0, 15, 77), read_delay);
+  mig_fill_issue.delete();
+  mig_issue_watch = 1'b1;
+  start = tb_cycle;
+  request(5, ReqRdShared, tb_addr(1, 0, 14, 78), uid_fill);
+  key_fill = mig_key(5, uid_fill);
+  wait_done(5, uid_fill, done);
+  expect_true(mig_fill_issue.exists(key_fill), "fill pass seen on the observation port");
+  fill_delay = mig_fill_issue.exists(key_fill) ? mig_fill_issue[key_fill] - start : 0;
+  tb_info($sformatf("a miss issues its fill pass %0d cycles after it is sent", fill_delay));
 
   // Logical chunk 1 has one LLC column, so four lines fill a set
   for (int unsigned round = 0; round < TbCfg.BlockSets; round++) begin
+    int aim;
     victim = tb_addr(1, 1, round, 1);
     mig_dirty_line(victim, set, way);
     for (int unsigned tag = 2; tag <= TbCfg.ColumnWays; tag++) begin
@@ -2173,15 +2199,27 @@ task automatic test_corrected_writeback_victim();
     end
     bd_flip_data_word(set, way, round % WordsPerLine, bd_mask_t'(1) << (round * 3));
 
-    // The corrected read and the fill leave the cores in the same cycle
     fill = tb_addr(1, 1, round, 40);
-    request(2, ReqRdShared, victim, uid_read);
+    aim = int'(fill_delay) - int'(read_delay) - 1 + int'(round % 7) - 3;
+    mig_first_issue.delete();
+    mig_fill_issue.delete();
     request(3, ReqRdShared, fill, uid_fill);
+    key_fill = mig_key(3, uid_fill);
+    tick(aim);
+    request(2, ReqRdShared, victim, uid_read);
+    key_read = mig_key(2, uid_read);
     wait_done(2, uid_read, done);
     expect_true(!done.error && done.with_data, $sformatf("round %0d: corrected read completes", round));
     wait_done(3, uid_fill, done);
     expect_true(!done.error && done.with_data, $sformatf("round %0d: fill completes", round));
     wait_idle(2000);
+    if (mig_first_issue.exists(key_read) && mig_fill_issue.exists(key_fill)) begin
+      longint gap;
+      gap = longint'(mig_fill_issue[key_fill]) - longint'(mig_first_issue[key_read]);
+      tb_info($sformatf("round %0d: fill pass issued %0d cycles after the corrected read", round,
+                        gap));
+      if (gap == 1) adjacent++;
+    end
     void'(cores[2].drop(victim));
     void'(cores[3].drop(fill));
 
@@ -2195,6 +2233,10 @@ task automatic test_corrected_writeback_victim();
                 "round %0d: the corrected line reads its latest data", round));
     void'(cores[4].drop(victim));
   end
+  mig_issue_watch = 1'b0;
+  $display("MEASURE corrected_writeback_victim_adjacent_rounds %0d -", adjacent);
+  expect_true(adjacent >= 1, $sformatf(
+              "%0d rounds with the fill pass in the request slot after the corrected read", adjacent));
   mig_err_count(ErrDataCorrected, count);
   $display("MEASURE corrected_writeback_victim_corrections %0d %0d", count, TbCfg.BlockSets);
   expect_true(count == TbCfg.BlockSets, $sformatf("%0d corrected data reads logged", count));
