@@ -9,6 +9,10 @@ localparam int unsigned MigSfSlots = 1 + TbCfg.BlockSets * 4 + 1;
 localparam int unsigned MigLlcHold = MigFrameCycles * MigLlcSlots;
 localparam int unsigned MigSfHold = MigFrameCycles * MigSfSlots;
 
+// Stored entry widths, below the check bits, for the error-injection masks
+localparam int unsigned MigLlcEntryBits = llc_entry_width(TbCfg);
+localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
+
 // Issues of core requests on the observation port, by core and txn
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
@@ -1810,10 +1814,10 @@ endtask
 task automatic test_ecc_corrected_reads();
   core_done_t done;
   line_addr_t addr;
-  bd_llc_code_t tag_before;
-  bd_llc_code_t tag_after;
-  bd_data_code_t word_before;
-  bd_data_code_t word_after;
+  logic [127:0] tag_before;
+  logic [127:0] tag_after;
+  logic [127:0] word_before;
+  logic [127:0] word_after;
   logic [31:0] value;
   int unsigned set;
   int unsigned reads;
@@ -1829,7 +1833,7 @@ task automatic test_ecc_corrected_reads();
   addr = tb_addr(1, 0, 4, 1);
   mig_dirty_line(addr, set, way);
   bd_read_llc_tag(set, way, tag_before);
-  bd_flip_llc_tag(set, way, bd_mask_t'(1) << 3);
+  bd_flip_llc_tag(set, way, 128'(1) << 3);
   reads = memory.reads;
   do_request(1, ReqRdShared, addr, done);
   expect_true(!done.error && memory.reads == reads, "read of a line with a corrected tag hits");
@@ -1853,7 +1857,7 @@ task automatic test_ecc_corrected_reads();
     sf_set = bd_sf_set(0, addr);
     bd_find_sf_way(sf_set, addr, sf_way);
     expect_true(sf_way >= 0, "filter entry found");
-    bd_flip_sf_entry(sf_set, sf_way, bd_mask_t'(1) << 1);
+    bd_flip_sf_entry(sf_set, sf_way, 128'(1) << 1);
     do_request(3, ReqRdShared, addr, done);
     expect_true(!done.error && done.state == MesiS && cores[2].snoops_got[SnpShared] == 1,
                 "reader of a corrected exclusive entry snoops the owner and is granted S");
@@ -1869,7 +1873,7 @@ task automatic test_ecc_corrected_reads();
   addr = tb_addr(1, 0, 8, 3);
   mig_dirty_line(addr, set, way);
   bd_read_data_word(set, way, 5, word_before);
-  bd_flip_data_word(set, way, 5, bd_mask_t'(1) << 17);
+  bd_flip_data_word(set, way, 5, 128'(1) << 17);
   do_request(5, ReqRdShared, addr, done);
   expect_true(!done.error && done.with_data, "read of a line with a corrected data word completes");
   wait_idle(2000);
@@ -1908,7 +1912,7 @@ task automatic test_ecc_data_poison();
   mig_ecc_partition();
   addr = tb_addr(1, 0, 9, 1);
   mig_dirty_line(addr, set, way);
-  bd_flip_data_word(set, way, 2, bd_mask_t'(3) << WordWidth);
+  bd_flip_data_word(set, way, 2, 128'(3) << WordWidth);
 
   mig_read_poisoned(1, addr, poisoned, done);
   expect_true(!done.error && done.with_data && poisoned == 2, $sformatf(
@@ -1977,7 +1981,7 @@ task automatic test_ecc_mark_migration();
   expect_true(done.state == MesiM, "core 3 holds a line of the same set in M");
 
   // Two check bits of the dirty line's tag: the tag is intact but uncorrectable
-  bd_flip_llc_tag(set, way, bd_mask_t'(3) << BdLlcEntryBits);
+  bd_flip_llc_tag(set, way, 128'(3) << MigLlcEntryBits);
   reads = memory.reads;
   do_request(2, ReqRdShared, dirty, done);
   expect_true(done.error, "read of the line behind the uncorrectable tag answered with ERROR");
@@ -2062,7 +2066,7 @@ task automatic test_ecc_sf_uncorrectable();
   sf_set = bd_sf_set(0, addr);
   bd_find_sf_way(sf_set, addr, sf_way);
   expect_true(sf_way >= 0, "filter entry found");
-  bd_flip_sf_entry(sf_set, sf_way, bd_mask_t'(3) << BdSfEntryBits);
+  bd_flip_sf_entry(sf_set, sf_way, 128'(3) << MigSfEntryBits);
 
   do_request(3, ReqRdShared, addr, done);
   expect_true(done.error, "reader of a line whose filter entry is lost answered with ERROR");
@@ -2103,8 +2107,8 @@ task automatic test_ecc_data_migrated();
   line_addr_t fixed;
   line_addr_t poisoned_line;
   logic [31:0] result;
-  bd_data_code_t word_before;
-  bd_data_code_t word_after;
+  logic [127:0] word_before;
+  logic [127:0] word_after;
   int unsigned fixed_set;
   int unsigned poison_set;
   int unsigned poisoned;
@@ -2121,8 +2125,8 @@ task automatic test_ecc_data_migrated();
   mig_dirty_line(fixed, fixed_set, fixed_way);
   mig_dirty_line(poisoned_line, poison_set, poison_way);
   bd_read_data_word(fixed_set, fixed_way, 4, word_before);
-  bd_flip_data_word(fixed_set, fixed_way, 4, bd_mask_t'(1) << 40);
-  bd_flip_data_word(poison_set, poison_way, 1, bd_mask_t'(3) << (WordWidth + 2));
+  bd_flip_data_word(fixed_set, fixed_way, 4, 128'(1) << 40);
+  bd_flip_data_word(poison_set, poison_way, 1, 128'(3) << (WordWidth + 2));
 
   // Move the source column into column 1 of the same chunk
   mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, fixed_way / TbCfg.ColumnWays, 0,
@@ -2197,7 +2201,7 @@ task automatic test_corrected_writeback_victim();
       do_request(1, ReqRdShared, tb_addr(1, 1, round, tag), done);
       void'(cores[1].drop(tb_addr(1, 1, round, tag)));
     end
-    bd_flip_data_word(set, way, round % WordsPerLine, bd_mask_t'(1) << (round * 3));
+    bd_flip_data_word(set, way, round % WordsPerLine, 128'(1) << (round * 3));
 
     fill = tb_addr(1, 1, round, 40);
     aim = int'(fill_delay) - int'(read_delay) - 1 + int'(round % 7) - 3;
