@@ -138,9 +138,15 @@ Findings
        offset complete with ERROR until the domain is flushed (kept per
        domain and offset, row 13). Poisoned data stays poisoned through
        moves and is logged when it is written to memory.
-     - ``ecc_tag_uncorrectable``, ``ecc_sf_uncorrectable`` and
-       ``ecc_data_migrated``, not yet written. Tag pipeline unit testbench
-       (single and double tag errors).
+     - ``ecc_sf_uncorrectable`` (the next reader gets ERROR, not stale data,
+       and the owner's WRITEBACK is refused and logged) passes.
+       ``ecc_mark_migration`` (see row 13) covers the lost dirty tag.
+       ``ecc_data_migrated`` (a corrected and a poisoned word inside a
+       migrated line) fails on the line address of the log only, listed as a
+       known issue. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
+       corrected reads, the poisoned read and the write of a poisoned line to
+       memory, and pass. Tag pipeline unit testbench (single and double tag
+       errors).
    * - 10
      - The drain before a window lasts as long as the domain's own operations
        on the two blocks, and these can wait on resources that other domains
@@ -192,7 +198,7 @@ Findings
        The bad way is invalidated when its block changes owner.
      - ``ecc_mark_migration`` (a double-bit error in a dirty line's tag, a
        migration of its chunk, and reads at that offset complete with ERROR
-       until the flush), not yet written
+       until the flush), passes
 
 Lesser points
 -------------
