@@ -36,6 +36,11 @@ class rl_tb_axi_mem;
 
   int unsigned reads;
   int unsigned writes;
+
+  // Addresses read and lines written, in port order, for the isolation tests
+  line_addr_t read_log[$];
+  line_t write_log[$];
+  bit keep_logs;
   bit ready_low_seen;
   int unsigned steps;
   longint unsigned r_beats;
@@ -148,6 +153,7 @@ class rl_tb_axi_mem;
         tb_error($sformatf("AR %s while a write of the line awaits its response", addr_str(addr)));
       rd_jobs.push_back('{id: req.ar.id, addr: addr, due: tb_cycle + 64'(latency)});
       model.note_mem_read(addr);
+      if (keep_logs) read_log.push_back(addr);
       reads++;
     end
 
@@ -176,6 +182,7 @@ class rl_tb_axi_mem;
       line[LineWidth-1:BeatWidth] = w_data.pop_front();
       addr = line_addr_t'(aw.addr >> LineOffsetWidth);
       model.check_mem_write(addr, line);
+      if (keep_logs) write_log.push_back(line);
       mem[addr] = line;
       wr_jobs.push_back('{id: aw.id, addr: addr, due: tb_cycle + 64'(write_latency)});
       writes++;
@@ -199,6 +206,7 @@ class rl_tb_axi_mem;
 
     prev_req = req;
     prev_rsp = rsp;
+    model.mem_busy = !idle();
 
     // Next cycle: ready signals
     rsp.ar_ready = rng.chance(ready_percent);

@@ -182,6 +182,7 @@ class rl_tb_core;
     };
     txns[number] = txn;
     line_busy[addr] = 1'b1;
+    model.open_txn(id, number, op, addr, int'(domain));
 
     flit = '{op: op, addr: addr, domain: domain, core: core_id_t'(id), txn: txn_id_t'(number)};
     req_q.push_back(flit);
@@ -223,6 +224,7 @@ class rl_tb_core;
           start: txn.start,
           cycle: tb_cycle
       };
+    model.note_complete(id, number, error, with_data);
     txns.delete(number);
     line_busy.delete(txn.addr);
     completed++;
@@ -271,6 +273,7 @@ class rl_tb_core;
         if (flit.state != MesiM)
           tb_error($sformatf("%s: upgrade granted %s", what, mesi_str(flit.state)));
         model.check_holders(id, txn.addr, MesiM, what);
+        model.note_grant(id, number, MesiM);
         cache[txn.addr].state = MesiM;
         model.grants_checked++;
         send_ack(txn.addr, flit.home_id);
@@ -294,6 +297,7 @@ class rl_tb_core;
         end
         if (!wbuf[txn.addr].pulled)
           tb_error($sformatf("%s: done before the data was pulled", what));
+        model.note_wb_done(id, number, wbuf[txn.addr].snooped, wbuf[txn.addr].version);
         wbuf.delete(txn.addr);
         finish(number, 1'b0, 1'b0, MesiI);
       end
@@ -349,13 +353,14 @@ class rl_tb_core;
       void'(line_decode(line, got_addr, got_version));
       cache[txn.addr] = '{state: flit.state, version: got_version};
     end
+    model.note_grant(id, number, flit.state);
     send_ack(txn.addr, flit.home_id);
     finish(number, 1'b0, 1'b1, flit.state);
     if (flit.state == MesiM && store_on_unique) void'(store(txn.addr));
   endfunction
 
   function void on_snoop(mesh_snp_t flit);
-    model.note_snoop(flit.addr);
+    model.note_snoop_to(id, flit.op, flit.addr);
     snoops_got[flit.op]++;
     if (flit.op == SnpBackInv && hold_back_inv) held_q.push_back(flit);
     else snoop_q.push_back('{snoop: flit, due: tb_cycle + 64'(rng.below(snoop_delay_max + 1))});
@@ -388,12 +393,14 @@ class rl_tb_core;
     if (wbuf.exists(addr) && !wbuf[addr].snooped && !wbuf[addr].pulled) begin
       rsp.flit.op = RspData;
       din_q.push_back('{home_id: flit.home_id, data: line_value(addr, wbuf[addr].version)});
+      model.note_snoop_data(id, flit.op, addr, wbuf[addr].version);
       wbuf[addr].snooped = 1'b1;
     end else if (cache.exists(addr)) begin
       case (cache[addr].state)
         MesiM: begin
           rsp.flit.op = RspData;
           din_q.push_back('{home_id: flit.home_id, data: line_value(addr, cache[addr].version)});
+          model.note_snoop_data(id, flit.op, addr, cache[addr].version);
           if (flit.op == SnpShared && rng.chance(keep_percent)) begin
             rsp.flit.keep_shared = 1'b1;
             cache[addr].state = MesiS;

@@ -190,6 +190,12 @@ class rl_tb_mesh;
     if (cmp_valid) begin
       take_credit(LinkCmp, "completion");
       cmp_buf.push_back(cmp);
+      case (cmp.op)
+        CmpGrant: model.note_response(int'(cmp.core), int'(cmp.txn), "GRANT", 1'b1);
+        CmpWbDone: model.note_response(int'(cmp.core), int'(cmp.txn), "WB_DONE", 1'b0);
+        CmpError: model.note_response(int'(cmp.core), int'(cmp.txn), "ERROR", 1'b0);
+        default: ;
+      endcase
       flits_in[LinkCmp]++;
       tb_debug($sformatf(
                "completion %0d to core %0d txn %0d id %0d", cmp.op, cmp.core, cmp.txn, cmp.home_id
@@ -199,6 +205,7 @@ class rl_tb_mesh;
       take_credit(LinkDout, "data-out");
       dout_buf.push_back(dout);
       flits_in[LinkDout]++;
+      if (dout.beat == 1'b0) model.note_response(int'(dout.core), int'(dout.txn), "data", 1'b1);
       watch_beat(dout);
     end
     watch_obs(obs);
@@ -215,6 +222,7 @@ class rl_tb_mesh;
       lookups++;
       if (obs.issue_first) begin
         first_lookups++;
+        model.note_issue(obs);
         if (obs.issue_req != ReqWriteback) begin
           key = int'(obs.issue_core) * 256 + int'(obs.issue_txn);
           issue_at[key] = tb_cycle;
@@ -277,6 +285,7 @@ class rl_tb_mesh;
         tb_error($sformatf("%s: data after %0d cycles, sooner than a hit", what, latency));
     end else begin
       hits++;
+      model.note_hit(int'(flit.core), int'(flit.txn), addr, issue_at[key]);
       if (hits == 1 || latency < hit_latency_min) hit_latency_min = latency;
       if (latency > hit_latency_max) hit_latency_max = latency;
       if (latency != SpecHitLatency)
@@ -349,6 +358,7 @@ class rl_tb_mesh;
         if (cores[index].req_q.size() > 0) begin
           req_flit  = cores[index].req_q.pop_front();
           req_valid = 1'b1;
+          model.note_arrival(req_flit);
           req_credits--;
           reqs_sent++;
           rr_req = index + 1;
@@ -369,7 +379,10 @@ class rl_tb_mesh;
           rsp_flit = rsp.flit;
           rsp_valid = 1'b1;
           rsp_credits--;
-          if (rsp.is_ack) cores[index].ack_sent(rsp.addr);
+          if (rsp.is_ack) begin
+            cores[index].ack_sent(rsp.addr);
+            model.note_ack(rsp.addr);
+          end
           rr_rsp = index + 1;
           break;
         end
@@ -414,6 +427,7 @@ class rl_tb_mesh;
     deliver();
     foreach (cores[index]) cores[index].step();
     drive();
+    model.step(idle() && !model.mem_busy);
   endfunction
 
   function bit idle();

@@ -1,9 +1,116 @@
-// Reference model of per-domain lines and their holders
+// Reference model of per-domain logical caches and their holders
 
 typedef class rl_tb_core;
+typedef class rl_tb_model;
+
+// The register port hook reaches the model through this handle
+rl_tb_model tb_model;
+
+typedef struct {
+  bit          valid;
+  int unsigned group;
+  int unsigned chunk;
+} model_map_t;
+
+typedef struct {
+  cmd_kind_e   kind;
+  bit          sf;
+  bit          free_src;
+  int unsigned domain;
+  int unsigned new_owner;
+  int unsigned group;
+  int unsigned src_chunk;
+  int unsigned src_column;
+  int unsigned lchunk;
+  int unsigned dst_chunk;
+  int unsigned dst_column;
+} model_cmd_t;
+
+// Replacement accounting of one domain in one physical LLC set
+typedef struct {
+  int unsigned free_ways;
+  int unsigned placements;
+  int unsigned victims;
+} model_set_t;
+
+// Lines seen resident without a placement between two hits
+typedef struct {
+  longint unsigned from;
+  longint unsigned to;
+} model_stay_t;
+
+// What the model learns about a request between its issue and completion
+typedef struct {
+  int unsigned     domain;
+  line_addr_t      addr;
+  int unsigned     group;
+  bit              grouped;
+  bit              refused;
+  longint unsigned first_issue;
+  bit              mem_read;
+  bit              snooped;
+  bit              hit;
+} model_txn_t;
 
 class rl_tb_model;
   rl_tb_core cores[$];
+
+  // Tables as written through the register port and changed by commands
+  int unsigned cam[int unsigned];
+  model_map_t llc_map[int unsigned][int unsigned];
+  model_map_t sf_map[int unsigned][int unsigned];
+  int unsigned llc_owner[int unsigned][int unsigned];
+  int unsigned sf_owner[int unsigned][int unsigned];
+  logic [31:0] tbl_index;
+  logic [31:0] cmd_src;
+  logic [31:0] cmd_dst;
+  model_cmd_t cmds[int unsigned];
+  int unsigned cmd_tag;
+  int unsigned cmd_open[int unsigned];
+  longint unsigned cmd_done_at[int unsigned];
+  longint unsigned table_changed[int unsigned];
+  int unsigned commands_applied;
+
+  // Logical cache of each domain: lines that may be in its LLC blocks, dirty
+  // lines that must be there, and per physical set the replacement accounting
+  bit maybe_llc[int unsigned][line_addr_t];
+  int unsigned dirty_llc[int unsigned][line_addr_t];
+  model_set_t sets[int unsigned][int unsigned];
+  model_stay_t stays[int unsigned][line_addr_t];
+  longint unsigned last_hit[int unsigned][line_addr_t];
+  longint unsigned last_place[int unsigned][line_addr_t];
+
+  // Domain of the filter entry through which each core got each line
+  int unsigned listed[int unsigned][line_addr_t];
+
+  // Requests in flight, by core and transaction ID
+  model_txn_t txns[int unsigned];
+  req_op_e txn_ops[int unsigned];
+
+  // Profile counts since the last mark: accesses, sure misses, possible misses
+  int unsigned prof_access[int unsigned][5];
+  int unsigned prof_miss[int unsigned][5];
+  int unsigned prof_maybe[int unsigned][5];
+
+  // Requests of each line in arrival order, and grants whose CompAck is due
+  int unsigned arrivals[line_addr_t][$];
+  bit ack_open[line_addr_t];
+  int unsigned orders_checked;
+
+  // Quiet cycles, for the capacity check of dirty lines
+  int unsigned quiet_cycles;
+  bit quiet_checked;
+  bit mem_busy;
+
+  // Knobs: error injection makes some ways unusable, which the model cannot see
+  bit check_capacity;
+  bit check_victims;
+  longint unsigned command_grace;
+
+  int unsigned hits_checked;
+  int unsigned victims_checked;
+  int unsigned snoops_checked;
+  int unsigned capacity_checks;
 
   // Line versions: the newest one written anywhere, and the one in memory
   int unsigned latest[line_addr_t];
@@ -20,6 +127,13 @@ class rl_tb_model;
   int unsigned grants_checked;
   int unsigned mem_writes_checked;
   int unsigned snoops_seen;
+
+  function new();
+    tb_model = this;
+    check_capacity = 1'b1;
+    check_victims = 1'b1;
+    command_grace = 20000;
+  endfunction
 
   function int unsigned latest_of(line_addr_t addr);
     return latest.exists(addr) ? latest[addr] : 0;
@@ -49,6 +163,32 @@ class rl_tb_model;
     last_snoop.delete();
     last_mem_read.delete();
     last_closed = 0;
+    cam.delete();
+    llc_map.delete();
+    sf_map.delete();
+    llc_owner.delete();
+    sf_owner.delete();
+    tbl_index = '0;
+    cmd_src = '0;
+    cmd_dst = '0;
+    cmds.delete();
+    cmd_tag = 0;
+    cmd_open.delete();
+    cmd_done_at.delete();
+    table_changed.delete();
+    maybe_llc.delete();
+    dirty_llc.delete();
+    sets.delete();
+    stays.delete();
+    last_hit.delete();
+    last_place.delete();
+    listed.delete();
+    txns.delete();
+    txn_ops.delete();
+    arrivals.delete();
+    ack_open.delete();
+    quiet_cycles = 0;
+    quiet_checked = 1'b1;
   endfunction
 
   function void mark_lost(line_addr_t addr);
@@ -58,10 +198,6 @@ class rl_tb_model;
   function void note_snoop(line_addr_t addr);
     last_snoop[addr] = tb_cycle;
     snoops_seen++;
-  endfunction
-
-  function void note_mem_read(line_addr_t addr);
-    last_mem_read[addr] = tb_cycle;
   endfunction
 
   // A first pass is a plain hit if nothing else touched its line since issue
@@ -110,10 +246,15 @@ class rl_tb_model;
   endfunction
 
   // Single writer or many readers, across every private cache
+  // Coherence is kept per domain, so holders through another domain's filter do not count
   function void check_holders(int unsigned core, line_addr_t addr, mesi_e state, string what);
     mesi_e held;
+    int unsigned domain;
+    domain = int'(cores[core].domain);
     foreach (cores[index]) begin
       if (index == core) continue;
+      if (listed.exists(index) && listed[index].exists(addr) && listed[index][addr] != domain)
+        continue;
       held = cores[index].holds(addr);
       if ((state == MesiE || state == MesiM) && held != MesiI)
         tb_error(
@@ -153,5 +294,719 @@ class rl_tb_model;
       tb_error($sformatf(
                "memory write %s: version %0d was never written", addr_str(addr), got_version));
     mem_version[addr] = got_version;
+    note_victim(addr, got_version);
+  endfunction
+  // Address fields of the LLC and the filter
+  function int unsigned llc_lchunk(line_addr_t addr);
+    return int'(addr[OffsetBits+:LlcChunkBits]);
+  endfunction
+
+  function int unsigned sf_lchunk(line_addr_t addr);
+    return int'(addr[OffsetBits+:SfChunkBits]);
+  endfunction
+
+  function int unsigned set_offset(line_addr_t addr);
+    return int'(addr[OffsetBits-1:0]);
+  endfunction
+
+  function int unsigned txn_key(int unsigned core, int unsigned txn);
+    return core * 256 + txn;
+  endfunction
+
+  function bit slot_of(int unsigned domain, output int unsigned slot);
+    foreach (cam[index]) begin
+      if (cam[index] == domain) begin
+        slot = index;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function int unsigned llc_columns(int unsigned domain, int unsigned chunk);
+    int unsigned count;
+    count = 0;
+    for (int unsigned column = 0; column < NumColumns; column++)
+      if (llc_owner.exists(chunk) && llc_owner[chunk].exists(column) &&
+          llc_owner[chunk][column] == domain)
+        count++;
+    return count;
+  endfunction
+
+  function int unsigned sf_columns(int unsigned domain, int unsigned chunk);
+    int unsigned count;
+    count = 0;
+    for (int unsigned column = 0; column < NumColumns; column++)
+      if (sf_owner.exists(chunk) && sf_owner[chunk].exists(column) &&
+          sf_owner[chunk][column] == domain)
+        count++;
+    return count;
+  endfunction
+
+  function model_map_t llc_entry(int unsigned slot, int unsigned lchunk);
+    model_map_t entry;
+    entry = '{valid: 1'b0, group: 0, chunk: 0};
+    if (llc_map.exists(slot) && llc_map[slot].exists(lchunk)) entry = llc_map[slot][lchunk];
+    return entry;
+  endfunction
+
+  function model_map_t sf_entry(int unsigned slot, int unsigned lchunk);
+    model_map_t entry;
+    entry = '{valid: 1'b0, group: 0, chunk: 0};
+    if (sf_map.exists(slot) && sf_map[slot].exists(lchunk)) entry = sf_map[slot][lchunk];
+    return entry;
+  endfunction
+
+  // Physical LLC set of a domain's line, if the domain is resident and mapped
+  function bit llc_set_of(int unsigned domain, line_addr_t addr, output int unsigned set);
+    int unsigned slot;
+    model_map_t  entry;
+    if (!slot_of(domain, slot)) return 1'b0;
+    entry = llc_entry(slot, llc_lchunk(addr));
+    if (!entry.valid) return 1'b0;
+    set = entry.chunk * TbCfg.BlockSets + set_offset(addr);
+    return 1'b1;
+  endfunction
+
+  function int unsigned set_ways(int unsigned domain, int unsigned set);
+    return llc_columns(domain, set / TbCfg.BlockSets) * TbCfg.ColumnWays;
+  endfunction
+
+  // The partitioning errors, as the tables give them
+  function bit refused_by_tables(int unsigned domain, line_addr_t addr, output string why);
+    int unsigned slot;
+    model_map_t  llc;
+    model_map_t  sf;
+    if (domain >= NumDomains || !slot_of(domain, slot)) begin
+      why = "the domain has no resident slot";
+      return 1'b1;
+    end
+    llc = llc_entry(slot, llc_lchunk(addr));
+    sf  = sf_entry(slot, sf_lchunk(addr));
+    if (!llc.valid || !sf.valid) begin
+      why = "its map entry is invalid";
+      return 1'b1;
+    end
+    if (llc_columns(domain, llc.chunk) == 0 || sf_columns(domain, sf.chunk) == 0) begin
+      why = "it owns no column of the mapped chunk";
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Tables are settled for a domain when no command of it is open and no
+  // table of it changed shortly before the request looked them up
+  function bit settled(int unsigned domain, longint unsigned since);
+    if (cmd_open.exists(domain) && cmd_open[domain] > 0) return 1'b0;
+    if (table_changed.exists(domain) && table_changed[domain] + 16 >= since) return 1'b0;
+    if (cmd_done_at.exists(domain) && cmd_done_at[domain] + 16 >= since) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit command_near(int unsigned domain);
+    if (cmd_open.exists(domain) && cmd_open[domain] > 0) return 1'b1;
+    return cmd_done_at.exists(domain) && tb_cycle < cmd_done_at[domain] + command_grace;
+  endfunction
+
+  function void touch_domain(int unsigned domain);
+    table_changed[domain] = tb_cycle;
+    stays.delete(domain);
+    last_hit.delete(domain);
+  endfunction
+
+  function void add_free_ways(int unsigned domain, int unsigned chunk, int signed ways);
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      int unsigned set;
+      set = chunk * TbCfg.BlockSets + offset;
+      if (!sets.exists(domain) || !sets[domain].exists(set))
+        sets[domain][set] = '{free_ways: 0, placements: 0, victims: 0};
+      if (ways < 0 && sets[domain][set].free_ways < -ways) sets[domain][set].free_ways = 0;
+      else sets[domain][set].free_ways = int'(sets[domain][set].free_ways) + ways;
+    end
+  endfunction
+
+  // A migration leaves the replacement state of both chunks unknown
+  function void forget_chunk(int unsigned domain, int unsigned chunk);
+    if (!sets.exists(domain)) return;
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++)
+      sets[domain].delete(chunk * TbCfg.BlockSets + offset);
+  endfunction
+
+  // Register port hook: every completed access, with its response
+  function void on_register(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata,
+                            logic [31:0] rdata, bit slverr);
+    if (slverr) return;
+    if (write) begin
+      case (addr)
+        RegTblIndex: tbl_index = wdata;
+        RegTblData: apply_table(tbl_index, wdata);
+        RegCmdSrc: cmd_src = wdata;
+        RegCmdDst: cmd_dst = wdata;
+        RegCmdCtrl: push_command(wdata);
+        default: ;
+      endcase
+    end else if (addr == RegCmdResult && rdata[31]) begin
+      take_result(rdata);
+    end
+  endfunction
+
+  function void apply_table(logic [31:0] index, logic [31:0] data);
+    int unsigned slot;
+    int unsigned entry;
+    int unsigned column;
+    model_map_t  map_entry;
+
+    slot = int'(index[7:4]);
+    entry = int'(index[14:8]);
+    column = int'(index[17:16]);
+    map_entry = '{valid: data[9], group: int'(data[8:7]), chunk: int'(data[6:0])};
+    case (tbl_sel_e'(index[2:0]))
+      TblCam: begin
+        if (cam.exists(slot)) touch_domain(cam[slot]);
+        if (data[6]) begin
+          cam[slot] = int'(data[5:0]);
+          touch_domain(cam[slot]);
+        end else cam.delete(slot);
+      end
+      TblLlcMap: begin
+        llc_map[slot][entry] = map_entry;
+        if (cam.exists(slot)) touch_domain(cam[slot]);
+      end
+      TblSfMap: begin
+        sf_map[slot][entry] = map_entry;
+        if (cam.exists(slot)) touch_domain(cam[slot]);
+      end
+      TblLlcOwner: begin
+        set_llc_owner(entry, column, data[6], int'(data[5:0]), 1'b1);
+      end
+      TblSfOwner: begin
+        if (sf_owner.exists(entry) && sf_owner[entry].exists(column))
+          touch_domain(sf_owner[entry][column]);
+        if (data[6]) sf_owner[entry].delete(column);
+        else begin
+          sf_owner[entry][column] = int'(data[5:0]);
+          touch_domain(sf_owner[entry][column]);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // An owner change hands over an empty block, so its ways are known to be free
+  function void set_llc_owner(int unsigned chunk, int unsigned column, bit free, int unsigned domain,
+                              bit empty);
+    if (llc_owner.exists(chunk) && llc_owner[chunk].exists(column)) begin
+      touch_domain(llc_owner[chunk][column]);
+      add_free_ways(llc_owner[chunk][column], chunk, -int'(TbCfg.ColumnWays));
+    end
+    if (free) llc_owner[chunk].delete(column);
+    else begin
+      llc_owner[chunk][column] = domain;
+      touch_domain(domain);
+      if (empty) add_free_ways(domain, chunk, int'(TbCfg.ColumnWays));
+    end
+  endfunction
+
+  function void push_command(logic [31:0] ctrl);
+    model_cmd_t command;
+    command.kind = cmd_kind_e'(ctrl[1:0]);
+    command.sf = ctrl[2];
+    command.free_src = ctrl[3];
+    command.domain = int'(ctrl[13:8]);
+    command.new_owner = int'(ctrl[21:16]);
+    command.group = int'(ctrl[25:24]);
+    command.src_chunk = int'(cmd_src[6:0]);
+    command.src_column = int'(cmd_src[9:8]);
+    command.lchunk = int'(cmd_src[22:16]);
+    command.dst_chunk = int'(cmd_dst[6:0]);
+    command.dst_column = int'(cmd_dst[9:8]);
+    cmds[cmd_tag] = command;
+    cmd_open[command.domain] = cmd_open.exists(command.domain) ? cmd_open[command.domain] + 1 : 1;
+    cmd_tag = (cmd_tag + 1) % 256;
+  endfunction
+
+  function void take_result(logic [31:0] result);
+    int unsigned tag;
+    model_cmd_t  command;
+    tag = int'(result[23:16]);
+    if (!cmds.exists(tag)) begin
+      tb_error($sformatf("command result with tag %0d that no push gave", tag));
+      return;
+    end
+    command = cmds[tag];
+    cmds.delete(tag);
+    if (int'(result[13:8]) != command.domain || int'(result[5:4]) != int'(command.kind))
+      tb_error($sformatf(
+               "command result tag %0d: kind %0d domain %0d, pushed kind %0d domain %0d",
+               tag,
+               result[5:4],
+               result[13:8],
+               command.kind,
+               command.domain
+               ));
+    if (cmd_open[command.domain] > 0) cmd_open[command.domain]--;
+    cmd_done_at[command.domain] = tb_cycle;
+    if (result[2:0] == CmdOk) apply_command(command);
+  endfunction
+
+  // Commit of a command: owners, map entry, and what the domain may still hold
+  function void apply_command(model_cmd_t command);
+    int unsigned slot;
+    int unsigned domain;
+    domain = command.domain;
+    commands_applied++;
+    touch_domain(domain);
+    if (command.kind == CmdFlushDomain) begin
+      foreach (llc_owner[chunk]) begin
+        for (int unsigned column = 0; column < NumColumns; column++)
+          if (llc_owner[chunk].exists(column) && llc_owner[chunk][column] == domain)
+            llc_owner[chunk].delete(column);
+      end
+      foreach (sf_owner[chunk]) begin
+        for (int unsigned column = 0; column < NumColumns; column++)
+          if (sf_owner[chunk].exists(column) && sf_owner[chunk][column] == domain)
+            sf_owner[chunk].delete(column);
+      end
+      if (slot_of(domain, slot)) cam.delete(slot);
+      maybe_llc.delete(domain);
+      dirty_llc.delete(domain);
+      sets.delete(domain);
+      return;
+    end
+
+    if (command.sf) begin
+      if (command.kind == CmdMigrateRelease) begin
+        sf_owner[command.src_chunk].delete(command.src_column);
+        if (!command.free_src) sf_owner[command.src_chunk][command.src_column] = command.new_owner;
+      end
+      if (slot_of(domain, slot))
+        sf_map[slot][command.lchunk] = '{valid: 1'b1, group: command.group,
+                                          chunk: command.dst_chunk};
+      return;
+    end
+
+    forget_chunk(domain, command.src_chunk);
+    forget_chunk(domain, command.dst_chunk);
+    if (command.kind == CmdMigrateRelease) begin
+      llc_owner[command.src_chunk].delete(command.src_column);
+      if (!command.free_src) begin
+        llc_owner[command.src_chunk][command.src_column] = command.new_owner;
+        touch_domain(command.new_owner);
+        add_free_ways(command.new_owner, command.src_chunk, int'(TbCfg.ColumnWays));
+      end
+    end
+    if (slot_of(domain, slot))
+      llc_map[slot][command.lchunk] = '{valid: 1'b1, group: command.group,
+                                         chunk: command.dst_chunk};
+  endfunction
+
+  // A line that a domain's operation may place in its LLC blocks
+  function void place(int unsigned domain, line_addr_t addr);
+    int unsigned set;
+    maybe_llc[domain][addr] = 1'b1;
+    last_place[domain][addr] = tb_cycle;
+    if (!llc_set_of(domain, addr, set)) return;
+    if (!sets.exists(domain) || !sets[domain].exists(set))
+      sets[domain][set] = '{free_ways: 0, placements: 0, victims: 0};
+    sets[domain][set].placements++;
+  endfunction
+
+  // Core side: a request is open from its send to its completion
+  function void open_txn(int unsigned core, int unsigned txn, req_op_e op, line_addr_t addr,
+                         int unsigned domain);
+    txns[txn_key(core, txn)] = '{
+        domain: domain,
+        addr: addr,
+        group: 0,
+        grouped: 1'b0,
+        refused: 1'b0,
+        first_issue: 0,
+        mem_read: 1'b0,
+        snooped: 1'b0,
+        hit: 1'b0
+    };
+    txn_ops[txn_key(core, txn)] = op;
+  endfunction
+
+  // Observation port: a first pass of a core request enters the pipeline
+  function void note_issue(obs_t obs);
+    int unsigned key;
+    int unsigned slot;
+    model_map_t  entry;
+    string       why;
+
+    key = txn_key(int'(obs.issue_core), int'(obs.issue_txn));
+    if (!txns.exists(key)) begin
+      tb_error($sformatf(
+               "issue of core %0d txn %0d, which has no request outstanding",
+               obs.issue_core,
+               obs.issue_txn
+               ));
+      return;
+    end
+    if (txns[key].domain < NumDomains && int'(obs.issue_domain) != txns[key].domain)
+      tb_error($sformatf(
+               "core %0d txn %0d issued for domain %0d, sent by domain %0d",
+               obs.issue_core,
+               obs.issue_txn,
+               obs.issue_domain,
+               txns[key].domain
+               ));
+    if (txns[key].first_issue == 0) txns[key].first_issue = tb_cycle;
+    txns[key].refused = refused_by_tables(txns[key].domain, txns[key].addr, why);
+    if (!txns[key].grouped && slot_of(txns[key].domain, slot)) begin
+      entry = llc_entry(slot, llc_lchunk(txns[key].addr));
+      if (entry.valid) begin
+        txns[key].group   = entry.group;
+        txns[key].grouped = 1'b1;
+      end
+    end
+    if (txn_ops[key] == ReqWriteback && !txns[key].refused)
+      place(txns[key].domain, txns[key].addr);
+  endfunction
+
+  // A plain read hit: only a line that the domain itself placed can hit, and
+  // the lines seen resident at one time never exceed the domain's ways
+  function void note_hit(int unsigned core, int unsigned txn, line_addr_t addr,
+                         longint unsigned issued);
+    int unsigned key;
+    int unsigned domain;
+    int unsigned set;
+    string       what;
+
+    key = txn_key(core, txn);
+    if (!txns.exists(key)) return;
+    domain = txns[key].domain;
+    txns[key].hit = 1'b1;
+    hits_checked++;
+    what = $sformatf("core %0d domain %0d read hit %s", core, domain, addr_str(addr));
+
+    if (!maybe_llc.exists(domain) || !maybe_llc[domain].exists(addr)) begin
+      string others;
+      others = "";
+      foreach (maybe_llc[other])
+        if (maybe_llc[other].exists(addr)) others = {others, $sformatf(" %0d", other)};
+      tb_error($sformatf("%s: the domain never placed the line (placed by domains:%s)", what,
+                         others));
+      return;
+    end
+
+    if (last_hit.exists(domain) && last_hit[domain].exists(addr) &&
+        !(last_place[domain][addr] >= last_hit[domain][addr]))
+      stays[domain][addr] = '{from: last_hit[domain][addr], to: issued};
+    else stays[domain][addr] = '{from: issued, to: issued};
+    last_hit[domain][addr] = issued;
+
+    if (check_capacity && llc_set_of(domain, addr, set)) check_stays(domain, set, what);
+  endfunction
+
+  // Lines resident together in one set, from overlapping stays
+  function void check_stays(int unsigned domain, int unsigned set, string what);
+    model_stay_t all[line_addr_t];
+    model_stay_t here[$];
+    line_addr_t  lines[$];
+    int unsigned other;
+    int unsigned ways;
+
+    all = stays[domain];
+    foreach (all[line]) begin
+      if (llc_set_of(domain, line, other) && other == set) begin
+        here.push_back(all[line]);
+        lines.push_back(line);
+      end
+    end
+    ways = set_ways(domain, set);
+    capacity_checks++;
+    foreach (here[point]) begin
+      int unsigned count;
+      string names;
+      count = 0;
+      names = "";
+      foreach (here[index]) begin
+        if (here[index].from <= here[point].from && here[point].from <= here[index].to) begin
+          count++;
+          names = {names, " ", addr_str(lines[index])};
+        end
+      end
+      if (count > ways) begin
+        tb_error($sformatf(
+                 "%s: %0d lines resident in physical set %0d at cycle %0d, the domain owns %0d ways there:%s",
+                 what,
+                 count,
+                 set,
+                 here[point].from,
+                 ways,
+                 names
+                 ));
+        return;
+      end
+    end
+  endfunction
+
+  // Memory read: only a read request that misses may cause one
+  function void note_mem_read(line_addr_t addr);
+    bit found;
+    bit placed[int unsigned];
+    last_mem_read[addr] = tb_cycle;
+    found = 1'b0;
+    foreach (txns[key]) begin
+      if (txns[key].addr != addr || txn_ops[key] == ReqWriteback) continue;
+      found = 1'b1;
+      txns[key].mem_read = 1'b1;
+      if (!placed.exists(txns[key].domain)) begin
+        placed[txns[key].domain] = 1'b1;
+        place(txns[key].domain, addr);
+      end
+    end
+    if (!found) tb_error($sformatf("memory read of %s, which no request is reading", addr_str(addr)));
+  endfunction
+
+  // Snoops go only to cores that got the line through the same domain
+  function void note_snoop_to(int unsigned core, snp_op_e op, line_addr_t addr);
+    int unsigned domain;
+    bit found;
+    string seen;
+
+    note_snoop(addr);
+    snoops_checked++;
+    foreach (txns[key]) begin
+      if (txns[key].addr == addr && key / 256 != core && txn_ops[key] != ReqWriteback)
+        txns[key].snooped = 1'b1;
+    end
+    if (!listed.exists(core) || !listed[core].exists(addr)) begin
+      tb_error($sformatf("core %0d got %s %s for a line it was never granted", core, snp_str(op),
+                         addr_str(addr)));
+      return;
+    end
+    if (op == SnpBackInv) return;
+
+    domain = listed[core][addr];
+    found = 1'b0;
+    seen = "";
+    foreach (txns[key]) begin
+      if (txns[key].addr != addr || key / 256 == core || txn_ops[key] == ReqWriteback) continue;
+      seen = {seen, $sformatf(" core %0d domain %0d", key / 256, txns[key].domain)};
+      if (txns[key].domain == domain) found = 1'b1;
+    end
+    if (!found)
+      tb_error($sformatf(
+               "core %0d got %s %s, granted to it in domain %0d, with no request of that domain open (open:%s)",
+               core,
+               snp_str(op),
+               addr_str(addr),
+               domain,
+               seen
+               ));
+  endfunction
+
+  // Dirty data that a core returns to a snoop
+  function void note_snoop_data(int unsigned core, snp_op_e op, line_addr_t addr,
+                                int unsigned version);
+    if (op == SnpShared) begin
+      foreach (txns[key]) begin
+        int unsigned domain;
+        if (txns[key].addr != addr || key / 256 == core || txn_ops[key] == ReqWriteback) continue;
+        domain = txns[key].domain;
+        place(domain, addr);
+        if (!command_near(domain)) dirty_llc[domain][addr] = version;
+      end
+    end else if (op == SnpBackInv && listed.exists(core) && listed[core].exists(addr)) begin
+      // The LLC takes back-invalidation data only if it holds the line
+      if (dirty_llc.exists(listed[core][addr])) dirty_llc[listed[core][addr]].delete(addr);
+    end
+  endfunction
+
+  // A grant lists the core in the filter of the requesting domain
+  function void note_grant(int unsigned core, int unsigned txn, mesi_e state);
+    int unsigned key;
+    key = txn_key(core, txn);
+    if (!txns.exists(key)) return;
+    listed[core][txns[key].addr] = txns[key].domain;
+
+    // Whether the LLC keeps its copy under a modified grant is not specified
+    if (state == MesiM && dirty_llc.exists(txns[key].domain))
+      dirty_llc[txns[key].domain].delete(txns[key].addr);
+  endfunction
+
+  // The owner's write-back data is written into the LLC as dirty
+  function void note_wb_done(int unsigned core, int unsigned txn, bit snooped,
+                             int unsigned version);
+    int unsigned key;
+    key = txn_key(core, txn);
+    if (!txns.exists(key) || snooped) return;
+    if (!command_near(txns[key].domain) && !txns[key].refused)
+      dirty_llc[txns[key].domain][txns[key].addr] = version;
+  endfunction
+
+  // Completion: profile counts, and no service where the tables refuse
+  function void note_complete(int unsigned core, int unsigned txn, bit error, bit with_data);
+    int unsigned key;
+    model_txn_t  record;
+    string       why;
+    key = txn_key(core, txn);
+    if (!txns.exists(key)) return;
+    record = txns[key];
+    txns.delete(key);
+
+    if (!error && record.first_issue == 0)
+      tb_error($sformatf("core %0d txn %0d %s served without an issue on the observation port",
+                         core, txn, addr_str(record.addr)));
+    if (!error && settled(record.domain, record.first_issue) &&
+        refused_by_tables(record.domain, record.addr, why))
+      tb_error($sformatf(
+               "core %0d domain %0d %s %s served although %s", core, record.domain,
+               req_str(txn_ops[key]), addr_str(record.addr), why));
+    if (!error) count_access(record, txn_ops[key]);
+    txn_ops.delete(key);
+  endfunction
+
+  function void count_access(model_txn_t record, req_op_e op);
+    int unsigned domain;
+    int unsigned slots[$];
+    domain = record.domain;
+    if (!prof_access.exists(domain)) begin
+      for (int index = 0; index < 5; index++) begin
+        prof_access[domain][index] = 0;
+        prof_miss[domain][index]   = 0;
+        prof_maybe[domain][index]  = 0;
+      end
+    end
+    slots.push_back(0);
+    if (record.grouped) slots.push_back(record.group + 1);
+    foreach (slots[index]) begin
+      prof_access[domain][slots[index]]++;
+      if (record.hit) continue;
+      if (op != ReqWriteback && record.mem_read && !record.snooped) prof_miss[domain][slots[index]]++;
+      else prof_maybe[domain][slots[index]]++;
+    end
+  endfunction
+
+  function void profile_mark();
+    prof_access.delete();
+    prof_miss.delete();
+    prof_maybe.delete();
+  endfunction
+
+  // A dirty LLC line written to memory leaves only by the domain's own
+  // replacement, its own command, or a back-invalidation
+  function void note_victim(line_addr_t addr, int unsigned version);
+    int unsigned domains[$];
+    foreach (dirty_llc[domain]) begin
+      if (dirty_llc[domain].exists(addr) && dirty_llc[domain][addr] == version)
+        domains.push_back(domain);
+    end
+    foreach (domains[index]) begin
+      int unsigned domain;
+      int unsigned set;
+      bit open;
+      domain = domains[index];
+      dirty_llc[domain].delete(addr);
+      open = 1'b0;
+      foreach (txns[key]) if (txns[key].addr == addr && txns[key].domain == domain) open = 1'b1;
+      if (!open) maybe_llc[domain].delete(addr);
+      if (command_near(domain) || !llc_set_of(domain, addr, set)) continue;
+      victims_checked++;
+      if (!sets.exists(domain) || !sets[domain].exists(set))
+        sets[domain][set] = '{free_ways: 0, placements: 0, victims: 0};
+      sets[domain][set].victims++;
+      if (check_victims && sets[domain][set].victims + sets[domain][set].free_ways >
+          sets[domain][set].placements)
+        tb_error($sformatf(
+                 "memory write of domain %0d's dirty line %s: %0d victims from physical set %0d, where %0d placements into %0d free ways can evict at most %0d",
+                 domain,
+                 addr_str(addr),
+                 sets[domain][set].victims,
+                 set,
+                 sets[domain][set].placements,
+                 sets[domain][set].free_ways,
+                 sets[domain][set].placements > sets[domain][set].free_ways ?
+                     sets[domain][set].placements - sets[domain][set].free_ways : 0
+                 ));
+    end
+  endfunction
+
+  // Once the block is quiet, dirty lines of a domain in one set fit its ways
+  function void step(bit quiet);
+    if (!quiet) begin
+      quiet_cycles  = 0;
+      quiet_checked = 1'b0;
+      return;
+    end
+    quiet_cycles++;
+    if (quiet_cycles < 300 || quiet_checked) return;
+    quiet_checked = 1'b1;
+    if (check_capacity) check_dirty_capacity();
+  endfunction
+
+  function void check_dirty_capacity();
+    foreach (dirty_llc[domain]) begin
+      int unsigned count[int unsigned];
+      int unsigned lines[line_addr_t];
+      if (command_near(domain)) continue;
+      lines = dirty_llc[domain];
+      foreach (lines[line]) begin
+        int unsigned set;
+        if (!llc_set_of(domain, line, set)) continue;
+        count[set] = count.exists(set) ? count[set] + 1 : 1;
+      end
+      capacity_checks++;
+      foreach (count[set]) begin
+        if (count[set] > set_ways(domain, set))
+          tb_error($sformatf(
+                   "domain %0d holds %0d dirty lines in physical set %0d, which gives it %0d ways",
+                   domain,
+                   count[set],
+                   set,
+                   set_ways(
+                       domain, set
+                   )
+                   ));
+      end
+    end
+  endfunction
+  // Per-address order: requests of one line are answered in arrival order,
+  // each after the previous grant's CompAck
+  function void note_arrival(mesh_req_t flit);
+    arrivals[flit.addr].push_back(txn_key(int'(flit.core), int'(flit.txn)));
+  endfunction
+
+  function void note_ack(line_addr_t addr);
+    ack_open.delete(addr);
+  endfunction
+
+  function void note_response(int unsigned core, int unsigned txn, string kind, bit needs_ack);
+    int unsigned key;
+    line_addr_t  addr;
+    string       what;
+
+    key = txn_key(core, txn);
+    if (!txns.exists(key)) return;
+    addr = txns[key].addr;
+    what = $sformatf("core %0d txn %0d %s %s", core, txn, kind, addr_str(addr));
+    orders_checked++;
+    if (!arrivals.exists(addr) || arrivals[addr].size() == 0) begin
+      tb_error($sformatf("%s: answered before it arrived", what));
+      return;
+    end
+    if (arrivals[addr][0] != key) begin
+      tb_error($sformatf(
+               "%s: answered before core %0d txn %0d, which arrived first on the line",
+               what,
+               arrivals[addr][0] / 256,
+               arrivals[addr][0] % 256
+               ));
+      foreach (arrivals[addr][index]) begin
+        if (arrivals[addr][index] == key) begin
+          arrivals[addr].delete(index);
+          break;
+        end
+      end
+    end else begin
+      void'(arrivals[addr].pop_front());
+    end
+    if (ack_open.exists(addr))
+      tb_error($sformatf("%s: answered before the previous grant of the line had its CompAck",
+                         what));
+    if (needs_ack) ack_open[addr] = 1'b1;
   endfunction
 endclass
