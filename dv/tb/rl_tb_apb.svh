@@ -80,7 +80,8 @@ class rl_tb_apb;
             tb_error($sformatf("APB 0x%0h: completed without a wait state", req.paddr));
           rdata  = rsp.prdata;
           slverr = rsp.pslverr;
-          if (tb_model != null) tb_model.on_register(req.pwrite, req.paddr, req.pwdata, rdata, slverr);
+          if (tb_model != null)
+            tb_model.on_register(req.pwrite, req.paddr, req.pwdata, rdata, slverr);
           if (wait_cycles > max_wait) max_wait = wait_cycles;
           total_waits += wait_cycles;
           accesses++;

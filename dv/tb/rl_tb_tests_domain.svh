@@ -1,10 +1,5 @@
 // Domain isolation and reference-model tests
 
-localparam logic [ApbAddrWidth-1:0] RegProfCtrl = 16'h0070;
-localparam logic [ApbAddrWidth-1:0] RegProfInterval = 16'h0074;
-localparam logic [ApbAddrWidth-1:0] RegProfStatus = 16'h0078;
-localparam logic [ApbAddrWidth-1:0] RegSnapBase = 16'h1000;
-
 function automatic void report_model();
   tb_info($sformatf(
           "model: %0d hits, %0d victims, %0d snoops, %0d capacity and %0d order checks, %0d commands",
@@ -68,9 +63,9 @@ task automatic check_profile_counts(int unsigned domains[$]);
 
       counter = group == 0 ? 0 : 2 * group;
       name = group == 0 ? "all groups" : $sformatf("group %0d", group - 1);
-      reg_read(RegSnapBase + 16'(domain * 64 + counter * 4), accesses, error);
+      reg_read(reg_snap(domain, counter), accesses, error);
       expect_true(!error, $sformatf("SNAP[%0d][%0d] read", domain, counter));
-      reg_read(RegSnapBase + 16'(domain * 64 + counter * 4 + 4), misses, error);
+      reg_read(reg_snap(domain, counter + 1), misses, error);
       want_access = 0;
       want_miss = 0;
       maybe = 0;
