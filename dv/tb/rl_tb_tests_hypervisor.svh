@@ -17,7 +17,7 @@ endtask
 
 // Check the first logged ErrRegister event of a command rejected by a check
 task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
-                             int unsigned count);
+                             int unsigned count, bit budget = 1'b1);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -41,8 +41,11 @@ task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int un
                   src_column * TbCfg.ColumnWays,
               $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
                         info));
-  expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
-              "rejected command logged at offset 0x%0h", {high[9:0], low}));
+  // Only a budget rejection is a refused CMD_CTRL access with an offset
+  if (budget)
+    expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
+                "budget rejection logged at offset 0x%0h", {high[9:0], low}));
+  else tb_info($sformatf("rejected command logged with line address 0x%0h", {high[9:0], low}));
 endtask
 
 // Own one LLC column and one filter column of a chunk each, map logical chunks
@@ -194,9 +197,11 @@ task automatic test_budget_reject();
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after one MIGRATE of 8 lines: %0d", units));
   expect_map(TblLlcMap, 0, 0, map_value(0, 1, 1'b1, 0), "MIGRATE wrote the new group");
+  err_clear(ErrRegister);
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 2, 0, 1, 0, 1'b0, 0, status);
   expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
                                                status));
+  check_cmd_log(1, 0, 2, 1, 1'b0);
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after a rejected MIGRATE: %0d", units));
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, 2, 1'b0, 0, status);
@@ -285,6 +290,44 @@ task automatic test_budget_reject();
   wait_idle(5000);
   final_check(1);
   wait_idle(5000);
+endtask
+
+// The log of a rejected command names its domain, source set and source way
+task automatic test_cmd_log_fields();
+  longint unsigned ready;
+  cmd_status_e status;
+  bit error;
+
+  watchdog_limit = 200000;
+  reset_dut(16);
+  wait_ready(ready);
+  setup_grouped(2, 0, 5, 5, 1, 1);
+  table_write_ok(TblLlcOwner, 0, 5, 2, owner_value(1'b0, 2), "second LLC column");
+  table_write_ok(TblLlcOwner, 0, 6, 3, owner_value(1'b0, 2), "LLC column of chunk 6");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(2);
+
+  // Budget rejections from columns 1 and 2 of chunk 5
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 1, 5, 2, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 1, 1);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 2, 1);
+
+  // Rejections by the owner and column checks
+  write_budget(2, 4);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 3, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
+                                               status));
+  check_cmd_log(2, 5, 3, 1, 1'b0);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 6, 3, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrColumns, $sformatf("MIGRATE out of a two-column chunk: status %0d",
+                                                 status));
+  check_cmd_log(2, 5, 2, 1, 1'b0);
 endtask
 
 // Try an owner write and check whether it was taken
@@ -1596,6 +1639,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "budget_reject": test_budget_reject();
+    "cmd_log_fields": test_cmd_log_fields();
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
