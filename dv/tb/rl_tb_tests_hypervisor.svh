@@ -944,6 +944,29 @@ task automatic test_prof_counts();
   expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] +
                   first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1,
               "the lookup is counted once, in the group of one of its map entries");
+
+  // Random traffic of both domains in one interval, checked by the reference model
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+  traffic_domains = 2;
+  traffic_pool[0].delete();
+  traffic_pool[1].delete();
+  for (int unsigned line = 0; line < 64; line++) begin
+    traffic_pool[0].push_back(tb_addr(1, line % 4, (line / 4) % 8, 20 + line / 32));
+    traffic_pool[1].push_back(tb_addr(2, line % 2, (line / 2) % 8, 20 + line / 16));
+  end
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  profile_start(40000);
+  traffic_mix = MixRandom;
+  traffic_percent = 10;
+  traffic_issued = 0;
+  traffic_limit = 400;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(50);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("random interval: %0d requests sent", traffic_issued));
+  check_profile_counts('{1, 2});
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
   reg_write(RegProfCtrl, 32'h0, error);
   wait_idle(5000);
 endtask
