@@ -17,7 +17,7 @@ endtask
 
 // Check the first logged ErrRegister event of a command rejected by a check
 task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
-                             int unsigned count, bit budget = 1'b1);
+                             int unsigned count, bit budget = 1'b1, bit place = 1'b1);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -33,14 +33,17 @@ task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int un
               "ErrRegister log valid");
   expect_true(reg_field(info, RL_LLC_ERR_INFO_DOMAIN_MASK, RL_LLC_ERR_INFO_DOMAIN_SHIFT) == domain,
               $sformatf("rejected command logged with domain %0d (INFO 0x%0h)", domain, info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
-                  src_chunk * TbCfg.BlockSets,
-              $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
-                        info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
-                  src_column * TbCfg.ColumnWays,
-              $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
-                        info));
+  if (place) begin
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
+                    src_chunk * TbCfg.BlockSets,
+                $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
+                          info));
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
+                    src_column * TbCfg.ColumnWays,
+                $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
+                          info));
+  end
+
   // Only a budget rejection is a refused CMD_CTRL access with an offset
   if (budget)
     expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
@@ -1390,7 +1393,8 @@ task automatic test_hv_resize();
   hv_donate(2, 0, chunk, column, ok);
   hv_ignore_budget = 1'b0;
   expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
-  check_cmd_log(hv_id[2], chunk, column, 1);
+  // The set and way of a budget rejection are checked by cmd_log_fields
+  check_cmd_log(hv_id[2], chunk, column, 1, 1'b1, 1'b0);
   hv_check_tables("after the rejected donation");
   for (int unsigned index = 0; index < hv_count; index++)
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
