@@ -23,6 +23,10 @@ class rl_tb_apb;
   // access into a test failure, and 0 turns it off.
   int unsigned wait_limit;
 
+  // Start the next access in the cycle after PREADY, with no idle cycle
+  bit back_to_back;
+  int unsigned chained;
+
   int unsigned done;
   int unsigned next_ticket;
   apb_result_t results[int unsigned];
@@ -92,24 +96,30 @@ class rl_tb_apb;
           done++;
           req   = '0;
           phase = 0;
+          if (back_to_back && ops.size() > 0) begin
+            start_next();
+            chained++;
+          end
         end else begin
           wait_cycles++;
           if (wait_limit != 0 && wait_cycles == wait_limit)
             tb_error($sformatf("APB 0x%0h: PREADY low for %0d cycles", req.paddr, wait_limit));
         end
       end
-      default: begin
-        if (ops.size() > 0) begin
-          req.psel = 1'b1;
-          req.penable = 1'b0;
-          req.pwrite = ops[0].write;
-          req.paddr = ops[0].addr;
-          req.pwdata = ops[0].write ? ops[0].data : '0;
-          req.pstrb = ops[0].write ? 4'hf : 4'h0;
-          req.pprot = 3'b000;
-          phase = 1;
-        end
-      end
+      default: start_next();
     endcase
+  endfunction
+
+  // Drive the setup phase of the next queued access
+  function void start_next();
+    if (ops.size() == 0) return;
+    req.psel = 1'b1;
+    req.penable = 1'b0;
+    req.pwrite = ops[0].write;
+    req.paddr = ops[0].addr;
+    req.pwdata = ops[0].write ? ops[0].data : '0;
+    req.pstrb = ops[0].write ? 4'hf : 4'h0;
+    req.pprot = 3'b000;
+    phase = 1;
   endfunction
 endclass

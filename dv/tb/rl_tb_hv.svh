@@ -19,6 +19,26 @@ task automatic apb_access(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0]
   apb_last_waits = result.waits;
 endtask
 
+// Queue several writes at once, so that a back-to-back requester starts each
+// access in the cycle after the previous one ends
+task automatic reg_write_burst(logic [ApbAddrWidth-1:0] addrs[$], logic [31:0] datas[$],
+                               output bit error);
+  int unsigned first;
+  apb_result_t result;
+  first = apb.next_ticket + 1;
+  foreach (addrs[index]) apb.push(1'b1, addrs[index], datas[index]);
+  error = 1'b0;
+  foreach (addrs[index]) begin
+    while (!apb.finished(first + index)) begin
+      tick(1);
+      if (apb.hung()) fail_now($sformatf("APB write 0x%0h never completed", addrs[index]));
+    end
+    result = apb.take(first + index);
+    error |= result.slverr;
+    apb_last_waits = result.waits;
+  end
+endtask
+
 task automatic reg_write(logic [ApbAddrWidth-1:0] addr, logic [31:0] data, output bit error);
   logic [31:0] unused;
   apb_access(1'b1, addr, data, unused, error);
@@ -366,10 +386,11 @@ task automatic hv_migrate(int unsigned index, int unsigned lchunk, int unsigned 
                           int unsigned new_owner, output cmd_status_e status);
   logic [31:0] result;
   bit error;
-  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), error);
-  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), error);
-  reg_write(RegCmdCtrl, cmd_ctrl_value(release_src ? CmdMigrateRelease : CmdMigrate, 1'b0, 1'b0,
-                                       hv_id[index], new_owner, group), error);
+  reg_write_burst('{RegCmdSrc, RegCmdDst, RegCmdCtrl}, '{
+                  cmd_block_value(src_chunk, src_column, lchunk),
+                  cmd_block_value(dst_chunk, dst_column, 0),
+                  cmd_ctrl_value(release_src ? CmdMigrateRelease : CmdMigrate, 1'b0, 1'b0,
+                                 hv_id[index], new_owner, group)}, error);
   expect_true(!error, "driver: MIGRATE pushed");
   result = '0;
   while (!result[31]) reg_read(RegCmdResult, result, error);

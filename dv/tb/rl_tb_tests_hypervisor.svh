@@ -1315,6 +1315,7 @@ task automatic test_hv_resize();
   watchdog_limit = 3000000;
   reset_dut(16);
   wait_ready(ready);
+  apb.back_to_back = 1'b1;
   hv_init();
   hv_rng = new(seed * 131 + 7);
   interval = 20000;
@@ -1425,6 +1426,9 @@ task automatic test_hv_resize();
   empty_caches();
   tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
                     hv_steps, hv_commands, hv_owner_writes, hv_spares));
+  tb_info($sformatf("APB: %0d accesses, %0d started back to back, longest wait %0d cycles",
+                    apb.accesses, apb.chained, apb.max_wait));
+  expect_true(apb.chained > 0, "register accesses ran back to back");
   hv_readback();
   wait_idle(5000);
 endtask
