@@ -128,7 +128,9 @@ Hypervisor tests
        after each step, the tables against the driver's intent and each
        budget. It then forces a donation with a zero budget, which must be
        rejected with ``CmdErrBudget``, logged and change nothing. The
-       reference model checks every grant, and all lines are read back.
+       reference model checks every grant, and all lines are read back. The
+       driver pushes each command's three registers back to back, with no
+       idle cycle between the APB accesses.
    * - ``prof_counts``
      - the ten counters of each domain against the test's own count of its
        requests (a line that the LLC never held misses), errors not counted,
@@ -136,13 +138,18 @@ Hypervisor tests
        length taking effect at the next interval, reads of one counter back
        to back across the snapshot swap, a request stream counted exactly
        once across two interval ends, and the timer reload when profiling is
-       switched off and on.
+       switched off and on. A last interval of random traffic is compared
+       with the reference model's counts.
    * - ``budget_reject``
      - budget zero after reset, one unit per committed MIGRATE whatever it
        moves, the budget check ahead of the owner check, the rejected command
        changing no window, map, owner or ``HOLD``, the log entry and the error
        interrupt, a budget raised while the command waits in the queue, and
        FLUSH_DOMAIN taking no budget.
+   * - ``cmd_log_fields``
+     - the ``ErrRegister`` log of commands rejected by the budget, owner and
+       column checks: domain, the source chunk's first set, the source
+       column's first way, and offset 0x0050 for a budget rejection.
    * - ``owner_write_rules``
      - owner writes of empty blocks, refusals of blocks that hold or once held
        a line (with the log entry), occupancy cleared by a release and by
