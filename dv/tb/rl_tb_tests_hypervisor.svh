@@ -929,7 +929,7 @@ task automatic test_prof_counts();
   prof_compare(1, "after re-enabling");
   prof_clear();
 
-  // Record which map's group is counted when the LLC and filter entries differ
+  // Count a lookup in its LLC map entry's group, whatever the filter entry holds
   table_write_ok(TblLlcOwner, 0, 8, 0, owner_value(1'b0, 3), "LLC owner");
   table_write_ok(TblSfOwner, 0, 8, 0, owner_value(1'b0, 3), "filter owner");
   table_write_ok(TblLlcMap, 2, 0, 0, map_value(8, 1, 1'b1, 3), "LLC map entry in group 1");
@@ -944,9 +944,8 @@ task automatic test_prof_counts();
   tb_info($sformatf("a lookup with LLC group 1 and filter group 2 counted in group %0s",
                     first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1 ? "1 (LLC map)" :
                     first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1 ? "2 (filter map)" : "neither"));
-  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] +
-                  first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1,
-              "the lookup is counted once, in the group of one of its map entries");
+  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1,
+              "the lookup is counted once, in the LLC map entry's group");
 
   // Random traffic of both domains in one interval, checked by the reference model
   foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
