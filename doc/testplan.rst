@@ -21,8 +21,8 @@ you change the header.
 Each managed domain spreads its working set over eight logical chunks. The
 share of ways of a logical chunk is four times the domain's columns in its
 physical chunk, divided by the logical chunks mapped there. The driver writes
-the class of that share into the map entry as the profile group, so the four
-group counters sample the miss curve at four partition sizes.
+the class of that share into the LLC map entry as the profile group, so the
+four group counters sample the miss curve at four partition sizes.
 
 .. list-table:: Profile groups
    :header-rows: 1
