@@ -249,7 +249,9 @@ types are type parameters, and their defaults are the types of ``rl_pkg``.
 
 The observation port carries no function. It shows when an operation enters
 the tag pipeline and when a migration holds its blocks, so that you can
-measure the fixed latencies of this document at the ports.
+measure the fixed latencies of this document at the ports. Every field is
+registered, so it is seen on the port one cycle after the cycle that it
+describes. The meanings below name the described cycle.
 
 .. list-table:: Observation port (``rl_pkg::obs_t``)
    :header-rows: 1
@@ -784,12 +786,12 @@ into the tag pipeline, for any domain, under any traffic, and whether or not
 a migration is running. If the request is issued in cycle *t*, beat 0 is on
 the data-out link in cycle *t* + 9 and beat 1 in cycle *t* + 10.
 
-Issue is the cycle in which ``obs_o.issue_valid`` and ``obs_o.issue_first``
-are both high with the request's ``core`` and ``txn``. A request can be issued
-more than once, because a pass can be returned to its tracker and issued
-again. Each such issue is shown the same way, and the latency counts from the
-issue whose pass hits. A pass of a read whose line is in the LLC is returned
-only in these cases:
+Issue is the cycle before the one in which ``obs_o.issue_valid`` and
+``obs_o.issue_first`` are both high with the request's ``core`` and ``txn``. A
+request can be issued more than once, because a pass can be returned to its
+tracker and issued again. Each such issue is shown the same way, and the
+latency counts from the issue whose pass hits. A pass of a read whose line is
+in the LLC is returned only in these cases:
 
 * the domain's LLC or filter block of the line's chunk is closed, by a
   migration window of the domain or by an owner write of one of the domain's
@@ -1106,11 +1108,12 @@ traffic or on any other domain's traffic.
      - 80
 
 ``obs_o.llc_blocks_closed`` (or ``sf_blocks_closed`` for a filter command)
-rises in the cycle after the close slot and falls in the cycle after the first
-migration slot that follows the commit slot. For each accepted command it is
-high for exactly the hold time above, in one run of consecutive cycles. It does
-not rise for a rejected command, for an owner write or for FLUSH_DOMAIN.
-``HOLD`` reports the hold time of the last window.
+rises two cycles after the close slot and falls two cycles after the first
+migration slot that follows the commit slot, because the port is registered.
+For each accepted command it is high for exactly the hold time above, in one
+run of consecutive cycles. It does not rise for a rejected command, for an
+owner write or for FLUSH_DOMAIN. ``HOLD`` reports the hold time of the last
+window.
 
 FLUSH_DOMAIN
 ~~~~~~~~~~~~

@@ -259,20 +259,31 @@ module rl_llc_top
     end
   end
 
-  // Drive the observation port
+  // Register the observation port, so that no input reaches an output through the issue
+  // arbiter. Every field shows the cycle before the one in which it is seen.
+  obs_t obs_next;
+
   always_comb begin
-    obs_o = '0;
-    obs_o.issue_valid = op_valid && op_ready;
-    obs_o.issue_first = op.first;
-    obs_o.issue_kind = op.kind;
-    obs_o.issue_req = op.req;
-    obs_o.issue_core = op.core;
-    obs_o.issue_txn = op.txn;
-    obs_o.issue_domain = op.domain;
-    obs_o.llc_blocks_closed = window_active && !window_sf;
-    obs_o.sf_blocks_closed = window_active && window_sf;
-    obs_o.llc_any_closed = llc_blocks_closed;
-    obs_o.sf_any_closed = sf_blocks_closed;
+    obs_next = '0;
+    obs_next.issue_valid = op_valid && op_ready;
+    obs_next.issue_first = op.first;
+    obs_next.issue_kind = op.kind;
+    obs_next.issue_req = op.req;
+    obs_next.issue_core = op.core;
+    obs_next.issue_txn = op.txn;
+    obs_next.issue_domain = op.domain;
+    obs_next.llc_blocks_closed = window_active && !window_sf;
+    obs_next.sf_blocks_closed = window_active && window_sf;
+    obs_next.llc_any_closed = llc_blocks_closed;
+    obs_next.sf_any_closed = sf_blocks_closed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_o <= '0;
+    end else begin
+      obs_o <= obs_next;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -209,26 +209,27 @@ class rl_tb_mesh;
     else out_held[link]--;
   endfunction
 
+  // The observation port is registered, so a sample shows the cycle before
   function void watch_obs(obs_t obs);
     int unsigned key;
-    if (obs.issue_valid) begin
+    longint unsigned cycle;
+    cycle = tb_cycle - 1;
+    if (obs.issue_valid && cycle > measure_start) begin
       lookups++;
-      if (obs.issue_first) begin
-        first_lookups++;
-        if (obs.issue_req != ReqWriteback) begin
-          key = int'(obs.issue_core) * 256 + int'(obs.issue_txn);
-          issue_at[key] = tb_cycle;
-        end
-      end
+      if (obs.issue_first) first_lookups++;
+    end
+    if (obs.issue_valid && obs.issue_first && obs.issue_req != ReqWriteback) begin
+      key = int'(obs.issue_core) * 256 + int'(obs.issue_txn);
+      issue_at[key] = cycle;
     end
 
-    if (obs.llc_blocks_closed || obs.sf_blocks_closed) model.last_closed = tb_cycle;
-    if (obs.llc_blocks_closed && !llc_closed_prev) llc_closed_from = tb_cycle;
+    if (obs.llc_blocks_closed || obs.sf_blocks_closed) model.last_closed = cycle;
+    if (obs.llc_blocks_closed && !llc_closed_prev) llc_closed_from = cycle;
     if (!obs.llc_blocks_closed && llc_closed_prev)
-      llc_windows.push_back(int'(tb_cycle - llc_closed_from));
-    if (obs.sf_blocks_closed && !sf_closed_prev) sf_closed_from = tb_cycle;
+      llc_windows.push_back(int'(cycle - llc_closed_from));
+    if (obs.sf_blocks_closed && !sf_closed_prev) sf_closed_from = cycle;
     if (!obs.sf_blocks_closed && sf_closed_prev)
-      sf_windows.push_back(int'(tb_cycle - sf_closed_from));
+      sf_windows.push_back(int'(cycle - sf_closed_from));
     llc_closed_prev = obs.llc_blocks_closed;
     sf_closed_prev  = obs.sf_blocks_closed;
   endfunction

@@ -257,12 +257,12 @@ task automatic test_first_pass_binv_push();
       end
       if (obs_o.issue_valid && obs_o.issue_first) begin
         if (read_issue == 0 && obs_o.issue_core == 0 && obs_o.issue_txn == txn_id_t'(txn))
-          read_issue = tb_cycle + 1;
+          read_issue = tb_cycle;
         for (int unsigned index = 0; index < 4; index++)
         if (sent_at != 0 && tb_cycle >= sent_at + gap && wb_issue[index] == 0 &&
               obs_o.issue_core == core_id_t'(index + 1) &&
               obs_o.issue_req == ReqWriteback && obs_o.issue_txn == txn_id_t'(txns[index]))
-          wb_issue[index] = tb_cycle + 1;
+          wb_issue[index] = tb_cycle;
       end
       all_done = cores[0].done_log.exists(uid) && sent_at != 0 && tb_cycle > sent_at + gap;
       for (int unsigned index = 0; index < 4; index++)
@@ -506,7 +506,7 @@ task automatic test_closed_pass_after_commit();
     tick(1);
     if (first_issue == 0 && obs_o.issue_valid && obs_o.issue_first && obs_o.issue_core == 1 &&
         obs_o.issue_txn == txn_id_t'(txn))
-      first_issue = tb_cycle + 1;
+      first_issue = tb_cycle;
     if (tb_cycle - start > 5000) fail_now("read before the windows never completed");
   end
   expect_true(first_issue != 0, "issue of the read seen on the observation port");
@@ -538,7 +538,7 @@ task automatic test_closed_pass_after_commit();
       tick(1);
       if (first_issue == 0 && obs_o.issue_valid && obs_o.issue_first && obs_o.issue_core == 1 &&
           obs_o.issue_txn == txn_id_t'(txn))
-        first_issue = tb_cycle + 1;
+        first_issue = tb_cycle;
       if (tb_cycle - start > 5000)
         fail_now($sformatf("round %0d: read near the commit never completed", round));
     end

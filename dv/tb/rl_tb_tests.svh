@@ -601,6 +601,9 @@ task automatic test_all_hit_mix();
   tick(4000);
   traffic_on = 1'b0;
   cycles = tb_cycle - mesh.measure_start;
+
+  // Let the registered observation port show the last measured cycle
+  tick(1);
   first_rate = real'(mesh.first_lookups) / real'(cycles);
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
