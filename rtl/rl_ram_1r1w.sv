@@ -76,24 +76,34 @@ module rl_ram_1r1w #(
     return best;
   endfunction
 
-  logic [Width-1:0] bit_mask;
-
-  // Widen the mask to one bit per data bit
-  for (genvar bit_index = 0; bit_index < Width; bit_index++) begin : g_bit_mask
-    assign bit_mask[bit_index] = wmask_i[bit_index/MaskGranule];
-  end
-
   if (!UseMacros) begin : g_behavioral
-    logic [Width-1:0] memory[Depth];
+    localparam int unsigned Words = 2 ** AddrWidth;
+
+    logic [Width-1:0] memory  [ Depth];
+    logic [Width-1:0] readable[ Words];
     logic [Width-1:0] rdata;
 
-    // Write the masked bits, read the old word
+    // Pad the read to every address with zero words, so that no read indexes past the array
+    for (genvar word = 0; word < Words; word++) begin : g_readable
+      if (word < Depth) begin : g_word
+        assign readable[word] = memory[word];
+      end else begin : g_past_end
+        assign readable[word] = '0;
+      end
+    end
+
+    // Write the enabled granules, read the old word
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        memory[waddr_i] <= (memory[waddr_i] & ~bit_mask) | (wdata_i & bit_mask);
+        for (int granule = 0; granule < MaskWidth; granule++) begin
+          if (wmask_i[granule]) begin
+            memory[waddr_i][granule*MaskGranule+:MaskGranule] <=
+                wdata_i[granule*MaskGranule+:MaskGranule];
+          end
+        end
       end
       if (re_i) begin
-        rdata <= memory[raddr_i];
+        rdata <= readable[raddr_i];
       end
     end
 
@@ -117,6 +127,12 @@ module rl_ram_1r1w #(
     logic [RowWidth-1:0] last_read_row;
     logic [PaddedWidth-1:0] padded_wdata;
     logic [PaddedWidth-1:0] padded_mask;
+    logic [Width-1:0] bit_mask;
+
+    // Widen the mask to one bit per data bit
+    for (genvar bit_index = 0; bit_index < Width; bit_index++) begin : g_bit_mask
+      assign bit_mask[bit_index] = wmask_i[bit_index/MaskGranule];
+    end
 
     // Unused pad bits of the last column are left unread
     // verilator lint_off UNUSEDSIGNAL
