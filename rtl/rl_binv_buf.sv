@@ -78,25 +78,68 @@ module rl_binv_buf
     StateWriting = 3'd6
   } state_e;
 
+  typedef struct packed {
+    logic     found;
+    entries_t onehot;
+    index_t   index;
+  } pick_t;
+
+  // Lowest set bit, by a prefix OR of log depth rather than a chain of compares
+  function automatic entries_t lowest_entry(entries_t request);
+    entries_t covered;
+    covered = request;
+    for (int shift = 1; shift < Entries; shift = shift * 2) begin
+      covered = covered | (covered << shift);
+    end
+    return request & ~(covered << 1);
+  endfunction
+
+  function automatic cores_t lowest_core(cores_t request);
+    cores_t covered;
+    covered = request;
+    for (int shift = 1; shift < Cores; shift = shift * 2) begin
+      covered = covered | (covered << shift);
+    end
+    return request & ~(covered << 1);
+  endfunction
+
+  // Index of a one-hot entry vector
+  function automatic index_t entry_index(entries_t onehot);
+    index_t index;
+    for (int bit_index = 0; bit_index < IndexWidth; bit_index++) begin
+      entries_t with_bit;
+      for (int entry = 0; entry < Entries; entry++) begin
+        with_bit[entry] = entry[bit_index];
+      end
+      index[bit_index] = |(onehot & with_bit);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CoreWidth-1:0] core_index(cores_t onehot);
+    logic [CoreWidth-1:0] index;
+    for (int bit_index = 0; bit_index < CoreWidth; bit_index++) begin
+      cores_t with_bit;
+      for (int core = 0; core < Cores; core++) begin
+        with_bit[core] = core[bit_index];
+      end
+      index[bit_index] = |(onehot & with_bit);
+    end
+    return index;
+  endfunction
+
   // Lowest requester after the last one served, else the lowest of all. The mask depends only on
   // the register of the last pick, so the pick itself is the register's next value.
-  function automatic logic [IndexWidth:0] pick_round_robin(entries_t request, index_t last);
-    logic   found;
-    index_t index;
-    found = 1'b0;
-    index = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (request[entry]) begin
-        found = 1'b1;
-        index = index_t'(entry);
-      end
+  function automatic pick_t pick_round_robin(entries_t request, index_t last);
+    entries_t above;
+    entries_t masked;
+    entries_t onehot;
+    for (int entry = 0; entry < Entries; entry++) begin
+      above[entry] = entry > int'(last);
     end
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (request[entry] && (entry > int'(last))) begin
-        index = index_t'(entry);
-      end
-    end
-    return {found, index};
+    masked = request & above;
+    onehot = (masked != '0) ? lowest_entry(masked) : lowest_entry(request);
+    return '{found: request != '0, onehot: onehot, index: entry_index(onehot)};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -130,27 +173,24 @@ module rl_binv_buf
   end
 
   // Find the lowest free entry of each pool
-  logic   shared_found;
-  index_t shared_index;
-  logic   reserve_found;
-  index_t reserve_index;
+  entries_t shared_pool;
+  entries_t shared_onehot;
+  entries_t reserve_onehot;
+  logic     shared_found;
+  index_t   shared_index;
+  logic     reserve_found;
 
   always_comb begin
-    shared_found  = 1'b0;
-    shared_index  = '0;
-    reserve_found = 1'b0;
-    reserve_index = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (is_free[entry] && (entry < Shared)) begin
-        shared_found = 1'b1;
-        shared_index = index_t'(entry);
-      end
-      if (is_free[entry] && (entry >= Shared)) begin
-        reserve_found = 1'b1;
-        reserve_index = index_t'(entry);
-      end
+    for (int entry = 0; entry < Entries; entry++) begin
+      shared_pool[entry] = entry < Shared;
     end
   end
+
+  assign shared_onehot = lowest_entry(is_free & shared_pool);
+  assign reserve_onehot = lowest_entry(is_free & ~shared_pool);
+  assign shared_found = (is_free & shared_pool) != '0;
+  assign reserve_found = (is_free & ~shared_pool) != '0;
+  assign shared_index = entry_index(shared_onehot);
 
   logic [Shared-1:0] free_shared;
 
@@ -168,18 +208,30 @@ module rl_binv_buf
 
   logic                      serve_valid_q;
   index_t                    serve_index_q;
+  entries_t                  serve_onehot_q;
   index_t                    serve_last_q;
   cores_t                    serve_vector;
+  line_addr_t                serve_addr;
   logic                      snp_valid_q;
   mesh_snp_t                 snp_q;
   logic                      send_now;
   logic                      serve_blocked;
+  cores_t                    send_onehot;
   logic      [CoreWidth-1:0] send_core;
-  logic      [ IndexWidth:0] serve_pick;
+  pick_t                     serve_pick;
+
+  // Read the served entry through its one-hot select
+  always_comb begin
+    serve_vector = '0;
+    serve_addr   = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      serve_vector = serve_vector | (serve_onehot_q[entry] ? to_send_q[entry] : '0);
+      serve_addr   = serve_addr | (serve_onehot_q[entry] ? addr_q[entry] : '0);
+    end
+  end
 
   // Serve one entry until its last snoop is out, then take the next one in turn
-  assign serve_vector = to_send_q[serve_index_q];
-  assign tracker_query_addr_o = addr_q[serve_index_q];
+  assign tracker_query_addr_o = serve_addr;
 
   // Hold the snoops of a line while a tracker of it is active, because a BACK_INV could
   // overtake that tracker's grant on another link. The entry yields to the next one meanwhile.
@@ -187,28 +239,23 @@ module rl_binv_buf
   assign send_now = serve_valid_q && !serve_blocked && (serve_vector != '0) &&
       (!snp_valid_q || snp_ready_i);
   assign serve_pick = pick_round_robin(wants_snoop, serve_last_q);
-
-  always_comb begin
-    send_core = '0;
-    for (int core = Cores - 1; core >= 0; core--) begin
-      if (serve_vector[core]) begin
-        send_core = CoreWidth'(core);
-      end
-    end
-  end
+  assign send_onehot = lowest_core(serve_vector);
+  assign send_core = core_index(send_onehot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      serve_valid_q <= 1'b0;
-      serve_index_q <= '0;
-      serve_last_q  <= index_t'(Entries - 1);
-      snp_valid_q   <= 1'b0;
+      serve_valid_q  <= 1'b0;
+      serve_index_q  <= '0;
+      serve_onehot_q <= '0;
+      serve_last_q   <= index_t'(Entries - 1);
+      snp_valid_q    <= 1'b0;
     end else begin
       if (!serve_valid_q || serve_blocked || (serve_vector == '0)) begin
-        serve_valid_q <= serve_pick[IndexWidth];
-        serve_index_q <= serve_pick[IndexWidth-1:0];
-        if (serve_pick[IndexWidth]) begin
-          serve_last_q <= serve_pick[IndexWidth-1:0];
+        serve_valid_q  <= serve_pick.found;
+        serve_index_q  <= serve_pick.index;
+        serve_onehot_q <= serve_pick.onehot;
+        if (serve_pick.found) begin
+          serve_last_q <= serve_pick.index;
         end
       end
       if (send_now) begin
@@ -223,7 +270,7 @@ module rl_binv_buf
     if (send_now) begin
       snp_q <= '{
           op: SnpBackInv,
-          addr: addr_q[serve_index_q],
+          addr: serve_addr,
           core: core_id_t'(send_core),
           home_id: {1'b1, (HomeIdWidth - 1)'(serve_index_q)}
       };
@@ -237,26 +284,41 @@ module rl_binv_buf
   // Dirty-data pass
   // ---------------------------------------------------------------------------
 
-  logic                  op_valid_q;
-  index_t                op_index_q;
-  index_t                issue_last_q;
-  logic   [IndexWidth:0] issue_pick;
-  logic                  issue_load;
+  logic       op_valid_q;
+  index_t     op_index_q;
+  entries_t   op_onehot_q;
+  index_t     issue_last_q;
+  pick_t      issue_pick;
+  logic       issue_load;
+  line_addr_t op_addr;
+  domain_id_t op_domain;
 
   assign issue_pick = pick_round_robin(wants_issue, issue_last_q);
-  assign issue_load = !op_valid_q && issue_pick[IndexWidth];
+  assign issue_load = !op_valid_q && issue_pick.found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_valid_q   <= 1'b0;
       op_index_q   <= '0;
+      op_onehot_q  <= '0;
       issue_last_q <= index_t'(Entries - 1);
     end else if (issue_load) begin
       op_valid_q   <= 1'b1;
-      op_index_q   <= issue_pick[IndexWidth-1:0];
-      issue_last_q <= issue_pick[IndexWidth-1:0];
+      op_index_q   <= issue_pick.index;
+      op_onehot_q  <= issue_pick.onehot;
+      issue_last_q <= issue_pick.index;
     end else if (op_ready_i) begin
       op_valid_q <= 1'b0;
+    end
+  end
+
+  // Read the issued entry through its one-hot select
+  always_comb begin
+    op_addr   = '0;
+    op_domain = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      op_addr   = op_addr | (op_onehot_q[entry] ? addr_q[entry] : '0);
+      op_domain = op_domain | (op_onehot_q[entry] ? domain_q[entry] : '0);
     end
   end
 
@@ -266,8 +328,8 @@ module rl_binv_buf
           kind: PopBinvData,
           id: {1'b1, (HomeIdWidth - 1)'(op_index_q)},
           req: ReqWriteback,
-          addr: addr_q[op_index_q],
-          domain: domain_q[op_index_q],
+          addr: op_addr,
+          domain: op_domain,
           core: '0,
           txn: '0,
           first: 1'b0,
@@ -294,8 +356,11 @@ module rl_binv_buf
   logic                       memory_capture_q;
   logic                       wr_valid_q;
   index_t                     memory_index_q;
+  entries_t                   memory_onehot_q;
   index_t                     memory_last_q;
-  logic        [IndexWidth:0] memory_pick;
+  pick_t                      memory_pick;
+  line_addr_t                 memory_addr;
+  domain_id_t                 memory_domain;
   beat_t                      beat0_rdata;
   beat_t                      beat1_rdata;
   logic                       din_take;
@@ -306,7 +371,7 @@ module rl_binv_buf
   assign memory_pick = pick_round_robin(wants_memory, memory_last_q);
 
   // The pipeline's read owns the port, so the memory path reads only in a free cycle
-  assign memory_read = memory_pick[IndexWidth] && !lbuf_read && !memory_capture_q && !wr_valid_q;
+  assign memory_read = memory_pick.found && !lbuf_read && !memory_capture_q && !wr_valid_q;
 
   assign din_take = din_valid_i && din_i.home_id[HomeIdBinvBit];
   assign din_index = din_i.home_id[IndexWidth-1:0];
@@ -317,7 +382,7 @@ module rl_binv_buf
   ) u_beat0 (
       .clk_i  (clk_i),
       .re_i   (lbuf_read || memory_read),
-      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick[IndexWidth-1:0]),
+      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick.index),
       .rdata_o(beat0_rdata),
       .we_i   (din_take && !din_i.beat),
       .wmask_i(1'b1),
@@ -331,7 +396,7 @@ module rl_binv_buf
   ) u_beat1 (
       .clk_i  (clk_i),
       .re_i   (lbuf_read || memory_read),
-      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick[IndexWidth-1:0]),
+      .raddr_i(lbuf_read ? lbuf_rd_id_i[IndexWidth-1:0] : memory_pick.index),
       .rdata_o(beat1_rdata),
       .we_i   (din_take && din_i.beat),
       .wmask_i(1'b1),
@@ -346,12 +411,14 @@ module rl_binv_buf
       memory_capture_q <= 1'b0;
       wr_valid_q       <= 1'b0;
       memory_index_q   <= '0;
+      memory_onehot_q  <= '0;
       memory_last_q    <= index_t'(Entries - 1);
     end else begin
       memory_capture_q <= memory_read;
       if (memory_read) begin
-        memory_index_q <= memory_pick[IndexWidth-1:0];
-        memory_last_q  <= memory_pick[IndexWidth-1:0];
+        memory_index_q  <= memory_pick.index;
+        memory_onehot_q <= memory_pick.onehot;
+        memory_last_q   <= memory_pick.index;
       end
       if (memory_capture_q) begin
         wr_valid_q <= 1'b1;
@@ -361,11 +428,21 @@ module rl_binv_buf
     end
   end
 
+  // Read the written entry through its one-hot select
+  always_comb begin
+    memory_addr   = '0;
+    memory_domain = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      memory_addr   = memory_addr | (memory_onehot_q[entry] ? addr_q[entry] : '0);
+      memory_domain = memory_domain | (memory_onehot_q[entry] ? domain_q[entry] : '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (memory_capture_q) begin
       wr_q <= '{
-          addr: addr_q[memory_index_q],
-          domain: domain_q[memory_index_q],
+          addr: memory_addr,
+          domain: memory_domain,
           poison: 1'b0,
           data: {beat1_rdata, beat0_rdata}
       };
@@ -398,8 +475,8 @@ module rl_binv_buf
     cores_t push_sharers;
     cores_t rsp_core;
 
-    assign push_here = IsShared ? (push_valid_i && (shared_index == index_t'(entry))) :
-        (mig_push_valid_i && (reserve_index == index_t'(entry)));
+    assign push_here = IsShared ? (push_valid_i && shared_onehot[entry]) :
+        (mig_push_valid_i && reserve_onehot[entry]);
     assign push_sharers = IsShared ? push_i.sharers[Cores-1:0] : mig_push_i.sharers[Cores-1:0];
     assign rsp_here = rsp_take && (rsp_index == index_t'(entry));
     assign din_here = din_take && (din_index == index_t'(entry));
@@ -408,7 +485,7 @@ module rl_binv_buf
     assign freed[entry] = ((state_q[entry] == StateSnoop) && answered[entry] && !dirty_q[entry]) ||
         (result_here && result_i.action.data_write) ||
         ((state_q[entry] == StateWriting) && wr_valid_q && wr_ready_i &&
-         (memory_index_q == index_t'(entry)));
+         memory_onehot_q[entry]);
 
     // Address and domain of the line
     always_ff @(posedge clk_i) begin
@@ -431,8 +508,8 @@ module rl_binv_buf
         dirty_q[entry]   <= 1'b0;
         beats_q[entry]   <= '0;
       end else begin
-        if (send_now && (serve_index_q == index_t'(entry))) begin
-          to_send_q[entry][send_core] <= 1'b0;
+        if (send_now && serve_onehot_q[entry]) begin
+          to_send_q[entry] <= to_send_q[entry] & ~send_onehot;
         end
         if (rsp_here) begin
           pending_q[entry] <= pending_q[entry] & ~rsp_core;
@@ -467,7 +544,7 @@ module rl_binv_buf
             end
           end
           StateIssue: begin
-            if (issue_load && (issue_pick[IndexWidth-1:0] == index_t'(entry))) begin
+            if (issue_load && issue_pick.onehot[entry]) begin
               state_q[entry]       <= StateIssued;
               commit_seen_q[entry] <= 1'b0;
             end
@@ -493,7 +570,7 @@ module rl_binv_buf
             end
           end
           StateMemory: begin
-            if (memory_read && (memory_pick[IndexWidth-1:0] == index_t'(entry))) begin
+            if (memory_read && memory_pick.onehot[entry]) begin
               state_q[entry] <= StateWriting;
             end
           end
