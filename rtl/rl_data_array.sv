@@ -357,34 +357,43 @@ module rl_data_array
     end
   end
 
-  // Pick the next oldest entry from the state after this cycle's updates
-  // A new entry has age zero and every survivor is older, so the pushes only decide the pick
-  // when no entry survives. This keeps the wide pushes and the scrub check off the age compare.
-  logic [Cfg.WqEntries-1:0] entry_survives;
-  logic [   EntryWidth-1:0] survivor_entry;
-  logic                     survivor_any;
-  age_t                     survivor_age;
-  logic [   EntryWidth-1:0] next_drain_entry;
-  logic                     next_drain_any;
+  // Keep the push order in an age matrix: bit j of row i is set while entry i is older than j.
+  // Two pushes of one cycle are ordered by index. The pick of the next oldest entry is then one
+  // level of gates after the survivors are known, where a compare of ages would be a chain.
+  logic [Cfg.WqEntries-1:0][Cfg.WqEntries-1:0] older_q;
+  logic [Cfg.WqEntries-1:0]                    pushed;
+  logic [Cfg.WqEntries-1:0]                    entry_survives;
+  logic [Cfg.WqEntries-1:0]                    survivor_oldest;
+  logic [   EntryWidth-1:0]                    survivor_entry;
+  logic                                        survivor_any;
+  logic [   EntryWidth-1:0]                    next_drain_entry;
+  logic                                        next_drain_any;
 
   for (genvar entry = 0; entry < Cfg.WqEntries; entry++) begin : g_survive
     assign entry_survives[entry] = entry_valid_q[entry]
         && !((drain && drain_entry == EntryWidth'(entry)) || (wr_valid_i && wr_match[entry])
         || (rd_valid_i && rd_take_i && rd_match[entry]));
+    assign pushed[entry] = (wr_push && push_entry == EntryWidth'(entry))
+        || (scrub_push && scrub_entry == EntryWidth'(entry));
+  end
+
+  // Take the survivor that no other survivor is older than
+  always_comb begin
+    for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
+      logic [Cfg.WqEntries-1:0] older_survivors;
+      for (int other = 0; other < Cfg.WqEntries; other++) begin
+        older_survivors[other] = entry_survives[other] && older_q[other][entry];
+      end
+      survivor_oldest[entry] = entry_survives[entry] && (older_survivors == '0);
+    end
   end
 
   always_comb begin
-    age_t age_next;
+    survivor_any   = survivor_oldest != '0;
     survivor_entry = '0;
-    survivor_any   = 1'b0;
-    survivor_age   = '0;
     for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
-      age_next = (queue_q[entry].age != age_t'(Cfg.WqAgeLimit)) ? queue_q[entry].age + 1'b1
-          : queue_q[entry].age;
-      if (entry_survives[entry] && (!survivor_any || age_next > survivor_age)) begin
-        survivor_entry = EntryWidth'(entry);
-        survivor_any   = 1'b1;
-        survivor_age   = age_next;
+      if (survivor_oldest[entry]) begin
+        survivor_entry = survivor_entry | EntryWidth'(entry);
       end
     end
   end
@@ -397,6 +406,27 @@ module rl_data_array
         next_drain_entry = push_entry;
       end else begin
         next_drain_entry = scrub_entry;
+      end
+    end
+  end
+
+  // Make each pushed entry younger than every other
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
+        for (int other = 0; other < Cfg.WqEntries; other++) begin
+          if (entry == other) begin
+            older_q[entry][other] <= 1'b0;
+          end else if (pushed[entry] && pushed[other]) begin
+            older_q[entry][other] <= entry < other;
+          end else if (pushed[other]) begin
+            older_q[entry][other] <= 1'b1;
+          end else if (pushed[entry]) begin
+            older_q[entry][other] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -462,6 +492,18 @@ module rl_data_array
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_valid_q[entry] |-> queue_q[entry].age <= queue_q[drain_entry].age)
     else $error("rl_data_array: entry %0d older than the drain pick", entry);
+  end
+
+  // The age matrix orders every pair of queued entries one way
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(survivor_oldest))
+  else $error("rl_data_array: two oldest write-queue entries");
+  for (genvar first = 0; first < Cfg.WqEntries; first++) begin : g_order_check
+    for (genvar second = first + 1; second < Cfg.WqEntries; second++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          entry_valid_q[first] && entry_valid_q[second] |->
+          older_q[first][second] != older_q[second][first])
+      else $error("rl_data_array: entries %0d and %0d have no order", first, second);
+    end
   end
 
   // One RAM access a cycle
