@@ -7,7 +7,7 @@ is a multiple of four. Address bits 1 and 0 are ignored. A write always
 replaces the whole word, so PSTRB and PPROT are not used. Reserved bits read
 as zero and are ignored on writes.
 
-Every access takes at least one wait state: PREADY rises in the second cycle
+Every access takes at least two wait states: PREADY rises in the third cycle
 of the access phase. Table accesses and snapshot reads take longer (see
 `Wait states`_). An access to an offset that holds no register, or a write
 that breaks a rule, completes with PSLVERR, changes nothing and is logged as
@@ -500,8 +500,10 @@ result.
 A read of ``CMD_RESULT`` with ``VALID`` set removes that result from the FIFO.
 A read with ``VALID`` clear returns zero and changes nothing. The checks that
 give each status, and their order, are those of the interface specification
-(section Migration and maintenance). The budget check is made when the
-command leaves the queue, so a budget that you raise before then counts.
+(section Migration and maintenance). The budget check is made in the cycle
+before the command at the head of the queue is offered to the engine or
+rejected, so a budget that you raise before then counts. A command already
+offered keeps its offer if you then lower its domain's budget.
 
 Budgets and reservations
 ------------------------

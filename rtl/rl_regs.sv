@@ -150,6 +150,7 @@ module rl_regs
   logic                                                   pready_q;
   logic                                                   pslverr_q;
   logic        [     ApbDataWidth-1:0]                    prdata_q;
+  logic                                                   capture;
   logic                                                   access;
   logic                                                   write;
   logic        [     ApbAddrWidth-1:0]                    offset;
@@ -225,10 +226,27 @@ module rl_regs
   logic        [       ErrIndexes-1:0]                    err_logged_all;
   err_event_t  [       ErrIndexes-1:0]                    err_first_all;
 
-  assign write = apb_req_i.pwrite;
   assign offset = {apb_req_i.paddr[ApbAddrWidth-1:2], 2'b00};
-  assign wdata = apb_req_i.pwdata;
-  assign access = apb_req_i.psel && apb_req_i.penable && !pready_q && (state_q == ApbIdle);
+
+  // Register the access in its first cycle and answer it from the registers in a later one, so
+  // that no rule check or register write waits on the port's late inputs. Every access gains
+  // a wait state.
+  assign capture = apb_req_i.psel && apb_req_i.penable && !pready_q && !access &&
+      (state_q == ApbIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access <= 1'b0;
+      write  <= 1'b0;
+      wdata  <= '0;
+    end else if (capture) begin
+      access <= 1'b1;
+      write  <= apb_req_i.pwrite;
+      wdata  <= apb_req_i.pwdata;
+    end else if (access && !waiting) begin
+      access <= 1'b0;
+    end
+  end
 
   // Pad the logs to every kind index, so an unused index reads zero
   assign err_count_all = (ErrIndexes * ErrCountWidth)'(err_count);

@@ -75,6 +75,10 @@ module rl_regs_cmdq
   logic                                              head_costs;
   logic                                              head_in_range;
   logic                                              head_overdrawn;
+  logic                                              charge;
+  logic                                              check_valid_q;
+  logic                                              overdrawn_q;
+  logic                                              head_ready;
   logic                                              dispatch;
   logic                                              reject;
 
@@ -105,16 +109,32 @@ module rl_regs_cmdq
 
   assign next_tag_o = tag_q;
 
-  // Reject an overdrawn MIGRATE here, send the rest to the engine
+  // Check the head against its budget in one cycle and act on the check in the next, so that
+  // the budget read is off the path to the queue pop. The check holds while the head and the
+  // budgets stay as they were. A command already offered to the engine keeps its offer.
   assign head_costs = (head.cmd.kind == CmdMigrate) || (head.cmd.kind == CmdMigrateRelease);
   assign head_in_range = int'(head.cmd.domain) < Cfg.NumDomains;
   assign head_overdrawn = head_costs && head_in_range
                        && (budget_q[head.cmd.domain[DomainWidth-1:0]] == '0);
-  assign cmd_valid_o    = !queue_empty && !in_flight_q && !result_full && init_done_i
-                       && !head_overdrawn;
+  assign charge = cmd_done_i && in_flight_q && (cmd_status_i == CmdOk) &&
+      (flight_q.cmd.kind != CmdFlushDomain) && (int'(flight_q.cmd.domain) < Cfg.NumDomains);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      overdrawn_q   <= 1'b0;
+    end else begin
+      check_valid_q <= !queue_empty && !queue_pop && (cmd_valid_o || (!budget_we_i && !charge));
+      overdrawn_q   <= cmd_valid_o ? 1'b0 : head_overdrawn;
+    end
+  end
+
+  // Reject an overdrawn MIGRATE here, send the rest to the engine
+  assign head_ready = !queue_empty && check_valid_q && !in_flight_q && !result_full && init_done_i;
+  assign cmd_valid_o = head_ready && !overdrawn_q;
   assign cmd_o = head.cmd;
   assign dispatch = cmd_valid_o && cmd_ready_i;
-  assign reject = !queue_empty && !in_flight_q && !result_full && init_done_i && head_overdrawn;
+  assign reject = head_ready && overdrawn_q;
   assign queue_pop = dispatch || reject;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,10 +198,7 @@ module rl_regs_cmdq
     if (!rst_ni) begin
       budget_q <= '0;
     end else begin
-      if (cmd_done_i && in_flight_q && (cmd_status_i == CmdOk) &&
-          (flight_q.cmd.kind != CmdFlushDomain) &&
-          (int'(flight_q.cmd.domain) < Cfg.NumDomains) &&
-          (budget_q[flight_q.cmd.domain[DomainWidth-1:0]] != '0)) begin
+      if (charge && (budget_q[flight_q.cmd.domain[DomainWidth-1:0]] != '0)) begin
         budget_q[flight_q.cmd.domain[DomainWidth-1:0]] <=
             budget_q[flight_q.cmd.domain[DomainWidth-1:0]] - 1'b1;
       end
@@ -205,6 +222,12 @@ module rl_regs_cmdq
   else $error("rl_regs_cmdq: command withdrawn before taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_done_i |-> in_flight_q)
   else $error("rl_regs_cmdq: completion without a command in flight");
+
+  // The check in use matches the head and the budgets
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check_valid_q |-> !queue_empty &&
+                   (overdrawn_q == head_overdrawn || $past(cmd_valid_o)))
+  else $error("rl_regs_cmdq: budget check out of date");
 
   // A charged budget was above zero
   assert property (@(posedge clk_i) disable iff (!rst_ni)
