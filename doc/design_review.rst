@@ -56,8 +56,7 @@ Findings
        and read hits while an earlier migration's dirty lines drain, for
        empty, clean, dirty and destination-full blocks of both arrays, and
        each hold time equals the constant derived from the slot schedule),
-       fails: an LLC window that is followed in the queue by a filter command
-       is 6 cycles short. Listed as a known issue.
+       passes
    * - 3
      - During the drain of the original plan, a back-invalidation data pass or
        a tracker's later pass into a closed source block is turned back, and

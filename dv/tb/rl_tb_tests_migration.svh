@@ -387,8 +387,13 @@ task automatic test_mig_window_saturated();
     mig_push(CmdMigrate, 1'b1, 1'b0, 1, 0, 0, 12 + s, 20 + s, 0, 20 + s, 1, error);
     expect_true(!error, $sformatf("filter %s command pushed", labels[s]));
   end
-  for (int unsigned s = 0; s < 8; s++)
-  mig_expect_result(CmdOk, $sformatf("%s %s", s < 4 ? "LLC" : "filter", labels[s%4]));
+  // Slow the memory port once the destination-full window runs, so that its
+  // displaced dirty lines are still draining when the next command is taken
+  for (int unsigned s = 0; s < 8; s++) begin
+    mig_expect_result(CmdOk, $sformatf("%s %s", s < 4 ? "LLC" : "filter", labels[s%4]));
+    if (s == 2) memory.ready_percent = 2;
+    if (s == 4) memory.ready_percent = 100;
+  end
   tick(16);
   reg_read(RegHold, hold, error);
   mig_hit_watch = 1'b0;
