@@ -85,6 +85,9 @@ module rl_home
     // Register file and migration engine
     input  logic       [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation_i,
     output logic       [Cfg.NumDomains-1:0]                      domain_busy_o,
+    output logic       [      Trackers-1:0]                      tracker_active_o,
+    output domain_id_t [      Trackers-1:0]                      tracker_domain_o,
+    output logic       [      Trackers-1:0]                      tracker_retire_o,
     output err_event_t                                           err_event_o
 );
 
@@ -167,6 +170,11 @@ module rl_home
   end
 
   assign alloc = pick_valid ? (Trackers'(1) << alloc_index) : '0;
+
+  // Show the trackers to the migration engine, which waits for a flushed domain's own
+  assign tracker_active_o = tracker_active;
+  assign tracker_domain_o = tracker_domain;
+  assign tracker_retire_o = retire_gnt;
 
   rl_home_queue #(
       .Cfg(Cfg)
