@@ -176,6 +176,9 @@ module rl_llc_top
   logic llc_blocks_closed;
   logic sf_blocks_closed;
   logic [Cfg.NumDomains-1:0] domain_busy;
+  logic [Cfg.NumTrackers-1:0] tracker_active;
+  domain_id_t [Cfg.NumTrackers-1:0] tracker_domain;
+  logic [Cfg.NumTrackers-1:0] tracker_retire;
 
   // Register file
   logic cmd_valid;
@@ -386,6 +389,9 @@ module rl_llc_top
       .wbb_freed_i      (wbb_freed),
       .reservation_i    (reservation),
       .domain_busy_o    (domain_busy),
+      .tracker_active_o (tracker_active),
+      .tracker_domain_o (tracker_domain),
+      .tracker_retire_o (tracker_retire),
       .err_event_o      (err_home)
   );
 
@@ -544,6 +550,9 @@ module rl_llc_top
       .owner_query_row_i  (owner_query_row),
       .cam_entries_i      (cam_entries),
       .domain_busy_i      (domain_busy),
+      .tracker_active_i   (tracker_active),
+      .tracker_domain_i   (tracker_domain),
+      .tracker_retire_i   (tracker_retire),
       .mig_push_valid_o   (mig_push_valid),
       .mig_push_o         (mig_push),
       .reserve_free_i     (reserve_free),

@@ -45,7 +45,11 @@ module rl_migrate
     input  owner_entry_t [  MaxColumns-1:0] owner_query_row_i,
     input  cam_entry_t   [Cfg.NumSlots-1:0] cam_entries_i,
 
-    input logic [Cfg.NumDomains-1:0] domain_busy_i,
+    // Trackers of the home engine
+    input logic       [ Cfg.NumDomains-1:0] domain_busy_i,
+    input logic       [Cfg.NumTrackers-1:0] tracker_active_i,
+    input domain_id_t [Cfg.NumTrackers-1:0] tracker_domain_i,
+    input logic       [Cfg.NumTrackers-1:0] tracker_retire_i,
 
     // Back-invalidation reserve
     output logic       mig_push_valid_o,
@@ -247,11 +251,32 @@ module rl_migrate
 
   // Sequence commands, flushes and owner writes
   logic buffers_free;
-  logic domain_busy;
   assign buffers_free = evb_empty && reserve_free_i;
   assign sweep_buffer_free = scan_sf ? reserve_free_i : evb_empty;
-  assign domain_busy  = (int'(cmd_q.domain) < Cfg.NumDomains)
-                     ? domain_busy_i[cmd_q.domain[DomainWidth-1:0]] : 1'b0;
+
+  // Find the flushed domain's trackers that are still running
+  logic [Cfg.NumTrackers-1:0] domain_trackers;
+  logic [Cfg.NumTrackers-1:0] flush_wait_q;
+
+  always_comb begin
+    for (int unsigned tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+      domain_trackers[tracker] = tracker_active_i[tracker] && !tracker_retire_i[tracker]
+                              && (tracker_domain_i[tracker] == cmd_q.domain);
+    end
+  end
+
+  // Take the snapshot when the close has settled, then drop each tracker as it retires. Requests
+  // that get a tracker later see the closed domain in every pass, so the flush never waits for
+  // them and the domain's own traffic cannot hold it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_wait_q <= '0;
+    end else if ((state_q == SeqFlushSettle) && settle_seen_q && slot) begin
+      flush_wait_q <= domain_trackers;
+    end else begin
+      flush_wait_q <= flush_wait_q & tracker_active_i & ~tracker_retire_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,7 +385,7 @@ module rl_migrate
           end
         end
         SeqFlushWait: begin
-          if (!domain_busy) begin
+          if (flush_wait_q == '0) begin
             flush_q      <= FlushSfSweep;
             scan_chunk_q <= '0;
             state_q      <= SeqScanLoad;
@@ -760,6 +785,12 @@ module rl_migrate
       Cfg
   )))
   else $error("rl_migrate: hold time %0d cycles", hold_count_q);
+
+  // A flushed domain with no tracker left has an empty snapshot
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == SeqFlushWait) && (int'(cmd_q.domain) < Cfg.NumDomains)
+                   && !domain_busy_i[cmd_q.domain[DomainWidth-1:0]] |=> (flush_wait_q == '0))
+  else $error("rl_migrate: flush still waits for a tracker of a domain that holds none");
 
   // A close never lands in the last slot of the previous hold
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot && op_close_q |-> !active_q)
