@@ -1335,18 +1335,35 @@ task automatic test_mig_columns_rule();
 endtask
 
 // FLUSH_DOMAIN while the domain's cores keep reading and writing back
-task automatic test_flush_under_traffic();
+// Bound on the flush time of a domain that owns sf_blocks filter blocks and llc_blocks LLC
+// blocks (interface specification, FLUSH_DOMAIN). The waits on work in flight at the close are
+// budgeted for the testbench's models: 2,000 cycles for the domain's trackers, 1,000 for the
+// BACK_INV answers of each filter block and for the drain after the filter sweep, 1,000 for
+// the eviction buffer before each LLC block, and 16 cycles for polling the result.
+function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned llc_blocks);
+  int unsigned fixed;
+  int unsigned waits;
+  fixed = 64 + 4 * (SfChunks + LlcChunks) + (SpecSfWindow + 19) * sf_blocks
+        + (SpecLlcWindow + 19) * llc_blocks;
+  waits = 2000 + 1000 * (sf_blocks + 1) + 1000 * llc_blocks + 16;
+  return fixed + waits;
+endfunction
+
+task automatic test_flush_under_traffic(int unsigned percent);
   logic [31:0] result;
   logic [31:0] value;
   bit error;
   int unsigned errors_before;
+  longint unsigned start;
+  int unsigned flush_cycles;
+  int unsigned bound;
 
   watchdog_limit = 400000;
   start_block(2);
   make_pool(2, 64);
   foreach (cores[core]) cores[core].keep_log = 1'b0;
   traffic_mix = MixRandom;
-  traffic_percent = 30;
+  traffic_percent = percent;
   traffic_issued = 0;
   traffic_limit = 1 << 30;
   traffic_on = 1'b1;
@@ -1357,8 +1374,17 @@ task automatic test_flush_under_traffic();
   tb_info($sformatf("flushing domain 1 after %0d requests", traffic_issued));
   push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
   expect_true(!error, "FLUSH_DOMAIN pushed");
+  start = tb_cycle;
   wait_result(result);
+  flush_cycles = tb_cycle - start;
   expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+
+  // Check the flush time against the specification's bound, with the domain's traffic running
+  // throughout. Domain 1 owns two blocks of each array.
+  bound = flush_bound(2, 2);
+  $display("MEASURE flush_cycles %0d %0d", flush_cycles, bound);
+  expect_true(flush_cycles <= bound, $sformatf(
+              "flush took %0d cycles under the domain's traffic, bound %0d", flush_cycles, bound));
   tick(200);
   traffic_on = 1'b0;
   wait_idle(20000);
@@ -1410,8 +1436,8 @@ task automatic test_flush_uncorrectable_logged();
   bd_find_sf_way(bd_sf_set(1, sf_addr), sf_addr, sf_way);
   expect_true(llc_way >= 0 && sf_way >= 0, "dirty line and filter entry found");
   if (llc_way < 0 || sf_way < 0) return;
-  bd_flip_llc_tag(bd_llc_set(1, llc_addr), llc_way, bd_mask_t'(3));
-  bd_flip_sf_entry(bd_sf_set(1, sf_addr), sf_way, bd_mask_t'(3));
+  bd_flip_llc_tag(bd_llc_set(1, llc_addr), llc_way, 128'd3);
+  bd_flip_sf_entry(bd_sf_set(1, sf_addr), sf_way, 128'd3);
   model.mark_lost(llc_addr);
   model.mark_lost(sf_addr);
 
@@ -1468,7 +1494,8 @@ task automatic run_test();
     "way_deadlock": test_way_deadlock();
     "owner_write_race": test_owner_write_race();
     "mig_columns_rule": test_mig_columns_rule();
-    "flush_under_traffic": test_flush_under_traffic();
+    "flush_under_traffic": test_flush_under_traffic(30);
+    "flush_request_storm": test_flush_under_traffic(100);
     "backdoor_access": test_backdoor_access();
     "flush_uncorrectable_logged": test_flush_uncorrectable_logged();
     default: begin
