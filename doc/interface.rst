@@ -1131,13 +1131,19 @@ FLUSH_DOMAIN. ``HOLD`` reports the hold time of the last window.
 FLUSH_DOMAIN
 ~~~~~~~~~~~~
 
-FLUSH_DOMAIN takes a time that depends on the domain's lines and traffic. It
-runs these steps:
+FLUSH_DOMAIN takes a time that depends on the domain's blocks and on the work
+that it had in flight when it was closed, but not on what the domain sends
+afterwards. It runs these steps:
 
 #. It closes the domain to allocation. From then on, the domain's reads and
    upgrades complete with ERROR. Its write-backs are pulled, written in place
    on an LLC hit, and otherwise written to memory without allocating.
-#. It waits until the domain has no active tracker.
+#. Two frames after the close slot, when the close has settled, it notes
+   every active tracker of the domain and waits until each of them has
+   retired. A tracker that the domain gets later sees the closed domain in
+   every pass, so it is answered as in step 1 and is not waited for. A noted
+   read hit whose filter update was deferred makes that update before it
+   retires.
 #. It back-invalidates all filter entries of the domain and waits for the last
    answer. Dirty data is written into the LLC if the LLC holds the line, and
    to memory otherwise.
@@ -1149,7 +1155,42 @@ runs these steps:
    bits, clears the domain's CAM entry and clears its uncorrectable marks.
 
 After it, the domain is not resident, so its requests complete with ERROR
-until you make it resident again.
+until you make it resident again. A WRITEBACK whose first pass comes after the
+CAM entry is cleared completes with ERROR and is logged as
+``ErrWbNonResident``, even when the flush's BACK_INV has already taken the
+line's data from the core's write-back buffer.
+
+The flush time, from the cycle in which the command leaves the queue to the
+cycle in which its result is posted, is at most
+
+   T = 64 + 4 x (F + L) + 547 x n\ :sub:`f` + 1,315 x n\ :sub:`l` + W
+
+.. list-table:: Terms of the flush time
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - F, L
+     - filter and LLC chunks of the build (128 and 128 large, 64 and 32 small)
+   * - n\ :sub:`f`, n\ :sub:`l`
+     - filter and LLC blocks that the domain owns
+   * - 547, 1,315
+     - for each block, its sweep window (528 or 1,296 cycles) with the
+       alignment to the migration slot, the scan steps and the free slot
+   * - W
+     - the waits on work in flight: the eviction buffer and the migration
+       reserve before the command starts (as for every command), the noted
+       trackers, the BACK_INV answers before each filter block and after the
+       last one, and the eviction buffer's writes to memory before each LLC
+       block
+
+Each wait in W ends when work that existed at the close is done, so it
+depends only on the answers of memory and of the domain's cores. Requests that
+arrive after the close can only compete with the noted trackers for shared
+resources. The issue slots, the outbound completion link, the memory read
+requests and the write-back buffer are granted round-robin among the
+trackers, so each grant that a noted tracker needs waits behind at most one
+grant of each other tracker, however many requests the domain sends.
 
 Profile counts
 --------------
