@@ -1081,10 +1081,12 @@ on memory.
 
 Each row read of a window checks the four ways of its block, and each error
 that it finds is logged with the command's domain, the set and the way, and
-with line address zero. It also sets the domain's uncorrectable mark for an
-uncorrectable entry. An LLC row read writes a correctable tag back corrected.
-A filter row read writes nothing back, and the moved copy of a correctable
-filter entry is written corrected. An uncorrectable entry is never moved:
+with line address zero. A row read that finds an uncorrectable entry also
+sets the domain's uncorrectable mark. An LLC row read writes a correctable
+tag back corrected. A filter row read writes nothing back, and the moved copy
+of a correctable filter entry is written corrected. A data error that a move
+read finds is logged in the same way, with line address zero. An
+uncorrectable entry is never moved:
 
 * In a MIGRATE without release it stays where it is in the source block.
 * In a MIGRATE with release and in the sweeps of FLUSH_DOMAIN it is
@@ -1197,7 +1199,8 @@ Profile counts
 
 Each domain has ten counters: accesses and misses over all its lookups, and
 accesses and misses for each of the four profile groups. The group is the one
-in the map entry that the lookup used. Each RD_SHARED, RD_UNIQUE, UPGRADE and
+in the LLC map entry that the lookup used. The group field of a filter map
+entry is stored and read back but counts nothing. Each RD_SHARED, RD_UNIQUE, UPGRADE and
 WRITEBACK is counted once as an access, on its first pass that is neither
 turned back nor answered with ERROR. It is counted as a miss when that pass
 misses in the LLC. Later passes of the same request are not counted, and no

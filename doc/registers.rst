@@ -378,7 +378,8 @@ reads back the data you wrote.
      - as read. Refused if the slot is out of range, or the entry is valid and
        its domain is out of range or valid in another slot.
    * - LLC map, filter map
-     - bit 9 valid, bits 8:7 profile group, bits 6:0 physical chunk
+     - bit 9 valid, bits 8:7 profile group (counted only from the LLC map),
+       bits 6:0 physical chunk
      - as read, with bits 15:10 naming the domain that you are restoring.
        Refused if the slot's CAM entry is valid, the slot or chunk is out of
        range, or the entry is valid and the domain owns no column of its
