@@ -1083,10 +1083,12 @@ on memory.
 
 Each row read of a window checks the four ways of its block, and each error
 that it finds is logged with the command's domain, the set and the way, and
-with line address zero. It also sets the domain's uncorrectable mark for an
-uncorrectable entry. An LLC row read writes a correctable tag back corrected.
-A filter row read writes nothing back, and the moved copy of a correctable
-filter entry is written corrected. An uncorrectable entry is never moved:
+with line address zero. A row read that finds an uncorrectable entry also
+sets the domain's uncorrectable mark. An LLC row read writes a correctable
+tag back corrected. A filter row read writes nothing back, and the moved copy
+of a correctable filter entry is written corrected. A data error that a move
+read finds is logged in the same way, with line address zero. An
+uncorrectable entry is never moved:
 
 * In a MIGRATE without release it stays where it is in the source block.
 * In a MIGRATE with release and in the sweeps of FLUSH_DOMAIN it is
@@ -1134,13 +1136,19 @@ time of the last window.
 FLUSH_DOMAIN
 ~~~~~~~~~~~~
 
-FLUSH_DOMAIN takes a time that depends on the domain's lines and traffic. It
-runs these steps:
+FLUSH_DOMAIN takes a time that depends on the domain's blocks and on the work
+that it had in flight when it was closed, but not on what the domain sends
+afterwards. It runs these steps:
 
 #. It closes the domain to allocation. From then on, the domain's reads and
    upgrades complete with ERROR. Its write-backs are pulled, written in place
    on an LLC hit, and otherwise written to memory without allocating.
-#. It waits until the domain has no active tracker.
+#. Two frames after the close slot, when the close has settled, it notes
+   every active tracker of the domain and waits until each of them has
+   retired. A tracker that the domain gets later sees the closed domain in
+   every pass, so it is answered as in step 1 and is not waited for. A noted
+   read hit whose filter update was deferred makes that update before it
+   retires.
 #. It back-invalidates all filter entries of the domain and waits for the last
    answer. Dirty data is written into the LLC if the LLC holds the line, and
    to memory otherwise.
@@ -1152,14 +1160,50 @@ runs these steps:
    bits, clears the domain's CAM entry and clears its uncorrectable marks.
 
 After it, the domain is not resident, so its requests complete with ERROR
-until you make it resident again.
+until you make it resident again. A WRITEBACK whose first pass comes after the
+CAM entry is cleared completes with ERROR and is logged as
+``ErrWbNonResident``, even when the flush's BACK_INV has already taken the
+line's data from the core's write-back buffer.
+
+The flush time, from the cycle in which the command leaves the queue to the
+cycle in which its result is posted, is at most
+
+   T = 64 + 4 x (F + L) + 547 x n\ :sub:`f` + 1,315 x n\ :sub:`l` + W
+
+.. list-table:: Terms of the flush time
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - F, L
+     - filter and LLC chunks of the build (128 and 128 large, 64 and 32 small)
+   * - n\ :sub:`f`, n\ :sub:`l`
+     - filter and LLC blocks that the domain owns
+   * - 547, 1,315
+     - for each block, its sweep window (528 or 1,296 cycles) with the
+       alignment to the migration slot, the scan steps and the free slot
+   * - W
+     - the waits on work in flight: the eviction buffer and the migration
+       reserve before the command starts (as for every command), the noted
+       trackers, the BACK_INV answers before each filter block and after the
+       last one, and the eviction buffer's writes to memory before each LLC
+       block
+
+Each wait in W ends when work that existed at the close is done, so it
+depends only on the answers of memory and of the domain's cores. Requests that
+arrive after the close can only compete with the noted trackers for shared
+resources. The issue slots, the outbound completion link, the memory read
+requests and the write-back buffer are granted round-robin among the
+trackers, so each grant that a noted tracker needs waits behind at most one
+grant of each other tracker, however many requests the domain sends.
 
 Profile counts
 --------------
 
 Each domain has ten counters: accesses and misses over all its lookups, and
 accesses and misses for each of the four profile groups. The group is the one
-in the map entry that the lookup used. Each RD_SHARED, RD_UNIQUE, UPGRADE and
+in the LLC map entry that the lookup used. The group field of a filter map
+entry is stored and read back but counts nothing. Each RD_SHARED, RD_UNIQUE, UPGRADE and
 WRITEBACK is counted once as an access, on its first pass that is neither
 turned back nor answered with ERROR. It is counted as a miss when that pass
 misses in the LLC. Later passes of the same request are not counted, and no
