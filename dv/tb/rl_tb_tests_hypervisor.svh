@@ -1,8 +1,1512 @@
 // Hypervisor driver, profiling and register tests
 
+// Read one error kind's count
+task automatic err_count(err_kind_e kind, output int unsigned count);
+  logic [31:0] value;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  count = reg_field(value, RL_LLC_ERR_COUNT_COUNT_MASK, RL_LLC_ERR_COUNT_COUNT_SHIFT);
+endtask
+
+// Clear the count and the log of one error kind
+task automatic err_clear(err_kind_e kind);
+  bit error;
+  reg_write(reg_err(kind, 0), 32'h0, error);
+  expect_true(!error, $sformatf("ERR_COUNT[%0d] cleared", kind));
+endtask
+
+// Check the first logged ErrRegister event of a command rejected by a check
+task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
+                             int unsigned count);
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  int unsigned logged;
+  bit error;
+
+  err_count(ErrRegister, logged);
+  expect_true(logged == count, $sformatf("ErrRegister count %0d, expected %0d", logged, count));
+  reg_read(reg_err(ErrRegister, 1), info, error);
+  reg_read(reg_err(ErrRegister, 2), low, error);
+  reg_read(reg_err(ErrRegister, 3), high, error);
+  expect_true(reg_field(info, RL_LLC_ERR_INFO_VALID_MASK, RL_LLC_ERR_INFO_VALID_SHIFT) == 1,
+              "ErrRegister log valid");
+  expect_true(reg_field(info, RL_LLC_ERR_INFO_DOMAIN_MASK, RL_LLC_ERR_INFO_DOMAIN_SHIFT) == domain,
+              $sformatf("rejected command logged with domain %0d (INFO 0x%0h)", domain, info));
+  expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
+                  src_chunk * TbCfg.BlockSets,
+              $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
+                        info));
+  expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
+                  src_column * TbCfg.ColumnWays,
+              $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
+                        info));
+  expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
+              "rejected command logged at offset 0x%0h", {high[9:0], low}));
+endtask
+
+// Own one LLC column and one filter column of a chunk each, map logical chunks
+// 0..count-1 with a profile group each and make the domain resident
+task automatic setup_grouped(int unsigned domain, int unsigned slot, int unsigned llc_chunk,
+                             int unsigned sf_chunk, int unsigned column, int unsigned count);
+  table_write_ok(TblLlcOwner, 0, llc_chunk, column, owner_value(1'b0, domain), "LLC owner");
+  table_write_ok(TblSfOwner, 0, sf_chunk, column, owner_value(1'b0, domain), "filter owner");
+  for (int unsigned lchunk = 0; lchunk < count; lchunk++) begin
+    table_write_ok(TblLlcMap, slot, lchunk, 0, map_value(llc_chunk, lchunk % 4, 1'b1, domain),
+                   "LLC map entry");
+    table_write_ok(TblSfMap, slot, lchunk, 0, map_value(sf_chunk, lchunk % 4, 1'b1, domain),
+                   "filter map entry");
+  end
+  table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, domain), "CAM entry");
+  tb_info($sformatf(
+          "partition: domain %0d in slot %0d, LLC block %0d.%0d, filter block %0d.%0d, %0d logical chunks",
+          domain,
+          slot,
+          llc_chunk,
+          column,
+          sf_chunk,
+          column,
+          count
+          ));
+endtask
+
+// Check that an LLC map entry and an owner hold what the test expects
+task automatic expect_map(tbl_sel_e sel, int unsigned slot, int unsigned lchunk,
+                          logic [31:0] expected, string what);
+  logic [31:0] value;
+  table_read(sel, slot, lchunk, 0, value);
+  expect_true(value[9:0] == expected[9:0], $sformatf(
+              "%s: map entry 0x%0h, expected 0x%0h", what, value[9:0], expected[9:0]));
+endtask
+
+task automatic expect_owner(tbl_sel_e sel, int unsigned chunk, int unsigned column,
+                            logic [31:0] expected, string what);
+  logic [31:0] value;
+  table_read(sel, 0, chunk, column, value);
+  expect_true(value[6:0] == expected[6:0], $sformatf(
+              "%s: owner 0x%0h, expected 0x%0h", what, value[6:0], expected[6:0]));
+endtask
+
+// Push a command with every field and wait for its result
+task automatic run_command(cmd_kind_e kind, bit sf, int unsigned domain, int unsigned lchunk,
+                           int unsigned src_chunk, int unsigned src_column,
+                           int unsigned dst_chunk, int unsigned dst_column, int unsigned group,
+                           bit free_src, int unsigned new_owner, output cmd_status_e status);
+  logic [31:0] result;
+  bit error;
+  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), error);
+  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), error);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(kind, sf, free_src, domain, new_owner, group), error);
+  expect_true(!error, "command pushed");
+  wait_result(result);
+  status = cmd_status_e'(reg_field(
+      result, RL_LLC_CMD_RESULT_STATUS_MASK, RL_LLC_CMD_RESULT_STATUS_SHIFT
+  ));
+  tb_info($sformatf(
+          "command kind %0d of domain %0d, %0d.%0d to %0d.%0d: status %0d",
+          kind,
+          domain,
+          src_chunk,
+          src_column,
+          dst_chunk,
+          dst_column,
+          status
+          ));
+  expect_true(reg_field(result, RL_LLC_CMD_RESULT_DOMAIN_MASK, RL_LLC_CMD_RESULT_DOMAIN_SHIFT) ==
+                  domain, "command result names its domain");
+  expect_true(reg_field(result, RL_LLC_CMD_RESULT_KIND_MASK, RL_LLC_CMD_RESULT_KIND_SHIFT) == kind,
+              "command result names its kind");
+endtask
+
+task automatic read_budget(int unsigned domain, output int unsigned units);
+  logic [31:0] value;
+  bit error;
+  reg_read(reg_budget(domain), value, error);
+  expect_true(!error, $sformatf("BUDGET[%0d] read", domain));
+  units = reg_field(value, RL_LLC_BUDGET_UNITS_MASK, RL_LLC_BUDGET_UNITS_SHIFT);
+endtask
+
+task automatic write_budget(int unsigned domain, int unsigned units);
+  bit error;
+  reg_write(reg_budget(domain), units, error);
+  expect_true(!error, $sformatf("BUDGET[%0d] written", domain));
+endtask
+
+// Each MIGRATE takes one budget unit; one that would overdraw is rejected and logged
+task automatic test_budget_reject();
+  longint unsigned ready;
+  core_done_t done;
+  cmd_status_e status;
+  logic [31:0] value;
+  logic [31:0] hold;
+  line_addr_t lines[$];
+  bit error;
+  int unsigned units;
+  int unsigned windows;
+  int unsigned hits;
+  int unsigned queued;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns columns 0 and 1 of LLC chunk 0; domain 2 a block of chunk 4
+  setup_grouped(1, 0, 0, 0, 0, 2);
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "second LLC column");
+  setup_grouped(2, 1, 4, 4, 0, 2);
+  table_write_ok(TblLlcOwner, 0, 4, 1, owner_value(1'b0, 2), "second LLC column");
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  // Dirty and clean lines of domain 1 in column 0
+  for (int unsigned offset = 0; offset < 4; offset++) begin
+    lines.push_back(tb_addr(1, 0, offset, 1));
+    do_request(0, ReqRdUnique, lines[$], done);
+    do_request(0, ReqWriteback, lines[$], done);
+    lines.push_back(tb_addr(1, 0, offset, 2));
+    do_request(0, ReqRdShared, lines[$], done);
+    void'(cores[0].drop(lines[$]));
+  end
+
+  // Zero after reset: the first MIGRATE is rejected, budget before owner check
+  read_budget(1, units);
+  expect_true(units == 0, $sformatf("BUDGET[1] reads %0d after reset", units));
+  reg_read(RegHold, hold, error);
+  windows = mesh.llc_windows.size();
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, 1, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 2, 0, 1, 1, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf(
+              "MIGRATE with budget 0 from an unowned block: status %0d (budget is checked first)",
+              status));
+  check_cmd_log(1, 0, 0, 2);
+  tick(16);
+  expect_true(mesh.llc_windows.size() == windows, "rejected commands opened no window");
+  reg_read(RegHold, value, error);
+  expect_true(value == hold, "HOLD unchanged by rejected commands");
+  expect_map(TblLlcMap, 0, 0, map_value(0, 0, 1'b1, 0), "map unchanged after budget rejection");
+
+  // Each committed MIGRATE takes exactly one unit, whatever it moves
+  write_budget(1, 2);
+  read_budget(1, units);
+  expect_true(units == 2, $sformatf("BUDGET[1] reads back %0d", units));
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, 1, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("MIGRATE with budget 2: status %0d", status));
+  read_budget(1, units);
+  expect_true(units == 1, $sformatf("budget after one MIGRATE of 8 lines: %0d", units));
+  expect_map(TblLlcMap, 0, 0, map_value(0, 1, 1'b1, 0), "MIGRATE wrote the new group");
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 2, 0, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
+                                               status));
+  read_budget(1, units);
+  expect_true(units == 1, $sformatf("budget after a rejected MIGRATE: %0d", units));
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, 2, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("MIGRATE with budget 1: status %0d", status));
+  read_budget(1, units);
+  expect_true(units == 0, $sformatf("budget after the second MIGRATE: %0d", units));
+
+  // The overdrawing MIGRATE changes nothing and is logged
+  err_clear(ErrRegister);
+  reg_write(RegIrqStatus, '1, error);
+  reg_write(RegIrqEnable, RL_LLC_IRQ_ERROR_MASK, error);
+  tick(2);
+  expect_true(!irq_o, "interrupt low before the rejection");
+  reg_read(RegHold, hold, error);
+  windows = mesh.llc_windows.size();
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, 3, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE that would overdraw: status %0d", status));
+  check_cmd_log(1, 0, 0, 1);
+  reg_read(RegIrqStatus, value, error);
+  expect_true(reg_field(value, RL_LLC_IRQ_ERROR_MASK, RL_LLC_IRQ_ERROR_SHIFT) == 1 &&
+                  reg_field(value, RL_LLC_IRQ_CMD_DONE_MASK, RL_LLC_IRQ_CMD_DONE_SHIFT) == 1,
+              $sformatf("IRQ_STATUS 0x%0h has ERROR and CMD_DONE", value));
+  expect_true(irq_o, "error interrupt raised");
+  reg_write(RegIrqStatus, '1, error);
+  tick(2);
+  expect_true(!irq_o, "interrupt cleared");
+  reg_write(RegIrqEnable, 32'h0, error);
+  tick(16);
+  expect_true(mesh.llc_windows.size() == windows, "rejected MIGRATE opened no window");
+  reg_read(RegHold, value, error);
+  expect_true(value == hold, "HOLD unchanged");
+  read_budget(1, units);
+  expect_true(units == 0, $sformatf("budget stays at %0d", units));
+  expect_map(TblLlcMap, 0, 0, map_value(0, 2, 1'b1, 0), "map unchanged by the rejected MIGRATE");
+  expect_owner(TblLlcOwner, 0, 0, owner_value(1'b0, 1), "source owner unchanged");
+  expect_owner(TblLlcOwner, 0, 1, owner_value(1'b0, 1), "destination owner unchanged");
+
+  // The lines are where the committed commands left them
+  hits = mesh.hits;
+  foreach (lines[index]) begin
+    do_request(0, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("line %0d read back", index));
+    void'(cores[0].drop(lines[index]));
+  end
+  tb_info($sformatf("%0d of %0d lines hit after two migrations", mesh.hits - hits, lines.size()));
+
+  // A budget raised while the command waits in the queue counts
+  write_budget(2, 1);
+  reg_write(RegCmdSrc, cmd_block_value(4, 0, 0), error);
+  reg_write(RegCmdDst, cmd_block_value(4, 1, 0), error);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 2, 0, 0), error);
+  reg_write(RegCmdSrc, cmd_block_value(0, 0, 0), error);
+  reg_write(RegCmdDst, cmd_block_value(0, 1, 0), error);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 1, 0, 0), error);
+  reg_read(RegCmdStatus, value, error);
+  queued = reg_field(value, RL_LLC_CMD_STATUS_QUEUED_MASK, RL_LLC_CMD_STATUS_QUEUED_SHIFT);
+  write_budget(1, 1);
+  tb_info($sformatf("budget raised with %0d command queued behind a running one", queued));
+  expect_true(queued == 1, $sformatf("domain 1's MIGRATE still queued (%0d)", queued));
+  wait_result(value);
+  expect_true(value[2:0] == CmdOk, $sformatf("domain 2's MIGRATE: status %0d", value[2:0]));
+  wait_result(value);
+  expect_true(value[2:0] == CmdOk, $sformatf("MIGRATE with the raised budget: status %0d",
+                                             value[2:0]));
+  read_budget(1, units);
+  expect_true(units == 0, $sformatf("budget of domain 1 back to %0d", units));
+  read_budget(2, units);
+  expect_true(units == 0, $sformatf("budget of domain 2 down to %0d", units));
+
+  // FLUSH_DOMAIN costs nothing and needs no budget
+  run_command(CmdFlushDomain, 1'b0, 2, 0, 0, 0, 0, 0, 0, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("FLUSH_DOMAIN with budget 0: status %0d", status));
+  read_budget(2, units);
+  expect_true(units == 0, "FLUSH_DOMAIN took no budget");
+
+  // Field width and the domain range
+  write_budget(1, 32'hffff_ffff);
+  read_budget(1, units);
+  expect_true(units == 16'hffff, $sformatf("BUDGET keeps 16 bits (0x%0h)", units));
+  reg_read(reg_budget(NumDomains - 1), value, error);
+  expect_true(!error, "BUDGET of the last domain exists");
+  reg_read(reg_budget(NumDomains), value, error);
+  expect_true(error, "BUDGET past the build's domains refused");
+  write_budget(1, 0);
+
+  wait_idle(5000);
+  final_check(1);
+  wait_idle(5000);
+endtask
+
+// Try an owner write and check whether it was taken
+task automatic owner_write(tbl_sel_e sel, int unsigned chunk, int unsigned column, bit free,
+                           int unsigned domain, bit expect_refused, string what);
+  logic [31:0] previous;
+  bit error;
+  table_read(sel, 0, chunk, column, previous);
+  table_write(sel, 0, chunk, column, owner_value(free, domain), error);
+  expect_true(error == expect_refused, $sformatf(
+              "%s: owner write %s", what, error ? "refused" : "taken"));
+  expect_owner(sel, chunk, column, expect_refused ? previous : owner_value(free, domain), what);
+endtask
+
+// Owner writes need an empty block; refusals raise PSLVERR and are logged
+task automatic test_owner_write_rules();
+  longint unsigned ready;
+  core_done_t done;
+  cmd_status_e status;
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  line_addr_t lines[$];
+  bit error;
+  int unsigned refusals;
+  int unsigned logged;
+  int unsigned waits;
+  int unsigned ticket;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  refusals = 0;
+
+  // Empty blocks change hands freely
+  owner_write(TblLlcOwner, 2, 1, 1'b0, 1, 1'b0, "free LLC block to domain 1");
+  owner_write(TblLlcOwner, 2, 1, 1'b0, 2, 1'b0, "empty LLC block from domain 1 to 2");
+  owner_write(TblLlcOwner, 2, 1, 1'b1, 0, 1'b0, "empty LLC block freed");
+  owner_write(TblSfOwner, 3, 2, 1'b0, 3, 1'b0, "free filter block to domain 3");
+  owner_write(TblSfOwner, 3, 2, 1'b1, 0, 1'b0, "empty filter block freed");
+
+  // A block that holds a line keeps its owner
+  setup_grouped(1, 0, 0, 0, 0, 1);
+  owner_write(TblLlcOwner, 0, 1, 1'b0, 1, 1'b0, "second LLC column of chunk 0 to domain 1");
+  for (int unsigned offset = 0; offset < 4; offset++) begin
+    lines.push_back(tb_addr(1, 0, offset, 1));
+    do_request(0, ReqRdUnique, lines[$], done);
+    do_request(0, ReqWriteback, lines[$], done);
+  end
+  err_clear(ErrRegister);
+  owner_write(TblLlcOwner, 0, 0, 1'b1, 0, 1'b1, "occupied LLC block freed");
+  refusals++;
+  owner_write(TblLlcOwner, 0, 0, 1'b0, 2, 1'b1, "occupied LLC block to domain 2");
+  refusals++;
+  owner_write(TblSfOwner, 0, 0, 1'b0, 2, 1'b1, "filter block with entries to domain 2");
+  refusals++;
+
+  // Moving the lines away leaves the block occupied
+  write_budget(1, 4);
+  run_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("MIGRATE column 0 to 1: status %0d", status));
+  owner_write(TblLlcOwner, 0, 0, 1'b1, 0, 1'b1, "emptied block that once held lines");
+  refusals++;
+
+  // A release clears the source block's occupancy
+  run_command(CmdMigrateRelease, 1'b0, 1, 0, 0, 1, 0, 0, 0, 1'b1, 0, status);
+  expect_true(status == CmdOk, $sformatf("MIGRATE column 1 back with release: status %0d", status
+              ));
+  expect_owner(TblLlcOwner, 0, 1, owner_value(1'b1, 0), "released column is free");
+  owner_write(TblLlcOwner, 0, 1, 1'b0, 2, 1'b0, "released column to domain 2");
+  owner_write(TblLlcOwner, 0, 1, 1'b1, 0, 1'b0, "released column freed again");
+
+  // Every refusal was logged at TBL_DATA
+  err_count(ErrRegister, logged);
+  expect_true(logged == refusals, $sformatf("%0d ErrRegister events for %0d refusals", logged,
+                                            refusals));
+  reg_read(reg_err(ErrRegister, 2), low, error);
+  reg_read(reg_err(ErrRegister, 3), high, error);
+  expect_true({high[9:0], low} == 42'(RL_LLC_TBL_DATA_OFFSET), $sformatf(
+              "refused owner write logged at offset 0x%0h", {high[9:0], low}));
+
+  // An owner write waits while a command runs
+  owner_write(TblLlcOwner, 0, 1, 1'b0, 1, 1'b0, "column 1 back to domain 1");
+  reg_write(RegCmdSrc, cmd_block_value(0, 0, 0), error);
+  reg_write(RegCmdDst, cmd_block_value(0, 1, 0), error);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 1, 0, 0), error);
+  reg_write(RegTblIndex, tbl_index_value(TblLlcOwner, 0, 5, 3), error);
+  reg_write(RegTblData, owner_value(1'b0, 4), error);
+  waits = apb_last_waits;
+  expect_true(!error, "owner write during a command taken");
+  reg_read(RegCmdStatus, value, error);
+  tb_info($sformatf("owner write during a MIGRATE waited %0d cycles", waits));
+  expect_true(reg_field(value, RL_LLC_CMD_STATUS_RESULTS_MASK, RL_LLC_CMD_STATUS_RESULTS_SHIFT) ==
+                  1, $sformatf("the MIGRATE had its result before the owner write ended (0x%0h)",
+                               value));
+  expect_true(waits >= SpecLlcWindow, $sformatf(
+              "owner write waited %0d cycles, at least a window of %0d", waits, SpecLlcWindow));
+  wait_result(value);
+  expect_true(value[2:0] == CmdOk, $sformatf("MIGRATE status %0d", value[2:0]));
+
+  // A map read of the migrating domain waits for the commit and sees the new entry
+  reg_write(RegCmdSrc, cmd_block_value(0, 1, 0), error);
+  reg_write(RegCmdDst, cmd_block_value(0, 0, 0), error);
+  reg_write(RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 1, 0, 3), error);
+  while (mesh.llc_closed_prev == 1'b0) tick(1);
+  reg_write(RegTblIndex, tbl_index_value(TblLlcMap, 0, 0, 0), error);
+  waits = apb_last_waits;
+  reg_read(RegTblData, value, error);
+  tb_info($sformatf("map read during the window waited %0d cycles", waits));
+  expect_true(value[9:0] == map_value(0, 3, 1'b1, 0), $sformatf(
+              "map read during the window returns the committed entry (0x%0h)", value));
+  wait_result(value);
+  expect_true(value[2:0] == CmdOk, $sformatf("MIGRATE status %0d", value[2:0]));
+  tb_info($sformatf("longest APB wait so far %0d cycles", apb.max_wait));
+
+  // FLUSH_DOMAIN frees the blocks and clears their occupancy
+  empty_caches();
+  run_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, 0, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("FLUSH_DOMAIN: status %0d", status));
+  expect_owner(TblLlcOwner, 0, 0, owner_value(1'b1, 0), "flushed LLC block free");
+  expect_owner(TblSfOwner, 0, 0, owner_value(1'b1, 0), "flushed filter block free");
+  owner_write(TblLlcOwner, 0, 0, 1'b0, 2, 1'b0, "flushed LLC block to domain 2");
+  owner_write(TblSfOwner, 0, 0, 1'b0, 2, 1'b0, "flushed filter block to domain 2");
+
+  // The flushed lines reach memory with their latest data
+  wait_idle(5000);
+  foreach (lines[index]) begin
+    expect_true(memory.mem.exists(lines[index]) && memory.mem[lines[index]] ==
+                    line_value(lines[index], model.latest_of(lines[index])), $sformatf(
+                "flushed line %s in memory with version %0d",
+                addr_str(
+                    lines[index]
+                ),
+                model.latest_of(
+                    lines[index]
+                )
+                ));
+  end
+endtask
+
+// Save a domain's maps, give its slot to another domain and restore it elsewhere
+task automatic save_map(int unsigned slot, output logic [31:0] llc_map[],
+                        output logic [31:0] sf_map[]);
+  llc_map = new[LlcChunks];
+  sf_map  = new[SfChunks];
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++)
+  table_read(TblLlcMap, slot, lchunk, 0, llc_map[lchunk]);
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++)
+  table_read(TblSfMap, slot, lchunk, 0, sf_map[lchunk]);
+endtask
+
+// Write a whole map, invalid entries included, then the CAM entry last
+task automatic restore_map(int unsigned domain, int unsigned slot, logic [31:0] llc_map[],
+                           logic [31:0] sf_map[]);
+  for (int unsigned lchunk = 0; lchunk < LlcChunks; lchunk++) begin
+    table_write_ok(TblLlcMap, slot, lchunk, 0, (llc_map[lchunk] & 32'h3ff) | map_value(
+                   0, 0, 1'b0, domain), "LLC map restore");
+  end
+  for (int unsigned lchunk = 0; lchunk < SfChunks; lchunk++) begin
+    table_write_ok(TblSfMap, slot, lchunk, 0, (sf_map[lchunk] & 32'h3ff) | map_value(
+                   0, 0, 1'b0, domain), "filter map restore");
+  end
+  table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, domain), "CAM entry last");
+  tb_info($sformatf("restored domain %0d into slot %0d", domain, slot));
+endtask
+
+task automatic test_map_save_restore();
+  longint unsigned ready;
+  core_done_t done;
+  cmd_status_e status;
+  logic [31:0] llc_saved[];
+  logic [31:0] sf_saved[];
+  logic [31:0] other_llc[];
+  logic [31:0] other_sf[];
+  logic [31:0] value;
+  line_addr_t lines[$];
+  bit error;
+  int unsigned reads;
+  int unsigned hits;
+  int unsigned valid;
+  int unsigned refusals;
+  int unsigned logged;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 in slot 0 on LLC chunks 0 and 1, domain 2 in slot 1 on chunk 2
+  table_write_ok(TblLlcOwner, 0, 1, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcMap, 0, 1, 0, map_value(1, 2, 1'b1, 1), "LLC map entry");
+  table_write_ok(TblLlcMap, 0, 2, 0, map_value(1, 3, 1'b1, 1), "LLC map entry");
+  setup_grouped(1, 0, 0, 0, 0, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "CAM entry off for the filter entries");
+  table_write_ok(TblSfMap, 0, 1, 0, map_value(0, 1, 1'b1, 1), "filter map entry");
+  table_write_ok(TblSfMap, 0, 2, 0, map_value(0, 2, 1'b1, 1), "filter map entry");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM entry");
+  setup_grouped(2, 1, 2, 2, 0, 2);
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  // Dirty and clean lines of domain 1 in the LLC, private caches emptied
+  for (int unsigned lchunk = 0; lchunk < 3; lchunk++) begin
+    for (int unsigned offset = 0; offset < 3; offset++) begin
+      lines.push_back(tb_addr(1, lchunk, offset, 1));
+      do_request(0, ReqRdUnique, lines[$], done);
+      do_request(0, ReqWriteback, lines[$], done);
+      lines.push_back(tb_addr(1, lchunk, offset, 2));
+      do_request(0, ReqRdShared, lines[$], done);
+      void'(cores[0].drop(lines[$]));
+    end
+  end
+  do_request(1, ReqRdUnique, tb_addr(2, 0, 1, 1), done);
+  do_request(1, ReqWriteback, tb_addr(2, 0, 1, 1), done);
+
+  // Save domain 1's maps as software does on a context switch
+  save_map(0, llc_saved, sf_saved);
+  valid = 0;
+  foreach (llc_saved[lchunk]) if (llc_saved[lchunk][9]) valid++;
+  expect_true(valid == 3, $sformatf("saved LLC map holds %0d valid entries", valid));
+  expect_true(llc_saved[1][9:0] == map_value(1, 2, 1'b1, 0), $sformatf(
+              "saved LLC entry 1 reads 0x%0h", llc_saved[1]));
+  expect_true(sf_saved[2][9:0] == map_value(0, 2, 1'b1, 0), $sformatf(
+              "saved filter entry 2 reads 0x%0h", sf_saved[2]));
+
+  // Map writes are refused while the slot is resident
+  err_clear(ErrRegister);
+  refusals = 0;
+  table_write(TblLlcMap, 0, 5, 0, map_value(0, 0, 1'b1, 1), error);
+  expect_true(error, "map write to a resident slot refused");
+  refusals++;
+  table_write(TblSfMap, 1, 0, 0, map_value(3, 0, 1'b1, 2), error);
+  expect_true(error, "filter map write to a resident slot refused");
+  refusals++;
+  expect_map(TblLlcMap, 0, 5, map_value(0, 0, 1'b0, 0), "refused write left the entry invalid");
+  expect_map(TblSfMap, 1, 0, map_value(2, 0, 1'b1, 0), "refused write left the entry unchanged");
+
+  // Release slot 0; domain 1 is then refused
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "CAM entry released");
+  do_request(0, ReqRdShared, lines[0], done);
+  expect_true(done.error, "read of a domain without a slot answered with ERROR");
+
+  // Domain 3 takes slot 0 with a fresh map
+  table_write_ok(TblLlcOwner, 0, 3, 0, owner_value(1'b0, 3), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 3, 0, owner_value(1'b0, 3), "filter owner");
+  other_llc = new[LlcChunks];
+  other_sf  = new[SfChunks];
+  foreach (other_llc[lchunk]) other_llc[lchunk] = '0;
+  foreach (other_sf[lchunk]) other_sf[lchunk] = '0;
+  other_llc[0] = map_value(3, 1, 1'b1, 0);
+  other_sf[0]  = map_value(3, 1, 1'b1, 0);
+  restore_map(3, 0, other_llc, other_sf);
+  cores[2].domain = domain_id_t'(3);
+  do_request(2, ReqRdUnique, tb_addr(3, 0, 4, 1), done);
+  expect_true(!done.error, "domain 3 reads in slot 0");
+  do_request(2, ReqWriteback, tb_addr(3, 0, 4, 1), done);
+  do_request(2, ReqRdShared, tb_addr(3, 1, 4, 1), done);
+  expect_true(done.error, "domain 3 does not see domain 1's old entry 1");
+
+  // Entries naming chunks that the restored domain owns no column of are refused
+  table_write(TblLlcMap, 4, 0, 0, map_value(2, 0, 1'b1, 1), error);
+  expect_true(error, "restore of an entry into domain 2's chunk refused");
+  refusals++;
+  table_write(TblCam, 4, 0, 0, cam_value(1'b1, 2), error);
+  expect_true(error, "CAM entry of a domain resident in another slot refused");
+  refusals++;
+
+  // Move a logical chunk of domain 1 while it is not resident
+  table_write_ok(TblLlcOwner, 0, 5, 0, owner_value(1'b0, 1), "LLC owner");
+  write_budget(1, 2);
+  run_command(CmdMigrate, 1'b1, 1, 1, 0, 0, 1, 0, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrSlot, $sformatf("filter MIGRATE of a non-resident domain: %0d",
+                                              status));
+  refusals++;
+  run_command(CmdMigrate, 1'b0, 1, 1, 1, 0, 5, 0, 3, 1'b0, 0, status);
+  expect_true(status == CmdOk, $sformatf("LLC MIGRATE of a non-resident domain: status %0d",
+                                         status));
+  llc_saved[1] = map_value(5, 3, 1'b1, 0);
+  expect_map(TblLlcMap, 0, 1, map_value(0, 0, 1'b0, 0),
+             "the MIGRATE wrote no entry into domain 3's slot");
+  err_count(ErrRegister, logged);
+  expect_true(logged == refusals, $sformatf("%0d ErrRegister events for %0d refusals", logged,
+                                            refusals));
+
+  // Switch domain 3 out and restore domain 1 into another slot
+  save_map(0, other_llc, other_sf);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 3), "CAM entry of domain 3 released");
+  restore_map(1, 4, llc_saved, sf_saved);
+  for (int unsigned lchunk = 0; lchunk < 3; lchunk++)
+  expect_map(TblLlcMap, 4, lchunk, llc_saved[lchunk], "restored LLC entry");
+
+  // Every line of domain 1 is still in the LLC
+  reads = memory.reads;
+  hits  = mesh.hits;
+  foreach (lines[index]) begin
+    do_request(0, ReqRdShared, lines[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("line %s read after the restore",
+                                                         addr_str(lines[index])));
+    void'(cores[0].drop(lines[index]));
+  end
+  tb_info($sformatf(
+          "after the restore %0d of %0d reads hit and %0d read memory",
+          mesh.hits - hits,
+          lines.size(),
+          memory.reads - reads
+          ));
+  expect_true(memory.reads == reads, "no line of the restored domain was read from memory");
+  expect_true(mesh.hits - hits == lines.size(), "every read of the restored domain hit");
+
+  // Domain 3 comes back into slot 0 and finds its line
+  restore_map(3, 0, other_llc, other_sf);
+  do_request(2, ReqRdShared, tb_addr(3, 0, 4, 1), done);
+  expect_true(!done.error && done.with_data, "domain 3 reads its line after its restore");
+  void'(cores[2].drop(tb_addr(3, 0, 4, 1)));
+  wait_idle(5000);
+  final_check(2);
+  wait_idle(5000);
+endtask
+
+// Counts that the test keeps of its own requests, by domain
+snap_t prof_expected[int unsigned];
+bit prof_placed[line_addr_t];
+
+function automatic void prof_note(int unsigned domain, int unsigned group, bit miss);
+  snap_t counts;
+  if (!prof_expected.exists(domain)) begin
+    foreach (counts[index]) counts[index] = 0;
+    prof_expected[domain] = counts;
+  end
+  prof_expected[domain][RL_LLC_SNAP_ALL_ACCESSES]++;
+  prof_expected[domain][RL_LLC_SNAP_GROUP_ACCESSES(group)]++;
+  if (miss) begin
+    prof_expected[domain][RL_LLC_SNAP_ALL_MISSES]++;
+    prof_expected[domain][RL_LLC_SNAP_GROUP_MISSES(group)]++;
+  end
+endfunction
+
+// Send one request and count it: a line that the LLC has never held misses
+task automatic prof_request(int unsigned core, req_op_e op, line_addr_t addr, bit keep = 1'b0);
+  core_done_t done;
+  int unsigned domain;
+  bit miss;
+  domain = int'(addr[36+:6]);
+  miss = !prof_placed.exists(addr);
+  do_request(core, op, addr, done);
+  expect_true(!done.error, $sformatf("%s %s completes", req_str(op), addr_str(addr)));
+  prof_placed[addr] = 1'b1;
+  prof_note(domain, int'(addr[OffsetBits+:LlcChunkBits]) % 4, miss);
+  if (!keep && op != ReqRdUnique && op != ReqUpgrade && cores[core].state_of(addr) != MesiM)
+    void'(cores[core].drop(addr));
+endtask
+
+task automatic prof_compare(int unsigned domain, string what);
+  snap_t counts;
+  snap_t expected;
+  read_snapshot(domain, counts);
+  foreach (expected[index]) expected[index] = 0;
+  if (prof_expected.exists(domain)) expected = prof_expected[domain];
+  tb_info($sformatf(
+          "%s domain %0d: accesses %0d misses %0d, groups %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+          what,
+          domain,
+          counts[0],
+          counts[1],
+          counts[2],
+          counts[3],
+          counts[4],
+          counts[5],
+          counts[6],
+          counts[7],
+          counts[8],
+          counts[9]
+          ));
+  foreach (counts[index])
+  expect_true(counts[index] == expected[index], $sformatf(
+              "%s: SNAP[%0d][%0d] reads %0d, expected %0d",
+              what,
+              domain,
+              index,
+              counts[index],
+              expected[index]
+              ));
+endtask
+
+function automatic void prof_reset_counts();
+  prof_expected.delete();
+endfunction
+
+// Profile counters, snapshots, interval timing and reads across the swap
+task automatic test_prof_counts();
+  longint unsigned ready;
+  longint unsigned start;
+  longint unsigned due;
+  core_done_t done;
+  logic [31:0] value;
+  logic [31:0] previous;
+  snap_t first;
+  bit error;
+  bit seen_new;
+  int unsigned intervals;
+  int unsigned count;
+  int unsigned interval;
+  int unsigned rises;
+  int unsigned old_reads;
+  int unsigned new_reads;
+  int unsigned swap_wait;
+  int unsigned sent;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+  interval = 6000;
+
+  // Domain 1 owns a whole chunk and maps logical chunks 0..3 in groups 0..3
+  for (int unsigned column = 1; column < NumColumns; column++)
+  table_write_ok(TblLlcOwner, 0, 0, column, owner_value(1'b0, 1), "LLC owner");
+  setup_grouped(1, 0, 0, 0, 0, 4);
+  setup_grouped(2, 1, 4, 4, 0, 2);
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+
+  // Interval register
+  reg_read(RegProfInterval, value, error);
+  expect_true(value == RL_LLC_PROF_INTERVAL_RESET, $sformatf("PROF_INTERVAL resets to 0x%0h",
+                                                             value));
+  reg_write(RegProfInterval, RL_LLC_PROF_INTERVAL_MIN - 1, error);
+  expect_true(error, "PROF_INTERVAL below the minimum refused");
+  reg_read(RegProfInterval, value, error);
+  expect_true(value == RL_LLC_PROF_INTERVAL_RESET, "refused write left PROF_INTERVAL unchanged");
+  reg_read(reg_snap(1, RL_LLC_SNAP_COUNTERS), value, error);
+  expect_true(error, "SNAP counter 10 refused");
+  reg_read(reg_snap(NumDomains, 0), value, error);
+  expect_true(error, "SNAP of a domain past the build's count refused");
+  reg_write(reg_snap(1, 0), 32'h1, error);
+  expect_true(error, "write to SNAP refused");
+
+  // Lookups before profiling is enabled are not counted
+  prof_request(0, ReqRdShared, tb_addr(1, 0, 15, 9));
+  prof_reset_counts();
+
+  // Interval 1: traffic of both domains, errors and a non-resident domain
+  prof_start(interval);
+  prof_wait(interval + 100, intervals);
+  prof_clear();
+  expect_true(intervals == 1, $sformatf("PROF_STATUS counts %0d interval", intervals));
+  prof_compare(1, "empty interval");
+  for (int unsigned group = 0; group < 4; group++) begin
+    for (int unsigned line = 0; line <= group; line++)
+    prof_request(0, ReqRdShared, tb_addr(1, group, line, 1));
+    prof_request(0, ReqRdShared, tb_addr(1, group, 0, 1));
+  end
+  prof_request(0, ReqRdShared, tb_addr(1, 0, 15, 9));
+  prof_request(1, ReqRdUnique, tb_addr(2, 1, 3, 1));
+  prof_request(1, ReqWriteback, tb_addr(2, 1, 3, 1));
+  do_request(0, ReqRdShared, tb_addr(1, 9, 0, 1), done);
+  expect_true(done.error, "read of an unmapped chunk answered with ERROR and not counted");
+  cores[2].domain = domain_id_t'(5);
+  do_request(2, ReqRdShared, tb_addr(5, 0, 0, 1), done);
+  expect_true(done.error, "read of a non-resident domain answered with ERROR and not counted");
+  cores[2].domain = domain_id_t'(1);
+  expect_true(tb_cycle - irq_rises[$] < interval - 500, $sformatf(
+              "interval 1 traffic ended %0d cycles into the interval", tb_cycle - irq_rises[$]));
+  prof_wait(interval + 100, intervals);
+  expect_true(intervals == 2, $sformatf("PROF_STATUS counts %0d intervals", intervals));
+  prof_compare(1, "interval 1");
+  prof_compare(2, "interval 1");
+  prof_compare(5, "interval 1");
+  read_snapshot(1, first);
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval 2: write-backs, upgrades and reads that hit
+  for (int unsigned group = 0; group < 4; group++) begin
+    prof_request(0, ReqRdUnique, tb_addr(1, group, 8, 1));
+    prof_request(0, ReqWriteback, tb_addr(1, group, 8, 1));
+  end
+  prof_request(0, ReqRdShared, tb_addr(1, 2, 9, 1), 1'b1);
+  prof_request(2, ReqRdShared, tb_addr(1, 2, 9, 1), 1'b1);
+  prof_request(2, ReqUpgrade, tb_addr(1, 2, 9, 1));
+  prof_request(2, ReqWriteback, tb_addr(1, 2, 9, 1));
+  void'(cores[0].drop(tb_addr(1, 2, 9, 1)));
+  prof_wait(interval + 100, intervals);
+  expect_true(intervals == 3, $sformatf("PROF_STATUS counts %0d intervals", intervals));
+  prof_compare(1, "interval 2");
+  prof_compare(2, "interval 2");
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval 3: a shorter interval takes effect at the next one
+  reg_write(RegProfInterval, interval / 2, error);
+  prof_request(0, ReqRdShared, tb_addr(1, 3, 10, 1));
+  prof_request(1, ReqRdShared, tb_addr(2, 0, 10, 1));
+
+  // Read one counter back to back across the end of the interval
+  due = irq_rises[$] + interval;
+  while (tb_cycle + 200 < due) tick(1);
+  reg_read(reg_snap(1, RL_LLC_SNAP_ALL_ACCESSES), previous, error);
+  old_reads = 0;
+  new_reads = 0;
+  seen_new = 1'b0;
+  swap_wait = 0;
+  start = tb_cycle;
+  while (tb_cycle < due + 200) begin
+    reg_read(reg_snap(1, RL_LLC_SNAP_ALL_ACCESSES), value, error);
+    expect_true(!error, "SNAP read across the swap");
+    if (value == previous && !seen_new) old_reads++;
+    else if (value == 1) begin
+      new_reads++;
+      seen_new = 1'b1;
+      if (apb_last_waits > swap_wait) swap_wait = apb_last_waits;
+    end else tb_error($sformatf("SNAP read across the swap returned %0d (old %0d, new 1)", value,
+                                previous));
+  end
+  tb_info($sformatf(
+          "across the swap %0d reads returned the old snapshot and %0d the new, longest wait %0d cycles",
+          old_reads,
+          new_reads,
+          swap_wait
+          ));
+  expect_true(old_reads > 0 && new_reads > 0, "reads saw both snapshots across the swap");
+  prof_wait(interval, intervals);
+  prof_compare(1, "interval 3");
+  prof_compare(2, "interval 3");
+  prof_clear();
+  prof_reset_counts();
+
+  // Interval lengths between interrupts
+  rises = irq_rises.size();
+  for (int unsigned index = 1; index < rises; index++) begin
+    tb_info($sformatf("interval %0d: %0d cycles", index, irq_rises[index] - irq_rises[index-1]));
+  end
+  expect_true(irq_rises[1] - irq_rises[0] == interval, "interval 1 lasts PROF_INTERVAL cycles");
+  expect_true(irq_rises[3] - irq_rises[2] == interval,
+              "interval 3 keeps its length after a new value");
+
+  // A stream of reads across two interval ends is counted once
+  sent = 0;
+  start = tb_cycle;
+  prof_wait(interval, intervals);
+  expect_true(irq_rises[$] - irq_rises[$-1] == interval / 2, $sformatf(
+              "the new PROF_INTERVAL takes effect at the next interval (%0d cycles)",
+              irq_rises[$] - irq_rises[$-1]));
+  prof_clear();
+  prof_reset_counts();
+  fork
+    begin
+      for (int unsigned line = 0; line < 64; line++) begin
+        prof_request(0, ReqRdShared, tb_addr(1, line % 4, 11 + line / 16, line / 4 % 4 + 2));
+        sent++;
+      end
+    end
+    begin
+      int unsigned round;
+      round = 0;
+      while (sent < 64) begin
+        prof_wait(interval, intervals);
+        read_snapshot(1, first);
+        prof_clear();
+        tb_info($sformatf("stream interval %0d counted %0d accesses with %0d requests sent",
+                          round, first[RL_LLC_SNAP_ALL_ACCESSES], sent));
+        foreach (first[index]) prof_expected[1][index] -= first[index];
+        round++;
+      end
+      expect_true(round >= 2, $sformatf("the stream crossed %0d interval ends", round));
+    end
+  join
+  prof_wait(interval, intervals);
+  read_snapshot(1, first);
+  prof_clear();
+  foreach (first[index]) prof_expected[1][index] -= first[index];
+  foreach (first[index])
+  expect_true(prof_expected[1][index] == 0, $sformatf(
+              "stream of %0d requests: counter %0d differs by %0d over the intervals",
+              sent,
+              index,
+              prof_expected[1][index]
+              ));
+
+  // Clearing ENABLE stops counting and reloads the timer
+  reg_write(RegProfCtrl, 32'h0, error);
+  prof_reset_counts();
+  prof_request(0, ReqRdShared, tb_addr(1, 1, 14, 1));
+  prof_reset_counts();
+  tick(interval);
+  expect_true(!irq_o, "no interval ends while profiling is off");
+  rises = irq_rises.size();
+  reg_write(RegProfCtrl, RL_LLC_PROF_CTRL_ENABLE_MASK, error);
+  start = tb_cycle;
+  prof_request(0, ReqRdShared, tb_addr(1, 1, 14, 2));
+  prof_wait(interval, intervals);
+  tb_info($sformatf("first interval after re-enabling ended %0d cycles after the write",
+                    irq_rises[$] - start));
+  expect_true(irq_rises[$] - start >= interval / 2 - 4 && irq_rises[$] - start <= interval / 2 + 8,
+              "a re-enabled timer runs a full interval");
+  prof_compare(1, "after re-enabling");
+  prof_clear();
+  reg_write(RegProfCtrl, 32'h0, error);
+  wait_idle(5000);
+endtask
+
+// Resize test: the test's own view of the tables and of the decisions
+
+int unsigned hv_tags[HvMaxDomains];
+int unsigned hv_region;
+bit hv_traffic_on;
+int unsigned hv_gap;
+rl_tb_rng hv_rng;
+int check_owner[LlcChunks][NumColumns];
+int unsigned check_chunk[HvMaxDomains][HvLchunks];
+int unsigned check_group[HvMaxDomains][HvLchunks];
+
+// Reads and write-backs of one core on its domain's working set
+task automatic hv_traffic(int unsigned core);
+  rl_tb_core l2;
+  line_addr_t addr;
+  int unsigned index;
+  l2 = cores[core];
+  index = core % hv_count;
+  while (hv_traffic_on) begin
+    if (l2.pick_line(MesiM, addr)) void'(l2.issue(ReqWriteback, addr));
+    if (l2.pick_line(MesiE, addr)) begin
+      if (hv_rng.chance(30)) void'(l2.store(addr));
+      else void'(l2.drop(addr));
+    end
+    if (l2.pick_line(MesiS, addr)) void'(l2.drop(addr));
+    addr = tb_addr(hv_id[index], hv_rng.below(HvLchunks), hv_rng.below(TbCfg.BlockSets),
+                   hv_rng.below(hv_tags[index]) + 1);
+    void'(l2.issue(hv_rng.chance(20) ? ReqRdUnique : ReqRdShared, addr));
+    tick(hv_gap + hv_rng.below(hv_gap));
+  end
+endtask
+
+// Read the owners of every chunk and the maps of every managed domain
+task automatic hv_read_tables();
+  logic [31:0] value;
+  for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) begin
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      check_owner[chunk][column] = -1;
+    end
+  end
+  for (int unsigned chunk = 0; chunk < hv_region; chunk++) begin
+    for (int unsigned column = 0; column < NumColumns; column++) begin
+      table_read(TblLlcOwner, 0, chunk, column, value);
+      check_owner[chunk][column] = reg_field(value, RL_LLC_TBL_OWNER_FREE_MASK,
+                                             RL_LLC_TBL_OWNER_FREE_SHIFT) ? -1 : int'(reg_field(
+          value, RL_LLC_TBL_OWNER_DOMAIN_MASK, RL_LLC_TBL_OWNER_DOMAIN_SHIFT));
+    end
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
+      table_read(TblLlcMap, hv_slot[index], lchunk, 0, value);
+      expect_true(reg_field(value, RL_LLC_TBL_MAP_VALID_MASK, RL_LLC_TBL_MAP_VALID_SHIFT) == 1,
+                  $sformatf("domain %0d map entry %0d valid", hv_id[index], lchunk));
+      check_chunk[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_PCHUNK_MASK,
+                                             RL_LLC_TBL_MAP_PCHUNK_SHIFT);
+      check_group[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_GROUP_MASK,
+                                             RL_LLC_TBL_MAP_GROUP_SHIFT);
+    end
+  end
+endtask
+
+// Compare the tables with the driver's intent
+task automatic hv_check_tables(string when);
+  int unsigned mismatches;
+  hv_read_tables();
+  mismatches = 0;
+  for (int unsigned chunk = 0; chunk < hv_region; chunk++)
+  for (int unsigned column = 0; column < NumColumns; column++)
+  if (check_owner[chunk][column] != hv_owner[chunk][column]) begin
+    mismatches++;
+    tb_error($sformatf("%s: owner of %0d.%0d is %0d, the driver expects %0d", when, chunk, column,
+                       check_owner[chunk][column], hv_owner[chunk][column]));
+  end
+  for (int unsigned index = 0; index < hv_count; index++)
+  for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
+  if (check_chunk[index][lchunk] != hv_chunk[index][lchunk] ||
+      check_group[index][lchunk] != hv_group[index][lchunk]) begin
+    mismatches++;
+    tb_error($sformatf("%s: domain %0d lchunk %0d maps to %0d group %0d, the driver expects %0d group %0d",
+                       when, hv_id[index], lchunk, check_chunk[index][lchunk],
+                       check_group[index][lchunk], hv_chunk[index][lchunk],
+                       hv_group[index][lchunk]));
+  end
+  checks++;
+  tb_info($sformatf("%s: tables match the driver's intent (%0d mismatches)", when, mismatches));
+endtask
+
+function automatic int unsigned check_columns(int unsigned index, int unsigned chunk);
+  int unsigned count;
+  count = 0;
+  for (int unsigned column = 0; column < NumColumns; column++)
+  if (check_owner[chunk][column] == int'(hv_id[index])) count++;
+  return count;
+endfunction
+
+function automatic int unsigned check_mapped(int unsigned index, int unsigned chunk);
+  int unsigned count;
+  count = 0;
+  for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
+  if (check_chunk[index][lchunk] == chunk) count++;
+  return count;
+endfunction
+
+// Recompute the step's decisions from the test's own table view and snapshots
+task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
+  real k[HvMaxDomains];
+  bit sensitive[HvMaxDomains];
+  int unsigned size[HvMaxDomains];
+  int unsigned target[HvMaxDomains];
+  int delta[HvMaxDomains];
+  real root[HvMaxDomains];
+  int unsigned total;
+  int unsigned space;
+  int unsigned rank[$];
+  real root_sum;
+  int unsigned after;
+  int unsigned units;
+  int lost;
+  int got;
+
+  total = 0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    real xs[$];
+    real ys[$];
+    real mean_u;
+    real mean_y;
+    real covariance;
+    real variance;
+
+    for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++)
+    expect_true(snaps[index][counter] == hv_snap[index][counter], $sformatf(
+                "domain %0d counter %0d read %0d by the driver and %0d by the test",
+                hv_id[index], counter, hv_snap[index][counter], snaps[index][counter]));
+
+    // Points of the miss curve from the test's own table view
+    size[index] = 0;
+    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) size[index] += check_columns(index, chunk);
+    total += size[index];
+    for (int unsigned group = 0; group < 4; group++) begin
+      real blocks;
+      int unsigned members;
+      blocks = 0.0;
+      members = 0;
+      for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
+        if (check_group[index][lchunk] != group) continue;
+        members++;
+        blocks += real'(check_columns(index, check_chunk[index][lchunk])) /
+            real'(check_mapped(index, check_chunk[index][lchunk]));
+      end
+      if (members == 0 || snaps[index][RL_LLC_SNAP_GROUP_ACCESSES(group)] == 0) continue;
+      xs.push_back(blocks * real'(HvLchunks) / real'(members));
+      ys.push_back(real'(snaps[index][RL_LLC_SNAP_GROUP_MISSES(group)]) * real'(HvLchunks) /
+                   real'(members));
+    end
+
+    // Least squares in 1/size with centred sums
+    mean_u = 0.0;
+    mean_y = 0.0;
+    foreach (xs[point]) begin
+      mean_u += 1.0 / xs[point] / real'(xs.size());
+      mean_y += ys[point] / real'(xs.size());
+    end
+    covariance = 0.0;
+    variance = 0.0;
+    foreach (xs[point]) begin
+      covariance += (1.0 / xs[point] - mean_u) * (ys[point] - mean_y);
+      variance += (1.0 / xs[point] - mean_u) * (1.0 / xs[point] - mean_u);
+    end
+    if (xs.size() >= 2 && variance * real'(xs.size()) > 1.0e-9) k[index] = covariance / variance;
+    else if (xs.size() > 0) k[index] = mean_y / mean_u;
+    else k[index] = 0.0;
+    expect_true(k[index] - hv_k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])) &&
+                hv_k[index] - k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])),
+                $sformatf("domain %0d: driver's k %0.3f, test's k %0.3f", hv_id[index],
+                          hv_k[index], k[index]));
+    sensitive[index] = snaps[index][RL_LLC_SNAP_ALL_MISSES] >= HvFewMisses && k[index] > 0.0 &&
+        k[index] >= HvFlatShare * real'(snaps[index][RL_LLC_SNAP_ALL_MISSES]) * real'(size[index]);
+    expect_true(sensitive[index] == hv_sensitive[index], $sformatf(
+                "domain %0d: sensitivity %0d, the test finds %0d", hv_id[index],
+                hv_sensitive[index], sensitive[index]));
+    expect_true(size[index] == hv_size[index], $sformatf(
+                "domain %0d: size %0d blocks, the driver counted %0d", hv_id[index], size[index],
+                hv_size[index]));
+  end
+
+  // Targets: minimum for the insensitive, square-root shares with largest remainders
+  space = total;
+  root_sum = 0.0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    root[index] = sensitive[index] ? $sqrt(k[index]) : 0.0;
+    root_sum += root[index];
+    if (!sensitive[index]) space -= HvMinPartition;
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    target[index] = sensitive[index] ? int'($floor(real'(space) * root[index] / root_sum)) :
+        HvMinPartition;
+    if (sensitive[index]) rank.push_back(index);
+  end
+  rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
+                                                                  root_sum));
+  after = 0;
+  for (int unsigned index = 0; index < hv_count; index++) after += target[index];
+  foreach (rank[position]) if (after < total) begin
+    target[rank[position]]++;
+    after++;
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    while (target[index] < HvMinPartition) begin
+      int unsigned largest;
+      largest = 0;
+      for (int unsigned other = 1; other < hv_count; other++)
+      if (target[other] > target[largest]) largest = other;
+      target[largest]--;
+      target[index]++;
+    end
+    delta[index] = int'(target[index]) - int'(size[index]);
+    if (delta[index] < -int'(HvMaxLoss)) delta[index] = -int'(HvMaxLoss);
+    expect_true(target[index] == hv_target[index] && delta[index] == hv_delta[index], $sformatf(
+                "domain %0d: driver's target %0d delta %0d, the test's %0d and %0d",
+                hv_id[index], hv_target[index], hv_delta[index], target[index], delta[index]));
+  end
+
+  // Donations come from the least dense chunk and receipts relieve a dense one
+  foreach (hv_moves[number]) begin
+    expect_true(hv_moves[number].density == hv_moves[number].min_density, $sformatf(
+                "donation %0d: domain %0d gave chunk %0d of density %0.2f, least %0.2f", number,
+                hv_moves[number].donor, hv_moves[number].chunk, hv_moves[number].density,
+                hv_moves[number].min_density));
+    if (hv_moves[number].moved_in)
+      expect_true(hv_moves[number].from_density >= 2.0, $sformatf(
+                  "receipt %0d: domain %0d relieved chunk %0d of density %0.2f (densest %0.2f)",
+                  number, hv_moves[number].receiver, hv_moves[number].from_chunk,
+                  hv_moves[number].from_density, hv_moves[number].max_density));
+  end
+
+  // Tables, sizes, limits and budgets after the step
+  hv_check_tables($sformatf("step %0d", hv_steps));
+  lost = 0;
+  got = 0;
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    logic [31:0] value;
+    bit error;
+    after = 0;
+    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) after += check_columns(index, chunk);
+    expect_true(int'(after) == int'(size[index]) + hv_done_delta[index], $sformatf(
+                "domain %0d: %0d blocks after the step, expected %0d", hv_id[index], after,
+                int'(size[index]) + hv_done_delta[index]));
+    expect_true(after >= HvMinPartition || after >= size[index], $sformatf(
+                "domain %0d keeps the minimum partition (%0d blocks)", hv_id[index], after));
+    expect_true(int'(after) >= int'(size[index]) - int'(HvMaxLoss), $sformatf(
+                "domain %0d lost at most %0d blocks", hv_id[index], HvMaxLoss));
+    expect_true((hv_done_delta[index] >= 0) == (delta[index] >= 0) || hv_done_delta[index] == 0,
+                $sformatf("domain %0d moved in the planned direction", hv_id[index]));
+    if (hv_done_delta[index] < 0) lost -= hv_done_delta[index];
+    else got += hv_done_delta[index];
+    reg_read(reg_budget(hv_id[index]), value, error);
+    units = reg_field(value, RL_LLC_BUDGET_UNITS_MASK, RL_LLC_BUDGET_UNITS_SHIFT);
+    expect_true(units == hv_budget[index] - hv_spent[index], $sformatf(
+                "domain %0d: budget %0d after %0d MIGRATEs from %0d", hv_id[index], units,
+                hv_spent[index], hv_budget[index]));
+    expect_true(hv_spent[index] <= hv_budget[index], $sformatf(
+                "domain %0d spent %0d of its budget of %0d", hv_id[index], hv_spent[index],
+                hv_budget[index]));
+  end
+  expect_true(lost == got, $sformatf("blocks lost %0d, gained %0d", lost, got));
+  tb_info($sformatf("step %0d checked: %0d blocks moved, %0d donations", hv_steps, got,
+                    hv_moves.size()));
+endtask
+
+// Four domains whose working sets change phase while the driver resizes them
+task automatic test_hv_resize();
+  longint unsigned ready;
+  snap_t snaps[HvMaxDomains];
+  cmd_status_e status;
+  int unsigned sizes[$];
+  int unsigned interval;
+  int unsigned intervals;
+  int unsigned logged;
+  int chunk;
+  int column;
+  bit ok;
+
+  watchdog_limit = 3000000;
+  reset_dut(16);
+  wait_ready(ready);
+  hv_init();
+  hv_rng = new(seed * 131 + 7);
+  interval = 20000;
+  hv_gap = 12;
+
+  // Five blocks each: densities 1/2, 1, 2 and 4 logical chunks a column
+  for (int unsigned index = 0; index < HvMaxDomains; index++) begin
+    int unsigned base;
+    base = 4 * index;
+    hv_add_domain(index + 1, index, 2 * index, '{base * NumColumns, base * NumColumns + 1,
+                                                (base + 1) * NumColumns, (base + 2) * NumColumns,
+                                                (base + 3) * NumColumns},
+                  '{base, base + 1, base + 2, base + 2, base + 3, base + 3, base + 3, base + 3});
+    write_budget(index + 1, 24);
+  end
+
+  // Domains 3 and 4 also hold a spare block, which goes first by an owner write
+  hv_region = 4 * HvMaxDomains + 2;
+  for (int unsigned index = 2; index < HvMaxDomains; index++) begin
+    table_write_ok(TblLlcOwner, 0, 4 * HvMaxDomains + index - 2, 0, owner_value(1'b0, index + 1),
+                   "spare LLC block");
+    hv_owner[4*HvMaxDomains+index-2][0] = index + 1;
+  end
+  hv_check_tables("setup");
+  hv_read_tables();
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    cores[core].domain = domain_id_t'(core % HvMaxDomains + 1);
+    cores[core].keep_log = 1'b0;
+  end
+
+  // Phase A: domains 1 and 2 reuse large working sets, 3 and 4 small ones
+  hv_tags = '{8, 8, 1, 1};
+  hv_traffic_on = 1'b1;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      hv_traffic(number);
+    join_none
+  end
+  prof_start(interval);
+
+  for (int unsigned step = 1; step <= 6; step++) begin
+    if (step == 4) begin
+      hv_tags = '{1, 1, 8, 8};
+      tb_info("phase B: domains 3 and 4 now reuse large working sets, 1 and 2 small ones");
+    end
+    prof_wait(2 * interval, intervals);
+    for (int unsigned index = 0; index < hv_count; index++)
+    read_snapshot(hv_id[index], snaps[index]);
+    prof_clear();
+    hv_step();
+    expect_true(tb_cycle - irq_rises[$] < interval, "the step ended within its interval");
+    hv_check_step(snaps);
+    sizes.delete();
+    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+    tb_info($sformatf("step %0d sizes %p, %0d commands and %0d owner writes so far", step, sizes,
+                      hv_commands, hv_owner_writes));
+    if (step == 3) begin
+      expect_true(sizes[2] == HvMinPartition && sizes[3] == HvMinPartition,
+                  "phase A shrinks domains 3 and 4 to the minimum");
+      expect_true(sizes[0] > 5 && sizes[1] > 5, "phase A grows domains 1 and 2");
+    end
+  end
+  expect_true(sizes[0] < sizes[2] && sizes[1] < sizes[3],
+              "phase B moves blocks back to domains 3 and 4");
+
+  // A donation that would overdraw a budget is rejected and logged
+  err_clear(ErrRegister);
+  write_budget(hv_id[2], 0);
+  hv_budget[2] = 0;
+  hv_spent[2] = 0;
+  hv_ignore_budget = 1'b1;
+  sizes.delete();
+  for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+  hv_moves.delete();
+  hv_donate(2, 0, chunk, column, ok);
+  hv_ignore_budget = 1'b0;
+  expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
+  check_cmd_log(hv_id[2], chunk, column, 1);
+  hv_check_tables("after the rejected donation");
+  for (int unsigned index = 0; index < hv_count; index++)
+  expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
+                                                          hv_id[index], sizes[index]));
+
+  // Drain and read every line back
+  hv_traffic_on = 1'b0;
+  reg_write(RegProfCtrl, 32'h0, ok);
+  tick(200);
+  wait_idle(40000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  empty_caches();
+  tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
+                    hv_steps, hv_commands, hv_owner_writes, hv_spares));
+  final_check(HvMaxDomains);
+  wait_idle(5000);
+endtask
+
+// Tracker use by domain, seen at the ports: a request holds a tracker at least
+// from its first issue until its grant, so these counts never exceed the truth
+bit resv_watch;
+longint unsigned resv_sent[int unsigned];
+int unsigned resv_issued[int unsigned];
+int unsigned resv_inflight[int unsigned];
+int unsigned resv_peak[int unsigned];
+int unsigned resv_wait_max[int unsigned];
+longint unsigned resv_wait_sum[int unsigned];
+int unsigned resv_wait_count[int unsigned];
+
+always @(posedge clk_i) begin
+  if (resv_watch) begin
+    int unsigned key;
+    int unsigned domain;
+    int unsigned done[$];
+    done.delete();
+    if (req_valid_i) resv_sent[int'(req_flit_i.core)*256+int'(req_flit_i.txn)] = tb_cycle;
+    if (obs_o.issue_valid && obs_o.issue_first) begin
+      key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+      domain = int'(obs_o.issue_domain);
+      if (resv_sent.exists(key) && !resv_issued.exists(key)) begin
+        int unsigned wait_cycles;
+        wait_cycles = int'(tb_cycle - resv_sent[key]);
+        resv_issued[key] = domain;
+        if (!resv_inflight.exists(domain)) begin
+          resv_inflight[domain] = 0;
+          resv_peak[domain] = 0;
+          resv_wait_max[domain] = 0;
+          resv_wait_sum[domain] = 0;
+          resv_wait_count[domain] = 0;
+        end
+        resv_inflight[domain]++;
+        if (resv_inflight[domain] > resv_peak[domain]) resv_peak[domain] = resv_inflight[domain];
+        if (wait_cycles > resv_wait_max[domain]) resv_wait_max[domain] = wait_cycles;
+        resv_wait_sum[domain] += wait_cycles;
+        resv_wait_count[domain]++;
+      end
+    end
+    foreach (resv_issued[number])
+    if (!cores[number/256].txns.exists(number % 256)) done.push_back(number);
+    foreach (done[index]) begin
+      resv_inflight[resv_issued[done[index]]]--;
+      resv_issued.delete(done[index]);
+      resv_sent.delete(done[index]);
+    end
+  end
+end
+
+function automatic void resv_clear();
+  resv_sent.delete();
+  resv_issued.delete();
+  resv_inflight.delete();
+  resv_peak.delete();
+  resv_wait_max.delete();
+  resv_wait_sum.delete();
+  resv_wait_count.delete();
+endfunction
+
+function automatic void resv_report(string what, int unsigned domain);
+  if (!resv_wait_count.exists(domain)) begin
+    tb_info($sformatf("%s: domain %0d issued nothing", what, domain));
+    return;
+  end
+  tb_info($sformatf(
+          "%s: domain %0d peak %0d trackers seen, queue wait mean %0d max %0d cycles over %0d requests",
+          what,
+          domain,
+          resv_peak[domain],
+          resv_wait_sum[domain] / resv_wait_count[domain],
+          resv_wait_max[domain],
+          resv_wait_count[domain]
+          ));
+endfunction
+
+int unsigned resv_fresh;
+bit resv_flood_on;
+
+// Read misses of fresh lines from every flooding core, dropped once granted
+task automatic resv_flood(int unsigned core);
+  line_addr_t addr;
+  while (resv_flood_on) begin
+    if (cores[core].pick_line(MesiE, addr)) void'(cores[core].drop(addr));
+    if (cores[core].pick_line(MesiS, addr)) void'(cores[core].drop(addr));
+    addr = tb_addr(2, resv_fresh % 4, (resv_fresh / 4) % TbCfg.BlockSets, 200 + resv_fresh / 64);
+    if (cores[core].issue(ReqRdShared, addr) >= 0) resv_fresh++;
+    tick(1);
+  end
+endtask
+
+// Domain 1 sends a burst of read misses from its two cores and waits for them.
+// A burst no larger than the reservation never needs the shared pool.
+task automatic resv_burst(int unsigned round, int unsigned count);
+  int uids[$];
+  core_done_t done;
+  for (int unsigned number = 0; number < count; number++) begin
+    int uid;
+    request(number % 2, ReqRdShared, tb_addr(1, number % 4, number / 4, 10 + round), uid);
+    uids.push_back(uid);
+  end
+  foreach (uids[index]) begin
+    longint unsigned start;
+    start = tb_cycle;
+    while (!cores[index % 2].done_log.exists(uids[index])) begin
+      tick(1);
+      if (tb_cycle - start > 20000) fail_now("domain 1 burst not completed within 20000 cycles");
+    end
+    done = cores[index % 2].done_log[uids[index]];
+    expect_true(!done.error && done.with_data, "domain 1 read completes with data");
+    void'(cores[index % 2].drop(done.addr));
+  end
+endtask
+
+// A reservation keeps trackers for its domain while another floods the pool
+task automatic test_tracker_reservation();
+  longint unsigned ready;
+  logic [31:0] value;
+  bit error;
+  int unsigned reserve;
+  int unsigned idle_wait;
+  int unsigned open_wait;
+  int unsigned open_peak;
+  int unsigned held_wait;
+  int unsigned held_peak;
+  int unsigned logged;
+  int unsigned trackers;
+
+  watchdog_limit = 800000;
+  reset_dut(16);
+  wait_ready(ready);
+  reserve = 8;
+  trackers = TbCfg.NumTrackers;
+
+  // Reservation registers: the sum may not pass the tracker count
+  err_clear(ErrRegister);
+  reg_read(reg_reserve(1), value, error);
+  expect_true(!error && value == 0, $sformatf("RESERVE[1] resets to %0d", value));
+  reg_write(reg_reserve(3), trackers - 8, error);
+  expect_true(!error, "RESERVE[3] of 40 taken");
+  reg_write(reg_reserve(4), 8, error);
+  expect_true(!error, "RESERVE[4] of 8 taken, sum 48");
+  reg_write(reg_reserve(5), 1, error);
+  expect_true(error, "RESERVE[5] of 1 refused, sum would be 49");
+  reg_read(reg_reserve(5), value, error);
+  expect_true(value == 0, $sformatf("refused RESERVE[5] reads %0d", value));
+  reg_write(reg_reserve(4), 9, error);
+  expect_true(error, "RESERVE[4] raised to 9 refused");
+  reg_read(reg_reserve(4), value, error);
+  expect_true(value == 8, $sformatf("refused RESERVE[4] keeps %0d", value));
+  reg_write(reg_reserve(3), 30, error);
+  expect_true(!error, "RESERVE[3] lowered to 30");
+  reg_write(reg_reserve(4), 18, error);
+  expect_true(!error, "RESERVE[4] raised to 18 after the other was lowered");
+  reg_write(reg_reserve(3), 0, error);
+  reg_write(reg_reserve(4), 0, error);
+  reg_write(reg_reserve(6), 32'hc1, error);
+  expect_true(!error, "RESERVE[6] written with bits above the field");
+  reg_read(reg_reserve(6), value, error);
+  expect_true(value == 1, $sformatf("RESERVE keeps 6 bits (reads %0d)", value));
+  reg_read(reg_reserve(NumDomains), value, error);
+  expect_true(error, "RESERVE past the build's domains refused");
+  err_count(ErrRegister, logged);
+  expect_true(logged == 3, $sformatf("%0d ErrRegister events for 3 refusals", logged));
+  check_error_log(ErrRegister, 0, line_addr_t'(RL_LLC_RESERVE_OFFSET(5)), 3);
+  reg_write(reg_reserve(6), 0, error);
+
+  // Domain 1 on two cores, domain 2 floods from all the others
+  setup_domain(1, 0, 0, 4, 0, std_lchunks);
+  setup_domain(2, 1, 4, 4, 0, std_lchunks);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(core < 2 ? 1 : 2);
+    if (core >= 2) begin
+      cores[core].max_txns = 16;
+      cores[core].keep_log = 1'b0;
+    end
+  end
+
+  // Queue wait of domain 1 alone
+  resv_clear();
+  resv_watch = 1'b1;
+  resv_burst(0, reserve);
+  resv_report("domain 1 alone", 1);
+  idle_wait = resv_wait_max[1];
+
+  // Flood without a reservation
+  resv_flood_on = 1'b1;
+  for (int unsigned core = 2; core < NumCores; core++) begin
+    fork
+      automatic int unsigned number = core;
+      resv_flood(number);
+    join_none
+  end
+  tick(3000);
+  resv_clear();
+  tick(1);
+  resv_burst(1, reserve);
+  tick(500);
+  resv_report("no reservation", 1);
+  resv_report("no reservation", 2);
+  open_wait = resv_wait_max[1];
+  open_peak = resv_peak[2];
+
+  // Flood with a reservation of 8 for domain 1
+  reg_write(reg_reserve(1), reserve, error);
+  expect_true(!error, "RESERVE[1] of 8 taken");
+  tick(3000);
+  resv_clear();
+  tick(1);
+  resv_burst(2, reserve);
+  tick(500);
+  resv_report("reservation of 8", 1);
+  resv_report("reservation of 8", 2);
+  held_wait = resv_wait_max[1];
+  held_peak = resv_peak[2];
+  resv_flood_on = 1'b0;
+  wait_idle(40000);
+  resv_watch = 1'b0;
+
+  $display("MEASURE reserved_queue_wait_max %0d %0d", held_wait, open_wait);
+  expect_true(open_peak > trackers - reserve, $sformatf(
+              "the flood alone took %0d trackers, more than %0d", open_peak, trackers - reserve));
+  expect_true(held_peak <= trackers - reserve, $sformatf(
+              "with the reservation the flood held at most %0d trackers (%0d seen)",
+              trackers - reserve, held_peak));
+  expect_true(held_wait < open_wait, $sformatf(
+              "the reservation cut domain 1's longest queue wait from %0d to %0d cycles",
+              open_wait, held_wait));
+  expect_true(held_wait <= idle_wait + 64, $sformatf(
+              "with the reservation domain 1 waits at most %0d cycles, %0d alone", held_wait,
+              idle_wait));
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+endtask
+
 task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "budget_reject": test_budget_reject();
+    "owner_write_rules": test_owner_write_rules();
+    "map_save_restore": test_map_save_restore();
+    "prof_counts": test_prof_counts();
+    "hv_resize": test_hv_resize();
+    "tracker_reservation": test_tracker_reservation();
     default: found = 1'b0;
   endcase
 endtask
