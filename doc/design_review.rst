@@ -213,7 +213,8 @@ These were also fixed in the plan. Each is covered as shown.
    * - A read of a line waits for the write response of any write of it, and
        writes of one line reach memory in order.
      - ``axi_same_line_order`` (memory model that reorders across IDs and
-       delays write responses), not yet written
+       delays write responses, a line written twice in a row and read right
+       behind its last write), passes
    * - A write to a line cancels an older queued write of it, and a read of a
        line with a queued write takes the queued data.
      - tag pipeline unit testbench (write-queue forward and cancel)

@@ -2252,6 +2252,92 @@ task automatic test_corrected_writeback_victim();
   wait_idle(5000);
 endtask
 
+// Push a dirty line out of a one-column set with other lines, until the
+// block writes it to memory. Each filler is written back, which removes its
+// filter entry, so that no filter victim takes a core's copy of the line.
+task automatic mig_evict(line_addr_t addr, int unsigned core, int unsigned first_tag,
+                         output bit evicted);
+  core_done_t done;
+  int unsigned writes;
+  line_addr_t filler;
+  writes = mig_writes_of(addr);
+  evicted = 1'b0;
+  for (int unsigned tag = first_tag; tag < first_tag + 16 && !evicted; tag++) begin
+    filler = tb_addr(1, int'(addr[OffsetBits+:LlcChunkBits]), int'(addr[OffsetBits-1:0]), tag);
+    do_request(core, ReqRdUnique, filler, done);
+    do_request(core, ReqWriteback, filler, done);
+    evicted = mig_writes_of(addr) > writes;
+  end
+endtask
+
+// Memory reads and writes of one line never overlap: a line is written to
+// memory twice in a row, then read again, while the memory holds back its
+// write responses and reorders responses of different IDs. The memory model
+// flags an AR or AW of a line whose earlier write has no response yet, and
+// the reference model a write that takes a line back to an older version.
+task automatic test_axi_same_line_order();
+  core_done_t done;
+  line_addr_t addr;
+  bit evicted;
+  int unsigned raced_reads;
+  int unsigned raced_writes;
+  int unsigned tag_base;
+
+  watchdog_limit = 600000;
+  mig_ecc_partition();
+  memory.write_latency = 400;
+  raced_reads = 0;
+  raced_writes = 0;
+  tag_base = 100;
+
+  for (int unsigned round = 0; round < 8; round++) begin
+    addr = tb_addr(1, 1, round, 1);
+
+    // The LLC holds the line dirty while core 2 holds a newer copy in M
+    do_request(0, ReqRdUnique, addr, done);
+    do_request(0, ReqWriteback, addr, done);
+    do_request(2, ReqRdUnique, addr, done);
+    expect_true(done.state == MesiM, $sformatf("round %0d: core 2 holds the line in M", round));
+
+    // First write: the LLC's dirty copy is pushed out
+    mig_evict(addr, 1, tag_base, evicted);
+    tag_base += 16;
+
+    // Second write: core 2's copy is placed and pushed out at once
+    do_request(2, ReqWriteback, addr, done);
+    if (memory.wr_open.exists(addr) && memory.wr_open[addr] > 0) raced_writes++;
+    mig_evict(addr, 3, tag_base, evicted);
+    tag_base += 16;
+    expect_true(evicted, $sformatf("round %0d: written-back line pushed out to memory", round));
+
+    // A read right behind the last write
+    if (memory.wr_open.exists(addr) && memory.wr_open[addr] > 0) raced_reads++;
+    do_request(4, ReqRdShared, addr, done);
+    expect_true(!done.error && cores[4].cache[addr].version == model.latest_of(addr), $sformatf(
+                "round %0d: the line read back at its latest version %0d", round,
+                model.latest_of(addr)));
+    void'(cores[4].drop(addr));
+  end
+  wait_idle(5000);
+  tick(500);
+
+  // Memory holds the last version of every line
+  for (int unsigned round = 0; round < 8; round++) begin
+    line_addr_t got_addr;
+    int unsigned got_version;
+    addr = tb_addr(1, 1, round, 1);
+    void'(line_decode(memory.read_line(addr), got_addr, got_version));
+    expect_true(got_version == model.latest_of(addr), $sformatf(
+                "round %0d: memory holds version %0d, latest %0d", round, got_version,
+                model.latest_of(addr)));
+  end
+  $display("MEASURE axi_reads_behind_open_write %0d -", raced_reads);
+  $display("MEASURE axi_writes_behind_open_write %0d -", raced_writes);
+  expect_true(raced_reads >= 4 && raced_writes >= 4, $sformatf(
+              "%0d reads and %0d second writes of a line met its open write", raced_reads,
+              raced_writes));
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2269,6 +2355,7 @@ task automatic run_migration_test(input string name, output bit found);
     "ecc_sf_uncorrectable": test_ecc_sf_uncorrectable();
     "ecc_data_migrated": test_ecc_data_migrated();
     "corrected_writeback_victim": test_corrected_writeback_victim();
+    "axi_same_line_order": test_axi_same_line_order();
     default: found = 1'b0;
   endcase
 endtask
