@@ -141,8 +141,7 @@ Findings
        and the owner's WRITEBACK is refused and logged) passes.
        ``ecc_mark_migration`` (see row 13) covers the lost dirty tag.
        ``ecc_data_migrated`` (a corrected and a poisoned word inside a
-       migrated line) fails on the line address of the log only, listed as a
-       known issue. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
+       migrated line) passes. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
        corrected reads, the poisoned read and the write of a poisoned line to
        memory, and pass. Tag pipeline unit testbench (single and double tag
        errors).

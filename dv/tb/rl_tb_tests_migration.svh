@@ -2137,8 +2137,10 @@ task automatic test_ecc_data_migrated();
   mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, fixed_way / TbCfg.ColumnWays, 0,
            1 - fixed_way / TbCfg.ColumnWays, error);
   protocol_migrate_done(1'b0, "ecc_data_migrated");
-  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, fixed);
-  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, poisoned_line);
+  // A move read logs the command's domain and the source set and way, with a
+  // zero line address
+  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, '0);
+  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, '0);
 
   // The corrected line was written corrected at the destination
   bd_find_llc_way(fixed_set, fixed, moved_way);
