@@ -141,8 +141,7 @@ Findings
        and the owner's WRITEBACK is refused and logged) passes.
        ``ecc_mark_migration`` (see row 13) covers the lost dirty tag.
        ``ecc_data_migrated`` (a corrected and a poisoned word inside a
-       migrated line) fails on the line address of the log only, listed as a
-       known issue. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
+       migrated line) passes. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
        corrected reads, the poisoned read and the write of a poisoned line to
        memory, and pass. Tag pipeline unit testbench (single and double tag
        errors).
@@ -213,7 +212,8 @@ These were also fixed in the plan. Each is covered as shown.
    * - A read of a line waits for the write response of any write of it, and
        writes of one line reach memory in order.
      - ``axi_same_line_order`` (memory model that reorders across IDs and
-       delays write responses), not yet written
+       delays write responses, a line written twice in a row and read right
+       behind its last write), passes
    * - A write to a line cancels an older queued write of it, and a read of a
        line with a queued write takes the queued data.
      - tag pipeline unit testbench (write-queue forward and cancel)
