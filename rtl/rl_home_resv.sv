@@ -28,20 +28,49 @@ module rl_home_resv
   logic [CountWidth-1:0]                 free;
   logic [TotalWidth-1:0]                 unused_total;
   logic [   Domains-1:0]                 under;
+  logic [   Domains-1:0]                 under_next_one;
   logic [   Domains-1:0]                 not_over;
   logic                                  pool_open;
+  logic                                  pool_open_next_one;
+
+  // The allocation comes late in the cycle, from the request pick, so it is only registered here
+  // and counted a cycle later. The counts and the terms below therefore hold every event but the
+  // last allocation, and the rule adds that one to them from registers.
+  logic                  alloc_q;
+  logic [DomainBits-1:0] alloc_domain_q;
+  logic [   Domains-1:0] alloc_here_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q        <= 1'b0;
+      alloc_domain_q <= '0;
+      alloc_here_q   <= '0;
+    end else begin
+      alloc_q        <= alloc_i;
+      alloc_domain_q <= alloc_domain_i;
+      for (int d = 0; d < Domains; d++) begin
+        alloc_here_q[d] <= alloc_i && (alloc_domain_i == DomainBits'(d));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation rule
   // ---------------------------------------------------------------------------
 
   // A domain under its reservation may always allocate. Any other domain takes only
-  // trackers that no domain's unused reservation holds. Both terms are registered
-  // from next-state values, so the queue pick sees no compare.
+  // trackers that no domain's unused reservation holds. The last allocation used a unit of
+  // its domain's reservation if it was under it, and otherwise a tracker of the pool.
+  logic alloc_under;
+  logic pool_after;
+
+  assign alloc_under = |(alloc_here_q & under);
+  assign pool_after = (alloc_q && !alloc_under) ? pool_open_next_one : pool_open;
+
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      can_alloc_o[d]   = under[d] || pool_open;
-      domain_busy_o[d] = (used[d] != '0);
+      can_alloc_o[d]   = (alloc_here_q[d] ? under_next_one[d] : under[d]) || pool_after;
+      domain_busy_o[d] = (used[d] != '0) || alloc_here_q[d];
     end
   end
 
@@ -69,8 +98,8 @@ module rl_home_resv
     end
   end
 
-  // Apply it one cycle later, unless that domain allocates or retires in the same cycle
-  assign pending_apply = pending_valid && !(alloc_i && alloc_domain_i == pending_domain) &&
+  // Apply it one cycle later, unless that domain's count changes in the same cycle
+  assign pending_apply = pending_valid && !alloc_here_q[pending_domain] &&
       !(retire_i && retire_domain_i == pending_domain);
 
   // Unused part of a reservation
@@ -83,154 +112,71 @@ module rl_home_resv
   // Counters
   // ---------------------------------------------------------------------------
 
-  // The allocation comes late in the cycle, from the request pick. Every sum and compare below
-  // is made from registers for each outcome, and the allocation only selects among them.
-  localparam int unsigned MarginWidth = TotalWidth + 1;
-
-  typedef logic signed [MarginWidth-1:0] margin_t;
-
-  logic [Domains-1:0] alloc_here;
-  logic [Domains-1:0] retire_here;
-  logic [Domains-1:0] count_up;
-  logic [Domains-1:0] count_down;
-  logic [Domains-1:0] pending_here;
-
-  // Decode the two events per domain
-  always_comb begin
-    for (int d = 0; d < Domains; d++) begin
-      alloc_here[d]   = alloc_i && (alloc_domain_i == DomainBits'(d));
-      retire_here[d]  = retire_i && (retire_domain_i == DomainBits'(d));
-      count_up[d]     = alloc_here[d] && !retire_here[d];
-      count_down[d]   = retire_here[d] && !alloc_here[d];
-      pending_here[d] = pending_valid && (pending_domain == DomainBits'(d));
-    end
-  end
-
-  // Prepare the pending change from registers
-  logic [CountWidth-1:0] pending_used;
-  logic [CountWidth-1:0] pending_reserved;
-  logic [TotalWidth-1:0] unused_applied;
-  logic                  pending_under;
-  logic                  pending_not_over;
-
-  assign pending_used = used[pending_domain];
-  assign pending_reserved = reserved[pending_domain];
-  assign unused_applied = unused_total - TotalWidth'(unused(pending_reserved, pending_used))
-      + TotalWidth'(unused(pending_value, pending_used));
-  assign pending_under = pending_used < pending_value;
-  assign pending_not_over = pending_used <= pending_value;
-
-  // Prepare each domain's terms after one more or one fewer tracker
-  logic [Domains-1:0][CountWidth-1:0] used_up;
-  logic [Domains-1:0][CountWidth-1:0] used_down;
-  logic [Domains-1:0]                 under_up;
-  logic [Domains-1:0]                 not_over_down;
-
-  always_comb begin
-    for (int d = 0; d < Domains; d++) begin
-      used_up[d]       = used[d] + 1'b1;
-      used_down[d]     = used[d] - 1'b1;
-      under_up[d]      = used_up[d] < reserved[d];
-      not_over_down[d] = used_down[d] <= reserved[d];
-    end
-  end
-
-  // Prepare the pool compare for every small step of the unused total
-  margin_t margin_kept;
-  margin_t margin_applied;
-  logic [2:0] open_kept;
-  logic [2:0] open_applied;
-
-  assign margin_kept = margin_t'(free) - margin_t'(unused_total);
-  assign margin_applied = margin_t'(free) - margin_t'(unused_applied);
-
-  // Index 0, 1 and 2 are a step of -1, 0 and +1 in free minus unused
-  assign open_kept = {margin_kept >= 0, margin_kept > 0, margin_kept > 1};
-  assign open_applied = {margin_applied >= 0, margin_applied > 0, margin_applied > 1};
-
-  // Select with the late events
-  logic                  same_domain;
-  logic                  alloc_under;
-  logic                  retire_not_over;
-  logic                  unused_down;
-  logic                  unused_up;
-  logic [           1:0] step;
-  logic [CountWidth-1:0] free_next;
-  logic [TotalWidth-1:0] unused_base;
-  logic [TotalWidth-1:0] unused_next;
+  logic                                  same_domain;
+  logic [   Domains-1:0][CountWidth-1:0] used_next;
+  logic [   Domains-1:0][CountWidth-1:0] reserved_next;
+  logic [CountWidth-1:0]                 free_next;
+  logic [TotalWidth-1:0]                 unused_next;
 
   // An allocation and a retirement of one domain cancel out
-  assign same_domain = alloc_i && retire_i && (alloc_domain_i == retire_domain_i);
-  assign alloc_under = |(alloc_here & under);
-  assign retire_not_over = |(retire_here & not_over);
-  assign unused_down = alloc_i && !same_domain && alloc_under;
-  assign unused_up = retire_i && !same_domain && retire_not_over;
+  assign same_domain = alloc_q && retire_i && (alloc_domain_q == retire_domain_i);
 
-  // Free minus unused moves by at most one: the free count and the unused total move together
-  // for a domain under its reservation
   always_comb begin
-    step = 2'd1;
-    if (alloc_i && !retire_i) begin
-      step = alloc_under ? 2'd1 : 2'd0;
-    end else if (retire_i && !alloc_i) begin
-      step = retire_not_over ? 2'd1 : 2'd2;
-    end else if (alloc_i && retire_i && !same_domain) begin
-      step = 2'(32'(alloc_under) - 32'(retire_not_over) + 1);
+    used_next     = used;
+    reserved_next = reserved;
+    free_next     = free;
+    unused_next   = unused_total;
+
+    if (alloc_q && !same_domain) begin
+      used_next[alloc_domain_q] = used[alloc_domain_q] + 1'b1;
+      if (alloc_under) begin
+        unused_next = unused_next - 1'b1;
+      end
     end
-  end
-
-  always_comb begin
-    free_next = free;
-    if (alloc_i && !retire_i) begin
+    if (retire_i && !same_domain) begin
+      used_next[retire_domain_i] = used[retire_domain_i] - 1'b1;
+      if (not_over[retire_domain_i]) begin
+        unused_next = unused_next + 1'b1;
+      end
+    end
+    if (alloc_q && !retire_i) begin
       free_next = free - 1'b1;
-    end else if (retire_i && !alloc_i) begin
+    end else if (retire_i && !alloc_q) begin
       free_next = free + 1'b1;
     end
-  end
 
-  assign unused_base = pending_apply ? unused_applied : unused_total;
-
-  always_comb begin
-    unused_next = unused_base;
-    if (unused_down && !unused_up) begin
-      unused_next = unused_base - 1'b1;
-    end else if (unused_up && !unused_down) begin
-      unused_next = unused_base + 1'b1;
+    if (pending_apply) begin
+      reserved_next[pending_domain] = pending_value;
+      unused_next = unused_next - TotalWidth'(unused(reserved[pending_domain], used[pending_domain])
+          ) + TotalWidth'(unused(pending_value, used[pending_domain]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used           <= '0;
-      reserved       <= '0;
-      free           <= CountWidth'(Cfg.NumTrackers);
-      unused_total   <= '0;
-      under          <= '0;
-      not_over       <= '1;
-      pool_open      <= 1'b1;
-      pending_valid  <= 1'b0;
-      pending_domain <= '0;
-      pending_value  <= '0;
+      used               <= '0;
+      reserved           <= '0;
+      free               <= CountWidth'(Cfg.NumTrackers);
+      unused_total       <= '0;
+      under              <= '0;
+      under_next_one     <= '0;
+      not_over           <= '1;
+      pool_open          <= 1'b1;
+      pool_open_next_one <= 1'b1;
+      pending_valid      <= 1'b0;
+      pending_domain     <= '0;
+      pending_value      <= '0;
     end else begin
-      free         <= free_next;
-      unused_total <= unused_next;
-      pool_open    <= pending_apply ? open_applied[step] : open_kept[step];
-
-      // A pending change applies only to a domain with no event in this cycle
+      used               <= used_next;
+      reserved           <= reserved_next;
+      free               <= free_next;
+      unused_total       <= unused_next;
+      pool_open          <= TotalWidth'(free_next) > unused_next;
+      pool_open_next_one <= TotalWidth'(free_next) > unused_next + 1'b1;
       for (int d = 0; d < Domains; d++) begin
-        if (count_up[d]) begin
-          used[d]     <= used_up[d];
-          under[d]    <= under_up[d];
-          not_over[d] <= under[d];
-        end else if (count_down[d]) begin
-          used[d]     <= used_down[d];
-          under[d]    <= not_over[d];
-          not_over[d] <= not_over_down[d];
-        end else if (pending_here[d] && pending_apply) begin
-          reserved[d] <= pending_value;
-          under[d]    <= pending_under;
-          not_over[d] <= pending_not_over;
-        end
+        under[d]          <= used_next[d] < reserved_next[d];
+        under_next_one[d] <= used_next[d] + 1'b1 < reserved_next[d];
+        not_over[d]       <= used_next[d] <= reserved_next[d];
       end
 
       if (!pending_valid || pending_apply) begin
@@ -245,24 +191,28 @@ module rl_home_resv
   // Waive SYNCASYNCNET because rst_ni only disables these assertions
   // verilator lint_off SYNCASYNCNET
 
-  // Allocate only not_over the rule, retire only a counted tracker
+  // Allocate only as the rule allows, retire only a counted tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> can_alloc_o[alloc_domain_i])
   else
     $error("rl_home_resv: allocation for domain %0d breaks the reservation rule", alloc_domain_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> used[retire_domain_i] != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_i |-> used[retire_domain_i] != '0 || alloc_here_q[retire_domain_i])
   else $error("rl_home_resv: retirement for domain %0d with no tracker", retire_domain_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free != '0 || retire_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_i |-> free != CountWidth'(alloc_q) || retire_i)
   else $error("rl_home_resv: allocation with no free tracker");
 
   // Keep the registered terms equal to the rule
   for (genvar d = 0; d < Domains; d++) begin : gen_rule_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d]))
+                     under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d])
+                     && under_next_one[d] == (used[d] + 1'b1 < reserved[d]))
     else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pool_open == (TotalWidth'(free) > unused_total))
-  else $error("rl_home_resv: pool term out of date");
+                   pool_open == (TotalWidth'(free) > unused_total) &&
+                   pool_open_next_one == (TotalWidth'(free) > unused_total + 1'b1))
+  else $error("rl_home_resv: pool terms out of date");
 
   // Keep the free count in range
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free) <= Cfg.NumTrackers)
