@@ -380,7 +380,15 @@ module rl_mesh_port
     end
   end
 
-  // Count held and reserved credits, a line takes both of its credits as it starts
+  // Count held and reserved credits, a line takes both of its credits as it starts. The
+  // booking comes late from the issue arbiter, so it only selects between two sums.
+  credit_count_t reserved_kept;
+  credit_count_t reserved_booked;
+
+  assign reserved_kept = dout_reserved - (unbook_i ? LineCredits : '0) -
+      (dout_valid_i ? LineCredits : '0);
+  assign reserved_booked = reserved_kept + LineCredits;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dout_credits  <= '0;
@@ -388,8 +396,7 @@ module rl_mesh_port
     end else begin
       dout_credits <= dout_credits + credit_count_t'(dout_credit_i) -
           (line_start ? LineCredits : '0);
-      dout_reserved <= dout_reserved + (book_i ? LineCredits : '0) -
-          (unbook_i ? LineCredits : '0) - (dout_valid_i ? LineCredits : '0);
+      dout_reserved <= book_i ? reserved_booked : reserved_kept;
     end
   end
 
