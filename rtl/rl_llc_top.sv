@@ -248,14 +248,26 @@ module rl_llc_top
     err_tag
   };
 
-  // Remember which array the running command migrates
+  // Remember which array the running window migrates. The next command can be taken in the
+  // last cycles of a window, so its array is held until its own window starts.
+  logic command_sf_q;
+  logic window_active_q;
+  logic window_sf_q;
   logic window_sf;
+
+  assign window_sf = (window_active && !window_active_q) ? command_sf_q : window_sf_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_sf <= 1'b0;
-    end else if (cmd_valid && cmd_ready) begin
-      window_sf <= cmd.sf;
+      command_sf_q    <= 1'b0;
+      window_active_q <= 1'b0;
+      window_sf_q     <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        command_sf_q <= cmd.sf;
+      end
+      window_active_q <= window_active;
+      window_sf_q     <= window_sf;
     end
   end
 
