@@ -41,14 +41,15 @@ int unsigned mig_window_hit_min;
 int unsigned mig_window_hit_max;
 
 // Sample at the falling edge, so that a value seen here is the one the
-// mesh model takes at the next rising edge (cycle tb_cycle + 1)
+// mesh model takes at the next rising edge (cycle tb_cycle + 1). The
+// observation port is registered and shows cycle tb_cycle here.
 always @(negedge clk_i) begin
   if (env_ready && rst_ni && !finished) begin
     int unsigned key;
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
-      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
-      mig_last_issue[key] = tb_cycle + 1;
+      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle;
+      mig_last_issue[key] = tb_cycle;
     end
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
@@ -74,11 +75,11 @@ bit mig_sf_seen;
 function automatic void mig_note_windows();
   if (obs_o.llc_blocks_closed != mig_llc_seen) begin
     tb_info($sformatf("LLC window %s", obs_o.llc_blocks_closed ? "opens" : "ends"));
-    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle + 1);
+    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle);
   end
   if (obs_o.sf_blocks_closed != mig_sf_seen) begin
     tb_info($sformatf("filter window %s", obs_o.sf_blocks_closed ? "opens" : "ends"));
-    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle + 1);
+    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle);
   end
   mig_llc_seen = obs_o.llc_blocks_closed;
   mig_sf_seen  = obs_o.sf_blocks_closed;
@@ -108,7 +109,7 @@ function automatic void mig_watch_hits();
   if (obs_o.issue_valid && obs_o.issue_first && obs_o.issue_req != ReqWriteback &&
       obs_o.issue_domain != mig_hit_skip) begin
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-    mig_hit_issue[key] = tb_cycle + 1;
+    mig_hit_issue[key] = tb_cycle;
     mig_hit_windowed[key] = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
   end
   if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
