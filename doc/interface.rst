@@ -630,10 +630,16 @@ the data-out link with the granted state. The requester answers each grant,
 with data or without, by COMP_ACK on the completion-in link with the grant's
 ``home_id``. ERROR, WB_PULL and WB_DONE get no COMP_ACK.
 
+The block pulls the data of a WRITEBACK before it looks up the line. When the
+request gets a tracker, the block sends WB_PULL at once and waits for both
+data beats. The lookup that follows decides what happens to the data, and the
+same pass writes the tag, the filter entry and the data. The outcome therefore
+depends only on the filter entry at that lookup, not on when WB_PULL was sent.
+
 .. list-table:: Write-backs
    :header-rows: 1
 
-   * - Filter entry
+   * - Filter entry at the lookup
      - Messages
      - Data
      - Filter afterwards
@@ -645,10 +651,14 @@ with data or without, by COMP_ACK on the completion-in link with the grant's
      - WB_PULL, two data beats from *r*, then WB_DONE
      - discarded, because a snoop already took the line
      - unchanged
+   * - any, request refused (see `Error completions`_)
+     - WB_PULL, two data beats from *r*, then ERROR
+     - discarded
+     - unchanged
 
-WB_DONE is sent after the data has been written into the LLC or handed to the
-write-back buffer. A core may free its write-back buffer entry when WB_DONE
-arrives.
+WB_DONE is sent after the data has been written into the LLC (directly or
+through the data array's write queue) or handed to the write-back buffer. A
+core may free its write-back buffer entry when WB_DONE or ERROR arrives.
 
 .. list-table:: Message sequences
    :header-rows: 1
@@ -666,8 +676,10 @@ arrives.
        then COMP_ACK from *r*
    * - WRITEBACK
      - WB_PULL, two data-in beats from *r*, then WB_DONE
-   * - refused request
+   * - refused RD_SHARED, RD_UNIQUE or UPGRADE
      - ERROR only
+   * - refused WRITEBACK
+     - WB_PULL, two data-in beats from *r*, then ERROR
    * - filter victim or displaced filter entry
      - BACK_INV to each listed core and one answer from each (a DATA answer
        followed by two data-in beats)
@@ -706,9 +718,11 @@ block accepts either answer.
      - NO_COPY
 
 A core whose write-back was snooped still answers the later WB_PULL with two
-beats, and the block discards them. A core that loses its shared copy to a
-snoop while its UPGRADE is outstanding must accept a data grant M for that
-UPGRADE. A core must not drop a line silently while it has a request
+beats, and the block discards them. Answering WB_PULL does not count as being
+snooped. Until WB_DONE or ERROR arrives, the core answers a snoop of the line
+from its write-back buffer as the table gives, whether or not it has already
+sent the pulled beats. A core that loses its shared copy to a snoop while its
+UPGRADE is outstanding must accept a data grant M for that UPGRADE. A core must not drop a line silently while it has a request
 outstanding for that line. SHARED in answer to SNP_INV or BACK_INV,
 ``keep_shared`` 1 with SNP_INV or BACK_INV, DATA from two cores for one snoop
 round, and any message that no agent of the block waits for are protocol
@@ -724,9 +738,10 @@ the request link. Requests to different lines may be served in any order.
 
 A tracker holds its line until its requester's COMP_ACK has arrived and each
 write of the line that it started is done. A write-back's tracker holds the
-line until it has sent WB_DONE. Because of this, the block never sends a snoop
-of a line to a core while a grant of that line to that core is on its way, and
-a core has at most one snoop of a line outstanding from any one home agent.
+line from WB_PULL until it has sent WB_DONE or ERROR. Because of this, the
+block never sends a snoop of a line to a core while a grant of that line to
+that core is on its way, and a core has at most one snoop of a line
+outstanding from any one home agent.
 
 A back-invalidation entry whose line has an active tracker that has made its
 first pass sends its BACK_INV snoops only after that tracker has finished, so
@@ -901,10 +916,12 @@ logged.
      - RD_SHARED, RD_UNIQUE, UPGRADE, and WRITEBACK for a filter mark (see
        `Errors and ECC`_)
 
-The first three are the partitioning errors. A WRITEBACK answered with ERROR
-gets no WB_PULL, and its data is lost. The block logs the domain and the line
-address, so that software can see the loss. You avoid it by writing back a
-domain's private caches before you release its slot (see `Software rules`_).
+The first three are the partitioning errors. A WRITEBACK is refused only at
+its lookup, after its data has been pulled. It gets WB_PULL, sends its two
+beats, and then gets ERROR, and its data is lost. The block logs the domain
+and the line address, so that software can see the loss. You avoid it by
+writing back a domain's private caches before you release its slot (see
+`Software rules`_).
 
 Memory port
 -----------
@@ -1192,10 +1209,10 @@ was lost may have held the only current copy of a line or the list of its
 sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
 written in place on an LLC hit and to memory, without allocating, on a miss. A
-WRITEBACK that misses in the filter at a filter-marked offset completes with
-ERROR and is not pulled, because the block cannot tell whether the core still
-owns the line, and the loss is logged with the line address. Only FLUSH_DOMAIN
-clears the mark.
+WRITEBACK that misses in the filter at a filter-marked offset has its pulled
+data dropped and completes with ERROR, because the block cannot tell whether
+the core still owns the line, and the loss is logged with the line address.
+Only FLUSH_DOMAIN clears the mark.
 
 Each error event is counted and logged with its kind, domain, set, way and
 line address where they apply (see `Error logs`_). Events of other kinds are
@@ -1340,6 +1357,13 @@ reference model must accept both.
        longer the owner, so its data is pulled and discarded. If the
        WRITEBACK came first, its data reaches the LLC and the read is served
        from there.
+   * - a displaced filter entry against a pulled WRITEBACK of the same line
+     - the BACK_INV snoop is sent without waiting for the write-back, which
+       has not yet looked up the line. The core answers DATA from its
+       write-back buffer, that data is written into the LLC on a hit and to
+       memory otherwise, and the write-back then finds no filter entry and is
+       discarded. A filter victim of a normal lookup is never a line with an
+       active tracker, so only a migration can displace such an entry.
    * - BACK_INV against an UPGRADE of the same line
      - the UPGRADE waits behind the back-invalidation entry. The core answers
        BACK_INV with NO_COPY, and the UPGRADE then finds the core not listed
@@ -1349,8 +1373,9 @@ reference model must accept both.
        and then uses the new map. Passes that looked up before the close slot
        complete normally. A fill for a closed block goes to the requester only.
        Write-back and back-invalidation data for a closed block wait until the
-       commit. Data and states are as if the request had arrived after the
-       commit.
+       commit. A WRITEBACK turned back this way keeps the data that it pulled
+       and is not pulled again. Data and states are as if the request had
+       arrived after the commit.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration

@@ -177,6 +177,111 @@ pass or to the back-invalidation buffer, because the cycle after a booking is
 always open to the other passes. The pipeline raises ``unbook`` at P4 when the action has
 no ``data_read_core``.
 
+Trackers
+--------
+
+Each of the trackers carries one core request from allocation to retirement
+through the phases below. A tracker holds its line address from allocation, so
+the request queue keeps later requests to the line waiting behind it.
+
+.. list-table:: Tracker phases
+   :header-rows: 1
+
+   * - Phase
+     - The tracker
+   * - ``PhaseIdle``
+     - is free
+   * - ``PhaseCheck``, ``PhaseBinvWait``
+     - asks the back-invalidation buffer for an entry of its line, and waits
+       for that entry to be freed if there is one
+   * - ``PhaseIssue``, ``PhasePass``
+     - asks the issue arbiter for a pass, then waits for its result at P5
+   * - ``PhaseSleep``
+     - sleeps after a turned-back pass, on ``commit`` for ``ResClosed`` and on
+       a freed way or buffer for ``ResNoWay`` and ``ResNoBuffer``
+   * - ``PhaseSnoop``
+     - sends its snoops and collects the answers and any dirty line
+   * - ``PhaseMemory``
+     - reads the line from memory into its line buffer
+   * - ``PhasePull``
+     - waits for the two pulled data beats of a WRITEBACK
+   * - ``PhaseOutput``
+     - sends its line buffer to the requester or to the write-back buffer
+   * - ``PhaseComplete``
+     - sends WB_PULL, GRANT, WB_DONE or ERROR on the completion link
+   * - ``PhaseAck``
+     - waits for COMP_ACK
+   * - ``PhaseRetire``
+     - waits for its queued data write, then retires
+
+A read or upgrade goes from ``PhaseCheck`` to its first pass. A WRITEBACK
+first sends WB_PULL (``PhaseComplete``) and waits for both beats
+(``PhasePull``), and only then checks the back-invalidation buffer and issues
+its one pass. That pass reads the data from the tracker's line buffer at P4
+and, for the owner, writes the tag, the filter entry and the data at P5. A
+pass turned back keeps the pulled line and goes back to ``PhaseCheck``,
+because a migration may have displaced the line's filter entry while it slept.
+
+.. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
+   :header-rows: 1
+
+   * - Kind
+     - Books data
+     - Data source
+     - Writes at P5
+   * - ``PopRead``, ``PopUpgrade``
+     - yes
+     - none
+     - filter entry, PLRU, data read for a hit
+   * - ``PopWriteback``
+     - no
+     - line buffer (pulled)
+     - tag, filter entry, PLRU and data for the owner, nothing when stale
+   * - ``PopSnoopData``
+     - no
+     - line buffer (snooped)
+     - filter entry, and tag and data for RD_SHARED
+   * - ``PopFill``
+     - no
+     - line buffer (memory)
+     - tag and data of the allocated way
+   * - ``PopSfUpdate``
+     - no
+     - none
+     - filter entry left over by a read hit
+
+A hit of RD_SHARED, RD_UNIQUE or WRITEBACK therefore takes one pass. The data
+array has one port, so a pass makes at most one data RAM access at P5. A
+write-back hit and a write-back that allocates over a clean or invalid way
+write the data RAM directly. A write-back that allocates over a dirty victim
+reads the victim at P5 and puts its own line in the write queue, so it needs
+both a free write-queue entry and a free write-back buffer entry, and is
+turned back with ``ResNoBuffer`` otherwise.
+
+The outcome of the write-back pass is one of these:
+
+.. list-table:: Write-back pass results
+   :header-rows: 1
+
+   * - Status
+     - Case
+     - Tracker next
+   * - ``ResDone``
+     - owner, line written into the LLC
+     - WB_DONE, retire once any queued write is done
+   * - ``ResMiss``
+     - owner, LLC miss while the domain is closing or at an LLC-marked offset
+     - line to the write-back buffer, then WB_DONE
+   * - ``ResStale``
+     - requester not the exclusive owner
+     - WB_DONE, line dropped
+   * - ``ResClosed``, ``ResNoWay``, ``ResNoBuffer``
+     - block closed, no eligible way, no buffer
+     - sleep, then ``PhaseCheck`` and the same pass again
+   * - an error status
+     - partitioning error, or a filter miss at a filter-marked offset
+     - ERROR, line dropped
+
 Migration slot
 --------------
 
