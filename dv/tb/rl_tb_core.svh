@@ -121,7 +121,7 @@ class rl_tb_core;
   endfunction
 
   function mesi_e holds(line_addr_t addr);
-    if (wbuf.exists(addr) && !wbuf[addr].snooped && !wbuf[addr].pulled) return MesiM;
+    if (wbuf.exists(addr) && !wbuf[addr].snooped) return MesiM;
     if (cache.exists(addr)) return cache[addr].state;
     return MesiI;
   endfunction
@@ -385,7 +385,7 @@ class rl_tb_core;
     rsp.addr   = addr;
     rsp.is_ack = 1'b0;
 
-    if (wbuf.exists(addr) && !wbuf[addr].snooped && !wbuf[addr].pulled) begin
+    if (wbuf.exists(addr) && !wbuf[addr].snooped) begin
       rsp.flit.op = RspData;
       din_q.push_back('{home_id: flit.home_id, data: line_value(addr, wbuf[addr].version)});
       wbuf[addr].snooped = 1'b1;
