@@ -1357,13 +1357,12 @@ reference model must accept both.
        longer the owner, so its data is pulled and discarded. If the
        WRITEBACK came first, its data reaches the LLC and the read is served
        from there.
-   * - a displaced filter entry against a pulled WRITEBACK of the same line
-     - the BACK_INV snoop is sent without waiting for the write-back, which
-       has not yet looked up the line. The core answers DATA from its
-       write-back buffer, that data is written into the LLC on a hit and to
-       memory otherwise, and the write-back then finds no filter entry and is
-       discarded. A filter victim of a normal lookup is never a line with an
-       active tracker, so only a migration can displace such an entry.
+   * - a back-invalidation against a WRITEBACK of the same line that has
+       been pulled but has not yet looked up the line
+     - the BACK_INV snoop is sent without waiting for the write-back. The
+       core answers DATA from its write-back buffer, and that data is written
+       into the LLC on a hit and to memory otherwise. The write-back waits
+       behind the entry, then finds no filter entry and is discarded.
    * - BACK_INV against an UPGRADE of the same line
      - the UPGRADE waits behind the back-invalidation entry. The core answers
        BACK_INV with NO_COPY, and the UPGRADE then finds the core not listed
