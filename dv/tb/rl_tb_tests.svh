@@ -593,14 +593,18 @@ task automatic test_all_hit_mix();
   wait_idle(20000);
   tb_info("all-hit lines placed in the LLC");
 
-  // Measure
-  mesh.clear_measure();
+  // Measure in steady state: 1,000 cycles to fill the queue and the trackers, then a window
+  // of 4,000 cycles, which is 500 whole frames and so holds 3,500 request slots
   traffic_issued = 0;
   traffic_limit = 1 << 30;
   traffic_on = 1'b1;
+  tick(1000);
+  mesh.clear_measure();
   tick(4000);
-  traffic_on = 1'b0;
   cycles = tb_cycle - mesh.measure_start;
+  traffic_on = 1'b0;
+  tb_info($sformatf("measured %0d first lookups and %0d passes in %0d cycles from cycle %0d",
+                    mesh.first_lookups, mesh.lookups, cycles, mesh.measure_start));
   first_rate = real'(mesh.first_lookups) / real'(cycles);
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
