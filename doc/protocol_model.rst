@@ -92,6 +92,11 @@ entry as a victim at any time.
        pass waits while the blocks are closed, except a fill, which goes only
        to the requester.
 
+A WRITEBACK is sent WB_PULL as soon as it gets its tracker, before it checks
+for a back-invalidation entry of its line. Its one pass waits while such an
+entry is active or the blocks are closed, and then keeps the data if the
+filter shows the requester as exclusive owner and drops it otherwise.
+
 A data value is 0 or 1, and every store flips it. A copy that is one store
 behind always differs from the latest value, so a stale copy shows on the
 paths that have a single store in between.
@@ -167,7 +172,9 @@ Left out
 A second line, tracker reservations and the shared pool, credits, domains
 and translation, FLUSH_DOMAIN, ECC and poison, reset, and the timing of the
 window. The message model's only error completion is an ERROR answer to a read
-at its first pass, which changes no state. The deferred filter update of a
+at its first pass, which changes no state. A refused WRITEBACK (pulled, then
+answered with ERROR) is left out, because its data is lost by design and the
+data invariant would not hold after it. The deferred filter update of a
 read hit is a choice at the first pass of a filter miss. The liveness check
 asks only that completion can be reached, with no fairness, so a run that
 only starves one request is not reported.
@@ -238,8 +245,8 @@ every cycle advances the slot counter. Progress is checked only as the
 invariant on sleeping passes. Also left out are the filter window, MIGRATE
 with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
-age limit and bubble, and the first pass of a WRITEBACK, which is merged into
-its data pass. PLRU and LFSR become a free choice of victim. Memory answers a
+age limit and bubble, and the pull of a WRITEBACK, which comes before its one
+pass and is modelled as data that the tracker already holds. PLRU and LFSR become a free choice of victim. Memory answers a
 miss at once, and a fill issues any number of cycles later. The two-line run
 has at most two home passes in flight, and three passes collide only with the
 migration operation in slot 7. The three-line run has no migration.
@@ -267,7 +274,7 @@ follows them.
    that line.
 #. A write-back buffer answers the first snoop of its line with DATA and
    ``keep_shared`` 0, and every later snoop with NO_COPY. It still answers
-   WB_PULL with its data.
+   WB_PULL with its data, and answering WB_PULL does not count as a snoop.
 #. The busy-way mask counts a write-queue push made at P5 in the same cycle
    (a corrected write-back) as a queued write.
 #. A pass turned back by a closed block sleeps on the commit only if its

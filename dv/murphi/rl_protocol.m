@@ -79,7 +79,6 @@ type
     data_early : array [Core] of boolean;
     has_data : boolean;
     value : Value;
-    owner : boolean;
     grant : CacheState;
     write_due : boolean;
     filter_due : boolean;
@@ -549,8 +548,10 @@ ruleset c : Core; l : Line do
 end;
 
 ruleset l : Line do
+  -- A write-back is pulled at once and checks the back-invalidation buffer at its pass
   rule "home allocates a tracker"
-    home[l].waiting[0].valid & !home[l].tracker.active & !home[l].binv.active
+    home[l].waiting[0].valid & !home[l].tracker.active
+    & (!home[l].binv.active | home[l].waiting[0].opcode = WRITEBACK)
   ==>
   begin
     alias t : home[l].tracker do
@@ -558,7 +559,12 @@ ruleset l : Line do
       t.active := true;
       t.requester := home[l].waiting[0].core;
       t.opcode := home[l].waiting[0].opcode;
-      t.phase := FIRST_PASS;
+      if t.opcode = WRITEBACK then
+        send_completion(t.requester, l, WB_PULL);
+        t.phase := WB_DATA_WAIT;
+      else
+        t.phase := FIRST_PASS;
+      end;
       t.first_done := false;
       t.has_data := false;
       t.write_due := false;
@@ -597,7 +603,8 @@ ruleset l : Line do
   ruleset defer : boolean do
     rule "first pass"
       t.active & t.phase = FIRST_PASS & blocks_open() & !home[l].binv.active
-      & (defer -> (f.state = FILTER_INVALID & t.opcode != WRITEBACK))
+      & t.opcode != WRITEBACK
+      & (defer -> f.state = FILTER_INVALID)
     ==>
     var r : Core; others : boolean; owner_other : boolean;
     begin
@@ -683,14 +690,6 @@ ruleset l : Line do
         else
           read_llc_or_memory(l);
         end;
-
-      case WRITEBACK:
-        t.owner := f.state = FILTER_EXCLUSIVE & f.sharer[r];
-        if t.owner then
-          drop_filter(l);
-        end;
-        send_completion(r, l, WB_PULL);
-        t.phase := WB_DATA_WAIT;
       end;
     end;
   end;
@@ -777,11 +776,15 @@ ruleset l : Line do
     t.filter_due := false;
   end;
 
-  rule "write-back data pass"
-    t.active & t.phase = WB_DATA_PASS & blocks_open()
+  -- The one pass of a write-back: the owner's data is written, a stale one dropped
+  rule "write-back pass"
+    t.active & t.phase = WB_DATA_PASS & blocks_open() & !home[l].binv.active
   ==>
   begin
-    write_llc_dirty(l, t.value);
+    if f.state = FILTER_EXCLUSIVE & f.sharer[t.requester] then
+      drop_filter(l);
+      write_llc_dirty(l, t.value);
+    end;
     send_completion(t.requester, l, WB_DONE);
     retire_tracker(l);
   end;
@@ -837,15 +840,9 @@ ruleset c : Core; l : Line do
     if !t.active then
       error "inbound data with no tracker";
     elsif t.phase = WB_DATA_WAIT & t.requester = c then
-      if t.owner then
-        t.has_data := true;
-        t.value := k.data_in_value[TRACKER];
-        t.phase := WB_DATA_PASS;
-      else
-        -- stale write-back: the data is discarded
-        send_completion(c, l, WB_DONE);
-        retire_tracker(l);
-      end;
+      t.has_data := true;
+      t.value := k.data_in_value[TRACKER];
+      t.phase := WB_DATA_PASS;
     elsif t.data_due[c] | t.snoop_due[c] then
       if t.has_data then
         error "snoop data from two cores";
