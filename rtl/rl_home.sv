@@ -279,22 +279,54 @@ module rl_home
   // Back-invalidation order check, one tracker a cycle
   // ---------------------------------------------------------------------------
 
-  logic [TrackerWidth-1:0] check_index;
+  // Pick a tracker in one cycle and query its line in the next, so that no path runs from a
+  // tracker's phase through the arbiter and the buffer's compare back to the phases. The
+  // picked tracker stays in its check phase until the answer comes with its grant.
+  logic [    Trackers-1:0] check_pick;
+  logic [    Trackers-1:0] check_pick_q;
   logic                    check_valid;
+  logic                    check_valid_q;
+  line_addr_t              check_addr;
+  line_addr_t              check_addr_q;
+  // The check uses the one-hot pick alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TrackerWidth-1:0] check_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rl_home_arbiter #(
       .Count(Trackers)
   ) u_check_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(check_req),
+      .request_i(check_req & ~check_pick_q),
       .advance_i(1'b1),
-      .grant_o  (check_gnt),
+      .grant_o  (check_pick),
       .valid_o  (check_valid),
       .index_o  (check_index)
   );
 
-  assign binv_query_addr_o = check_valid ? tracker_addr[check_index] : '0;
+  // Select the picked line with the one-hot pick
+  always_comb begin
+    check_addr = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      check_addr |= check_pick[t] ? tracker_addr[t] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_pick_q  <= '0;
+      check_valid_q <= 1'b0;
+      check_addr_q  <= '0;
+    end else begin
+      check_pick_q  <= check_pick;
+      check_valid_q <= check_valid;
+      check_addr_q  <= check_addr;
+    end
+  end
+
+  assign check_gnt = check_pick_q;
+  assign binv_query_addr_o = check_valid_q ? check_addr_q : '0;
 
   // ---------------------------------------------------------------------------
   // Issue arbiter
