@@ -154,19 +154,50 @@ module rl_home
   logic                           pick_valid;
   mesh_req_t                      pick_req;
 
-  // Take the lowest idle tracker
+  // Find the lowest idle tracker a cycle ahead, leaving out the one taken in this cycle, so
+  // that the queue pick and the reservation counts start from registers
+  logic [    Trackers-1:0] tracker_idle_next;
+  logic                    free_next;
+  logic [TrackerWidth-1:0] free_index_next;
+
+  assign tracker_idle_next = ~tracker_active & ~alloc;
+
   always_comb begin
-    tracker_free = 1'b0;
-    alloc_index  = '0;
+    free_next       = 1'b0;
+    free_index_next = '0;
     for (int t = Trackers - 1; t >= 0; t--) begin
-      if (!tracker_active[t]) begin
-        tracker_free = 1'b1;
-        alloc_index  = TrackerWidth'(t);
+      if (tracker_idle_next[t]) begin
+        free_next       = 1'b1;
+        free_index_next = TrackerWidth'(t);
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracker_free <= 1'b0;
+      alloc_index  <= '0;
+    end else begin
+      tracker_free <= free_next;
+      alloc_index  <= free_index_next;
+    end
+  end
+
   assign alloc = pick_valid ? (Trackers'(1) << alloc_index) : '0;
+
+  // Count a retirement in the reservations a cycle late, which only holds a tracker back
+  logic                  resv_retire;
+  logic [DomainBits-1:0] resv_retire_domain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_retire        <= 1'b0;
+      resv_retire_domain <= '0;
+    end else begin
+      resv_retire        <= retire_valid;
+      resv_retire_domain <= tracker_domain[retire_index][DomainBits-1:0];
+    end
+  end
 
   rl_home_queue #(
       .Cfg(Cfg)
@@ -194,8 +225,8 @@ module rl_home
       .rst_ni         (rst_ni),
       .alloc_i        (pick_valid),
       .alloc_domain_i (pick_req.domain[DomainBits-1:0]),
-      .retire_i       (retire_valid),
-      .retire_domain_i(tracker_domain[retire_index][DomainBits-1:0]),
+      .retire_i       (resv_retire),
+      .retire_domain_i(resv_retire_domain),
       .reservation_i  (reservation_i),
       .can_alloc_o    (can_alloc),
       .domain_busy_o  (domain_busy_o)
@@ -720,6 +751,11 @@ module rl_home
   assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt != '0)
                    |-> op_o.books_data)
   else $error("rl_home: other pass issued while a booking could issue");
+
+  // Allocate only an idle tracker
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_valid |-> tracker_free && !tracker_active[alloc_index])
+  else $error("rl_home: allocation of an active tracker %0d", alloc_index);
 
   // Address responses and data only to active trackers
   assert property (@(posedge clk_i) disable iff (!rst_ni)
