@@ -306,8 +306,8 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11
-and 12 have no top-level test yet, and case 7 needs a data error injected
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11,
+12 and 13 have no top-level test yet, and case 7 needs a data error injected
 behind the ports.
 
 1. BACK_INV overtakes a grant
@@ -425,6 +425,17 @@ data pass allocates a way and queues its data at P5 while the next pass of the
 set at P4 picks the same way as a dirty victim. The victim read finds a queued
 write. Settled decision 2 rules this out, and ``allocation_busy_way.txt``
 tests it.
+
+13. Write-back buffer silent after the pull
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a core that answers every snoop with NO_COPY once it has sent its pulled
+beats, core 1 holds the line in M and writes it back. The write-back is
+pulled, and before its pass the filter entry is evicted (a migration's
+displacement does the same). BACK_INV gets NO_COPY, the entry retires, and the
+write-back's pass finds no filter entry and drops the only current copy. Core
+0 then reads the old value from memory. The last sentence of rule 7 fixes it,
+and ``wb_pulled_binv.txt`` tests it.
 
 Checks of the models
 --------------------
