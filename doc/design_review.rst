@@ -242,3 +242,92 @@ These were also fixed in the plan. Each is covered as shown.
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
        paths are among the failing ones. Listed as a known issue.
+
+One-pass write-back
+-------------------
+
+The write-back was changed to pull its data before its lookup, so that it
+takes one pass instead of two. The change was reviewed in the same way before
+its RTL was written, and these cases broke the first version of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The arbiter rule that gives a cycle that could book only to a booking
+       pass serves reads in every such cycle. With reads and write-backs
+       both waiting, every frame is R W R W R W R, so write-backs get 3 of 7
+       slots and the equal mix runs at 6 lookups in 8 cycles.
+     - target missed
+     - The issue arbiter is work-conserving, and when both kinds are ready in
+       a cycle that could book, the booking pass goes first only if the last
+       tracker pass was not a booking pass. Frames R W R W R W R and
+       W R W R W R W then alternate.
+     - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
+       passes by kind), both builds. A home unit check with both backlogs,
+       not yet written.
+   * - W2
+     - A pulled write-back is turned back by a filter window that displaces
+       its line's entry. If its tracker counted as holding the line, the
+       entry would wait for the tracker while the tracker waits for the
+       entry, and the migration reserve would never be freed.
+     - deadlock
+     - A tracker has made its first pass only when a pass has left the
+       pipeline without being turned back, and only then does an entry wait
+       for it. A write-back reaches that point only with its one pass, after
+       which it waits for nothing but its completion.
+     - ``wb_pulled_binv`` (protocol model case 13), not yet written.
+       ``closed_pass_after_commit`` and ``window_hold_inflight`` rerun.
+   * - W3
+     - The write-back pass results had no row for a pass that meets a
+       back-invalidation push of its own line at P5. Read as stale, the
+       owner's data is lost (protocol model case 6).
+     - data loss (on one reading)
+     - The filter never picks as victim an entry whose line has an active
+       tracker, and the lookup is turned back with ``ResNoWay`` instead, so
+       the case cannot happen. The specification now states this rule.
+     - ``first_pass_binv_push`` (four write-backs right behind a read that
+       needs a filter victim among their lines)
+   * - W4
+     - The data-in link carries 0.875 beats a cycle at the target with only
+       4 beat credits, which needs a credit loop of at most 4 cycles. The
+       specification stated no loop for this link.
+     - target missed (with a slower mesh stop)
+     - The specification states the assumption: a data-in credit loop of at
+       most 4 cycles, of which the block takes 2. The credit count is
+       unchanged.
+     - ``all_hit_mix`` with the testbench's mesh stop, which uses a credit in
+       the cycle after it arrives. A run with a slower mesh stop, not yet
+       written.
+   * - W5
+     - The message model pulled a write-back while a back-invalidation entry
+       of its line was active, which the specification forbids. It also has
+       no refused write-back.
+     - undefined outcome
+     - A write-back waits behind an active entry of its line before WB_PULL,
+       as every request does, and the model does the same. A refused
+       write-back stays out of the model because its data is lost by design,
+       and the protocol model description says so.
+     - ``make model``
+   * - W6
+     - A pulled write-back that waited behind a back-invalidation of its own
+       line misses in the filter at a filter-marked offset. One section
+       said WB_DONE, another ERROR.
+     - undefined outcome
+     - ERROR, logged as a possible loss. The block cannot tell this case
+       from a filter entry lost to an uncorrectable error, in which the
+       core's data may be the only current copy. Both sections say so.
+     - ``ecc_mark_migration``, not yet written
+   * - W7
+     - A pass turned back by an owner write was said to sleep on a commit,
+       which an owner write does not make, so it would never wake.
+     - deadlock (in the text)
+     - The sleep ends when the block reopens, by a commit, an open or the end
+       of an owner write. The RTL already wakes on all three.
+     - ``owner_write_race``

@@ -325,6 +325,11 @@ The throughput targets assume that the mesh stop hands out at least 11 + d
 data-out credits, where d is the number of cycles from a beat leaving the
 block to its credit coming back. A read holds two credits from its issue
 until its beats leave, so fewer credits cap the read rate below the link's.
+They also assume that the data-in credit loop, from a beat on the link to the
+next beat sent with the credit that it frees, is at most 4 cycles. The block
+returns the credit 2 cycles after the beat, so the mesh stop must use it
+within 2 cycles. With the 4 data-in credits, a longer loop caps the
+write-back rate below the target.
 
 The mesh stop must return outbound credits without waiting for the block to
 accept a request. In the same way, a core must sink snoops, completions and
@@ -631,9 +636,10 @@ with data or without, by COMP_ACK on the completion-in link with the grant's
 ``home_id``. ERROR, WB_PULL and WB_DONE get no COMP_ACK.
 
 The block pulls the data of a WRITEBACK before it looks up the line. When the
-request gets a tracker, the block sends WB_PULL at once and waits for both
-data beats. The lookup that follows decides what happens to the data, and the
-same pass writes the tag, the filter entry and the data. The outcome therefore
+request has its tracker and no back-invalidation entry of its line is active
+(see `Per-address order`_), the block sends WB_PULL and waits for both data
+beats. The lookup that follows decides what happens to the data, and the same
+pass writes the tag, the filter entry and the data. The outcome therefore
 depends only on the filter entry at that lookup, not on when WB_PULL was sent.
 
 .. list-table:: Write-backs
@@ -722,8 +728,9 @@ beats, and the block discards them. Answering WB_PULL does not count as being
 snooped. Until WB_DONE or ERROR arrives, the core answers a snoop of the line
 from its write-back buffer as the table gives, whether or not it has already
 sent the pulled beats. A core that loses its shared copy to a snoop while its
-UPGRADE is outstanding must accept a data grant M for that UPGRADE. A core must not drop a line silently while it has a request
-outstanding for that line. SHARED in answer to SNP_INV or BACK_INV,
+UPGRADE is outstanding must accept a data grant M for that UPGRADE. A core
+must not drop a line silently while it has a request outstanding for that
+line. SHARED in answer to SNP_INV or BACK_INV,
 ``keep_shared`` 1 with SNP_INV or BACK_INV, DATA from two cores for one snoop
 round, and any message that no agent of the block waits for are protocol
 errors. The testbench's core models must not send them.
@@ -736,18 +743,23 @@ whose line has an active tracker or an active back-invalidation entry waits,
 and requests that wait for one line run in the order in which they arrived on
 the request link. Requests to different lines may be served in any order.
 
-A tracker holds its line until its requester's COMP_ACK has arrived and each
-write of the line that it started is done. A write-back's tracker holds the
-line from WB_PULL until it has sent WB_DONE or ERROR. Because of this, the
-block never sends a snoop of a line to a core while a grant of that line to
-that core is on its way, and a core has at most one snoop of a line
-outstanding from any one home agent.
+A tracker holds its line, for this order, from its allocation until its
+requester's COMP_ACK has arrived and each write of the line that it started
+is done. A write-back's tracker holds it until it has sent WB_DONE or ERROR.
+Because of this, the block never sends a snoop of a line to a core while a
+grant of that line to that core is on its way, and a core has at most one
+snoop of a line outstanding from any one home agent.
 
-A back-invalidation entry whose line has an active tracker that has made its
-first pass sends its BACK_INV snoops only after that tracker has finished, so
-a BACK_INV never overtakes a grant of the same line. A tracker that has not
-made its first pass waits behind the entry instead, because waiting for it
-would deadlock.
+A tracker has made its first pass when a pass of its request has left the
+tag pipeline without being turned back (by a closed block, or for want of a
+way or a buffer). A back-invalidation entry whose line has an active tracker that has
+made its first pass sends its BACK_INV snoops only after that tracker has
+finished, so a BACK_INV never overtakes a grant of the same line. A tracker
+that has not made its first pass waits behind the entry instead, because
+waiting for it would deadlock. A WRITEBACK waits behind an active entry of
+its line before its WB_PULL is sent. Once pulled, it does not hold back a
+BACK_INV until its one pass has been made, so the core can get BACK_INV while
+its pulled write-back is outstanding.
 
 Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -786,7 +798,9 @@ The victim is an invalid way of the domain's owned columns of the set if one
 exists (the lowest such way). Otherwise each owned column offers one way from
 its own pseudo-LRU state and the domain's own 16-bit LFSR chooses among the
 offers. A way with a write still queued, a way allocated by an operation still
-in flight, and a way holding an uncorrectable entry are not chosen. Which
+in flight, and a way holding an uncorrectable entry are not chosen. A filter
+entry whose line has an active tracker is not chosen either, and a lookup that
+finds no other filter way is turned back until a tracker retires. Which
 valid way is chosen is not part of this specification. A reference model
 must accept any owned, eligible way, and it can predict a hit exactly only
 where no eviction in that set could have happened.
@@ -1362,7 +1376,10 @@ reference model must accept both.
      - the BACK_INV snoop is sent without waiting for the write-back. The
        core answers DATA from its write-back buffer, and that data is written
        into the LLC on a hit and to memory otherwise. The write-back waits
-       behind the entry, then finds no filter entry and is discarded.
+       behind the entry, then finds no filter entry and is discarded with
+       WB_DONE. At a filter-marked offset it gets ERROR instead, as
+       `Errors and ECC`_ gives, because the block cannot tell this case
+       from a lost entry.
    * - BACK_INV against an UPGRADE of the same line
      - the UPGRADE waits behind the back-invalidation entry. The core answers
        BACK_INV with NO_COPY, and the UPGRADE then finds the core not listed
@@ -1373,7 +1390,8 @@ reference model must accept both.
        complete normally. A fill for a closed block goes to the requester only.
        Write-back and back-invalidation data for a closed block wait until the
        commit. A WRITEBACK turned back this way keeps the data that it pulled
-       and is not pulled again. Data and states are as if the request had
+       and is not pulled again. A pass turned back by an owner write is
+       issued again when the owner write reopens the block. Data and states are as if the request had
        arrived after the commit.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks

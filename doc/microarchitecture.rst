@@ -172,10 +172,14 @@ to the write queue), and no write at all for a pass whose status is
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
 credits at issue (``books_data``). The home never issues two booked operations
-in adjacent cycles. A cycle in which a read could book goes only to a booking
-pass or to the back-invalidation buffer, because the cycle after a booking is
-always open to the other passes. The pipeline raises ``unbook`` at P4 when the action has
-no ``data_read_core``.
+in adjacent cycles. The issue arbiter is work-conserving: a cycle goes to any
+ready pass when no booking pass can issue in it. When both a booking pass and
+another tracker pass are ready in a cycle that could book, the booking pass
+goes first unless the last tracker pass issued was itself a booking pass. With
+reads and write-backs both waiting, frames of R W R W R W R and W R W R W R W
+then alternate, 7 of each kind in 16 cycles. The back-invalidation buffer
+alternates with the trackers as before. The pipeline raises ``unbook`` at P4
+when the action has no ``data_read_core``.
 
 Trackers
 --------
@@ -197,8 +201,10 @@ the request queue keeps later requests to the line waiting behind it.
    * - ``PhaseIssue``, ``PhasePass``
      - asks the issue arbiter for a pass, then waits for its result at P5
    * - ``PhaseSleep``
-     - sleeps after a turned-back pass, on ``commit`` for ``ResClosed`` and on
-       a freed way or buffer for ``ResNoWay`` and ``ResNoBuffer``
+     - sleeps after a turned-back pass, for ``ResClosed`` until the block
+       reopens (``commit``, raised by a migration's commit or open and by the
+       end of an owner write), and for ``ResNoWay`` and ``ResNoBuffer`` until
+       a way or buffer is freed
    * - ``PhaseSnoop``
      - sends its snoops and collects the answers and any dirty line
    * - ``PhaseMemory``
@@ -214,13 +220,23 @@ the request queue keeps later requests to the line waiting behind it.
    * - ``PhaseRetire``
      - waits for its queued data write, then retires
 
-A read or upgrade goes from ``PhaseCheck`` to its first pass. A WRITEBACK
-first sends WB_PULL (``PhaseComplete``) and waits for both beats
-(``PhasePull``), and only then checks the back-invalidation buffer and issues
-its one pass. That pass reads the data from the tracker's line buffer at P4
-and, for the owner, writes the tag, the filter entry and the data at P5. A
-pass turned back keeps the pulled line and goes back to ``PhaseCheck``,
-because a migration may have displaced the line's filter entry while it slept.
+Every request starts in ``PhaseCheck``. A read or upgrade then issues its
+first pass. A WRITEBACK sends WB_PULL (``PhaseComplete``), waits for both
+beats (``PhasePull``) and then issues its one pass. That pass reads the data
+from the tracker's line buffer at P4 and, for the owner, writes the tag, the
+filter entry and the data at P5. A first pass turned back goes back to
+``PhaseCheck``, because a migration may have displaced the line's filter
+entry while it slept. A write-back keeps its pulled line across the
+turn-back and is not pulled again.
+
+A tracker holds its line for back-invalidations (``holds_line_o``) only once a
+pass has left P5 without being turned back. A write-back's tracker reaches
+that point only with its one pass, after which it waits for nothing but its
+completion and its queued write, so a back-invalidation entry never waits on a
+write-back that waits on the entry. The filter never picks as its victim an
+entry whose line has an active tracker (``sf_victim_busy``), and the lookup is
+turned back with ``ResNoWay`` instead. A write-back pass therefore never meets
+a back-invalidation push of its own line.
 
 .. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
    :header-rows: 1
@@ -277,7 +293,8 @@ The outcome of the write-back pass is one of these:
      - WB_DONE, line dropped
    * - ``ResClosed``, ``ResNoWay``, ``ResNoBuffer``
      - block closed, no eligible way, no buffer
-     - sleep, then ``PhaseCheck`` and the same pass again
+     - sleep, then ``PhaseCheck`` and the same pass again, not counted as an
+       access
    * - an error status
      - partitioning error, or a filter miss at a filter-marked offset
      - ERROR, line dropped

@@ -92,10 +92,11 @@ entry as a victim at any time.
        pass waits while the blocks are closed, except a fill, which goes only
        to the requester.
 
-A WRITEBACK is sent WB_PULL as soon as it gets its tracker, before it checks
-for a back-invalidation entry of its line. Its one pass waits while such an
-entry is active or the blocks are closed, and then keeps the data if the
-filter shows the requester as exclusive owner and drops it otherwise.
+A WRITEBACK is sent WB_PULL as soon as it gets its tracker, which, like every
+request, waits while a back-invalidation entry of its line is active. An entry
+can appear after the pull. The one pass of the write-back waits while an entry
+is active or the blocks are closed, and then keeps the data if the filter
+shows the requester as exclusive owner and drops it otherwise.
 
 A data value is 0 or 1, and every store flips it. A copy that is one store
 behind always differs from the latest value, so a stale copy shows on the
@@ -267,8 +268,11 @@ follows them.
 #. At P4 a first pass (RD_SHARED, RD_UNIQUE, UPGRADE or WRITEBACK) whose line
    is in the back-invalidation buffer, or is being pushed into it by the pass
    at P5, is turned back. It is replayed when the entry frees.
-#. A filter way is never protected by an active tracker. Rule 2 orders its
-   back-invalidation behind the tracker.
+#. The models let any filter entry become a victim, whatever trackers its
+   line has, and rule 2 orders its back-invalidation behind the tracker. The
+   RTL is stricter: it never picks an entry whose line has an active tracker
+   (Interface specification, Fills and allocation), which is one of the
+   choices that the models cover.
 #. The requester's own bit in a filter entry never counts as another holder.
 #. A core never drops a line silently while it has a request outstanding for
    that line.

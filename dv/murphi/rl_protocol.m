@@ -548,10 +548,9 @@ ruleset c : Core; l : Line do
 end;
 
 ruleset l : Line do
-  -- A write-back is pulled at once and checks the back-invalidation buffer at its pass
+  -- A write-back is pulled once it has its tracker
   rule "home allocates a tracker"
-    home[l].waiting[0].valid & !home[l].tracker.active
-    & (!home[l].binv.active | home[l].waiting[0].opcode = WRITEBACK)
+    home[l].waiting[0].valid & !home[l].tracker.active & !home[l].binv.active
   ==>
   begin
     alias t : home[l].tracker do
