@@ -371,17 +371,26 @@ module rl_home
   logic [TrackerWidth-1:0] issue_index;
 
   logic                    reads_waiting;
+  logic                    others_waiting;
+  logic                    last_read;
+  logic                    read_turn;
   logic                    booking_open;
 
-  // Find a booking pass that waits to issue
+  // Find booking passes and other tracker passes that wait to issue
   always_comb begin
-    reads_waiting = 1'b0;
+    reads_waiting  = 1'b0;
+    others_waiting = 1'b0;
     for (int t = 0; t < Trackers; t++) begin
       if (issue_req[t] && issue_op[t].books_data) reads_waiting = 1'b1;
+      if (issue_req[t] && !issue_op[t].books_data) others_waiting = 1'b1;
     end
   end
 
-  assign booking_open = reads_waiting && can_book_i && !booked_last;
+  // Give a cycle that could book to another pass when the last tracker pass was a read.
+  // Slot 7 never books, so reads alone would take every first slot of a frame and leave other
+  // passes three slots in seven.
+  assign read_turn = !last_read || !others_waiting;
+  assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
 
   // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
   // free data credits and no booking in the cycle before, so a cycle spent on another pass
@@ -389,7 +398,7 @@ module rl_home
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
       issue_allowed[t] = issue_req[t] &&
-          (issue_op[t].books_data ? (can_book_i && !booked_last) : !booking_open);
+          (issue_op[t].books_data ? (can_book_i && !booked_last && read_turn) : !booking_open);
     end
   end
 
@@ -417,10 +426,14 @@ module rl_home
     if (!rst_ni) begin
       booked_last <= 1'b0;
       binv_turn   <= 1'b0;
+      last_read   <= 1'b0;
     end else begin
       booked_last <= book_o;
       if (op_ready_i && op_valid_o) begin
         binv_turn <= !binv_selected && binv_op_valid_i;
+      end
+      if (issue_gnt != '0) begin
+        last_read <= op_o.books_data;
       end
     end
   end
