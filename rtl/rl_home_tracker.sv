@@ -112,7 +112,6 @@ module rl_home_tracker
   logic              poison;
   logic              from_memory;
   logic              to_memory;
-  logic              stale;
   cmp_op_e           cmp_op;
   logic              sleep_on_commit;
   logic              seen_commit;
@@ -141,6 +140,7 @@ module rl_home_tracker
   logic              rsp_here;
   logic              beat_here;
   logic              snoop_finished;
+  logic              pulled;
 
   assign requester = sharers_t'(1) << request.core[CoreBits-1:0];
   assign responder = sharers_t'(1) << rsp_i.core[CoreBits-1:0];
@@ -150,6 +150,9 @@ module rl_home_tracker
   assign result_here = result_valid_i && (phase == PhasePass);
   assign rsp_here = rsp_valid_i && (phase != PhaseIdle);
   assign beat_here = din_valid_i || mem_beat_valid_i;
+
+  // A write-back tracker gets no data beat but its two pulled ones
+  assign pulled = (pass_kind == PopWriteback) && (beats == 2'd2);
 
   // Pick the lowest core still to snoop
   assign snoop_next = snoop_todo & (~snoop_todo + 1'b1);
@@ -188,7 +191,6 @@ module rl_home_tracker
       poison          <= 1'b0;
       from_memory     <= 1'b0;
       to_memory       <= 1'b0;
-      stale           <= 1'b0;
       cmp_op          <= CmpGrant;
       sleep_on_commit <= 1'b0;
       seen_commit     <= 1'b0;
@@ -228,20 +230,21 @@ module rl_home_tracker
       unique case (phase)
         PhaseIdle: begin
           if (alloc_i) begin
-            phase      <= PhaseCheck;
-            request    <= req_i;
-            pass_first <= 1'b1;
-            settled    <= 1'b0;
-            snoop_done <= 1'b0;
-            grant      <= MesiI;
-            poison     <= 1'b0;
-            stale      <= 1'b0;
-            ack_seen   <= 1'b0;
-            wq_wait    <= 1'b0;
-            snoop_todo <= '0;
-            snoop_wait <= '0;
-            snoop_data <= 1'b0;
-            beats      <= '0;
+            phase       <= PhaseCheck;
+            request     <= req_i;
+            pass_first  <= 1'b1;
+            settled     <= 1'b0;
+            snoop_done  <= 1'b0;
+            grant       <= MesiI;
+            poison      <= 1'b0;
+            from_memory <= 1'b0;
+            to_memory   <= 1'b0;
+            ack_seen    <= 1'b0;
+            wq_wait     <= 1'b0;
+            snoop_todo  <= '0;
+            snoop_wait  <= '0;
+            snoop_data  <= 1'b0;
+            beats       <= '0;
             unique case (req_i.op)
               ReqUpgrade:   pass_kind <= PopUpgrade;
               ReqWriteback: pass_kind <= PopWriteback;
@@ -250,10 +253,18 @@ module rl_home_tracker
           end
         end
 
-        // Wait behind a back-invalidation of the same line
+        // Wait behind a back-invalidation of the same line, then pull a write-back once
         PhaseCheck: begin
           if (check_gnt_i) begin
-            phase <= check_hit_i ? PhaseBinvWait : PhaseIssue;
+            if (check_hit_i) begin
+              phase <= PhaseBinvWait;
+            end else if (pass_kind == PopWriteback && !pulled) begin
+              phase  <= PhaseComplete;
+              cmp_op <= CmpWbPull;
+              next   <= NextPull;
+            end else begin
+              phase <= PhaseIssue;
+            end
           end
         end
 
@@ -313,13 +324,12 @@ module rl_home_tracker
                 beats      <= '0;
               end
 
-              ResPull, ResStale: begin
+              // A stale write-back drops its line, a stale fill went to the requester only
+              ResStale: begin
                 if (pass_kind == PopWriteback) begin
                   phase  <= PhaseComplete;
-                  cmp_op <= CmpWbPull;
-                  next   <= NextPull;
-                  stale  <= (status == ResStale);
-                  beats  <= '0;
+                  cmp_op <= CmpWbDone;
+                  next   <= NextRetire;
                 end else begin
                   phase <= PhaseAck;
                 end
@@ -337,9 +347,9 @@ module rl_home_tracker
                   phase       <= PhaseOutput;
                   to_memory   <= 1'b1;
                   from_memory <= 1'b0;
-                  next        <= (pass_kind == PopWbData) ? NextRetire : NextAck;
+                  next        <= (pass_kind == PopWriteback) ? NextRetire : NextAck;
                 end
-                if (pass_kind == PopWbData) begin
+                if (pass_kind == PopWriteback) begin
                   cmp_op <= CmpWbDone;
                 end
               end
@@ -364,7 +374,7 @@ module rl_home_tracker
                     grant  <= result_i.action.grant;
                     next   <= NextAck;
                   end
-                  PopWbData: begin
+                  PopWriteback: begin
                     phase  <= PhaseComplete;
                     cmp_op <= CmpWbDone;
                     next   <= NextRetire;
@@ -425,17 +435,8 @@ module rl_home_tracker
         end
 
         PhasePull: begin
-          if (beats == 2'd2) begin
-            if (stale) begin
-              phase  <= PhaseComplete;
-              cmp_op <= CmpWbDone;
-              next   <= NextRetire;
-            end else begin
-              phase       <= PhaseIssue;
-              pass_kind   <= PopWbData;
-              pass_first  <= 1'b0;
-              from_memory <= 1'b0;
-            end
+          if (pulled) begin
+            phase <= PhaseIssue;
           end
         end
 
@@ -517,8 +518,8 @@ module rl_home_tracker
     issue_op_o.txn = request.txn;
     issue_op_o.first = pass_first;
     issue_op_o.books_data = (pass_kind == PopRead) || (pass_kind == PopUpgrade);
-    issue_op_o.dirty = (pass_kind == PopWbData) || (pass_kind == PopSnoopData);
-    issue_op_o.data_src   = (pass_kind inside {PopFill, PopWbData, PopSnoopData}) ?
+    issue_op_o.dirty = (pass_kind == PopWriteback) || (pass_kind == PopSnoopData);
+    issue_op_o.data_src   = (pass_kind inside {PopFill, PopWriteback, PopSnoopData}) ?
         DataSrcTracker : DataSrcNone;
     issue_op_o.flags[PopFlagPoison] = (pass_kind == PopFill) && poison;
     issue_op_o.flags[PopFlagSnoopDone] = snoop_done;

@@ -228,7 +228,7 @@ module rl_pipe_decode
           end
         end
 
-        // WRITEBACK: the owner's data is kept, a stale one is pulled and dropped
+        // WRITEBACK with its pulled data: the owner's line is written, a stale one dropped
         PopWriteback: begin
           if (writeback_error != ResDone) begin
             action.status = writeback_error;
@@ -237,19 +237,8 @@ module rl_pipe_decode
             action.status = ResErrPoison;
           end else if (closed) begin
             action.status = ResClosed;
-          end else if (sf_owner) begin
-            action.status = ResPull;
-          end else begin
+          end else if (!sf_owner) begin
             action.status = ResStale;
-          end
-        end
-
-        // Write-back data of the owner
-        PopWbData: begin
-          if (no_translation || lookup_i.llc_unowned) begin
-            action.status = ResMiss;
-          end else if (closed) begin
-            action.status = ResClosed;
           end else if (lookup_i.llc_hit) begin
             action        = llc_write(action, lookup_i, 1'b1);
             action.status = ResDone;
@@ -263,9 +252,8 @@ module rl_pipe_decode
             action.status = llc_full_status(lookup_i);
           end
 
-          // Drop the requester from the filter
-          if ((action.status == ResDone || action.status == ResMiss) &&
-              !no_translation && !lookup_i.sf_unowned && sf_sharer) begin
+          // Drop the owner from the filter
+          if (action.status == ResDone || action.status == ResMiss) begin
             action = sf_write(action, lookup_i, 1'b0, sf_others);
           end
         end

@@ -394,8 +394,8 @@ task automatic test_err_no_slot();
   do_request(0, ReqRdUnique, addr, done);
   table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot released");
   do_request(0, ReqWriteback, addr, done);
-  expect_true(done.error && cores[0].pulls == 0,
-              "WRITEBACK of a released domain refused, unpulled");
+  expect_true(done.error && cores[0].pulls == 1,
+              "WRITEBACK of a released domain pulled once, then refused");
   check_error_log(ErrWbNonResident, 1, addr);
   wait_idle(2000);
 endtask
@@ -575,6 +575,8 @@ task automatic test_all_hit_mix();
   longint unsigned cycles;
   real rate;
   real first_rate;
+  int unsigned read_passes;
+  int unsigned writeback_passes;
 
   domains = 4;
   watchdog_limit = 300000;
@@ -600,11 +602,19 @@ task automatic test_all_hit_mix();
   traffic_on = 1'b1;
   tick(1000);
   mesh.clear_measure();
-  tick(4000);
+  read_passes = 0;
+  writeback_passes = 0;
+  repeat (4000) begin
+    tick(1);
+    if (obs_o.issue_valid && obs_o.issue_req == ReqWriteback) writeback_passes++;
+    else if (obs_o.issue_valid) read_passes++;
+  end
   cycles = tb_cycle - mesh.measure_start;
   traffic_on = 1'b0;
   tb_info($sformatf("measured %0d first lookups and %0d passes in %0d cycles from cycle %0d",
                     mesh.first_lookups, mesh.lookups, cycles, mesh.measure_start));
+  tb_info($sformatf("passes in the window: %0d of reads, %0d of write-backs",
+                    read_passes, writeback_passes));
   first_rate = real'(mesh.first_lookups) / real'(cycles);
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
@@ -627,6 +637,9 @@ task automatic test_all_hit_mix();
   traffic_on = 1'b0;
   $display("MEASURE all_hit_lookups_per_cycle %0.3f 0.875", first_rate);
   $display("MEASURE all_hit_passes_per_cycle %0.3f -", rate);
+  $display("MEASURE all_hit_read_passes_per_cycle %0.3f -", real'(read_passes) / real'(cycles));
+  $display("MEASURE all_hit_writeback_passes_per_cycle %0.3f -",
+           real'(writeback_passes) / real'(cycles));
   $display("MEASURE read_only_hits_per_cycle %0.3f 0.5",
            real'(mesh.grants_done) / real'(tb_cycle - mesh.measure_start));
   expect_true(first_rate >= 0.875, $sformatf(

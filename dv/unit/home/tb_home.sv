@@ -336,17 +336,11 @@ module tb_home;
         else if (lookup.llc_unowned || lookup.sf_unowned) action.status = ResErrOwner;
         else if (lookup.sf_marked && !lookup.sf_hit) action.status = ResErrPoison;
         else if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
-        else if (lookup.sf_hit && lookup.sf_hit_excl && listed == me) action.status = ResPull;
-        else action.status = ResStale;
-      end
-
-      PopWbData: begin
-        if (partition_error) action.status = ResMiss;
-        else if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
+        else if (!(lookup.sf_hit && lookup.sf_hit_excl && listed == me)) action.status = ResStale;
         else if (!lookup.llc_hit && (lookup.domain_closed || lookup.llc_marked))
           action.status = ResMiss;
         else action = write_llc(action, lookup, 1'b1);
-        if (!partition_error && action.status inside {ResDone, ResMiss} && (listed & me) != '0) begin
+        if (action.status inside {ResDone, ResMiss}) begin
           action = write_filter(action, lookup, 1'b0, others);
         end
       end

@@ -423,7 +423,7 @@ module tb_tag_pipe;
     result_op.txn = txn_id_t'(next_id);
     result_op.first = (kind == PopRead);
     result_op.books_data = (kind == PopRead);
-    result_op.dirty = (kind == PopWbData);
+    result_op.dirty = (kind == PopSnoopData);
     result_op.data_src = (kind == PopRead) ? DataSrcNone : DataSrcTracker;
     next_id = (next_id % 120) + 1;
     return result_op;
@@ -507,7 +507,7 @@ module tb_tag_pipe;
     end
   endtask
 
-  // Data write (fill or write-back data): place it as the model says
+  // Data write (fill or snooped dirty data): place it as the model says
   task automatic check_write(input pipe_op_t issued, input bit expect_hit);
     pipe_result_t got;
     int unsigned set;
@@ -744,10 +744,10 @@ module tb_tag_pipe;
     $display("tb_tag_pipe: victims restricted to owned columns");
     offset = 7;
     for (int unsigned line = 0; line < 2 * ColumnWays; line++) begin
-      write_line(PopWbData, DomainB, make_addr(tag_base + 2 * line, 0, offset), 1'b0);
+      write_line(PopSnoopData, DomainB, make_addr(tag_base + 2 * line, 0, offset), 1'b0);
     end
     for (int unsigned line = 0; line < 3 * ColumnWays; line++) begin
-      write_line(PopWbData, DomainA, make_addr(tag_base + 100 + 2 * line, 0, offset), 1'b0);
+      write_line(PopSnoopData, DomainA, make_addr(tag_base + 100 + 2 * line, 0, offset), 1'b0);
     end
     check_victims();
     for (int unsigned line = 0; line < 2 * ColumnWays; line++) begin
@@ -767,7 +767,7 @@ module tb_tag_pipe;
       pipe_op_t read_op;
       int unsigned write_cycle;
       int unsigned read_cycle;
-      write_op = make_op(PopWbData, DomainA, make_addr(tag_base + 300, 0, offset));
+      write_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 300, 0, offset));
       lbuf[write_op.id] = random_line();
       read_op = make_op(PopRead, DomainA, write_op.addr);
       wait_count(0);
@@ -788,8 +788,8 @@ module tb_tag_pipe;
       pipe_op_t second_op;
       int unsigned first_cycle;
       int unsigned second_cycle;
-      first_op = make_op(PopWbData, DomainA, make_addr(tag_base + 302, 0, offset));
-      second_op = make_op(PopWbData, DomainA, first_op.addr);
+      first_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 302, 0, offset));
+      second_op = make_op(PopSnoopData, DomainA, first_op.addr);
       lbuf[first_op.id] = random_line();
       lbuf[second_op.id] = random_line();
       wait_count(0);
@@ -860,7 +860,7 @@ module tb_tag_pipe;
     $display("tb_tag_pipe: window row read, move read and move write");
     offset = 11;
     for (int unsigned line = 0; line < ColumnWays; line++) begin
-      write_line(PopWbData, DomainA, make_addr(tag_base + 500 + 2 * line, 1, offset), 1'b0);
+      write_line(PopSnoopData, DomainA, make_addr(tag_base + 500 + 2 * line, 1, offset), 1'b0);
     end
     begin
       mig_op_t mig;
@@ -929,14 +929,14 @@ module tb_tag_pipe;
       int unsigned set;
       mig_op_t mig;
       set = ChunkSingle * Cfg.BlockSets + offset;
-      write_op = make_op(PopWbData, DomainA, make_addr(tag_base + 700, 1, offset));
+      write_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 700, 1, offset));
       lbuf[write_op.id] = random_line();
       wait_count(0);
       issue_now(write_op, write_cycle);
 
       // Keep every P5 busy with direct writes until the move read
       for (int unsigned slot = 1; slot < 7; slot++) begin
-        filler_op = make_op(PopWbData, DomainB, make_addr(tag_base + 2 * (slot % 2), 0, 7));
+        filler_op = make_op(PopSnoopData, DomainB, make_addr(tag_base + 2 * (slot % 2), 0, 7));
         lbuf[filler_op.id] = random_line();
         if (slot == 6) begin
           mig = '0;
@@ -976,19 +976,19 @@ module tb_tag_pipe;
       offset = 5 + variant;
       burst.delete();
       for (int unsigned line = 0; line < ColumnWays; line++) begin
-        write_line(variant == 0 ? PopWbData : PopFill, DomainA, make_addr(
+        write_line(variant == 0 ? PopSnoopData : PopFill, DomainA, make_addr(
                    tag_base + 1000 + 2 * line, 1, offset), 1'b0);
       end
       check_victims();
       for (int unsigned line = 0; line < ColumnWays; line++) begin
-        burst.push_back(make_op(PopWbData, DomainA, make_addr(tag_base + 1100 + 2 * line, 1, offset)
+        burst.push_back(make_op(PopSnoopData, DomainA, make_addr(tag_base + 1100 + 2 * line, 1, offset)
                         ));
       end
       if (variant == 0) begin
-        burst.push_back(make_op(PopWbData, DomainB, make_addr(tag_base, 0, 7)));
-        burst.push_back(make_op(PopWbData, DomainB, make_addr(tag_base + 2, 0, 7)));
+        burst.push_back(make_op(PopSnoopData, DomainB, make_addr(tag_base, 0, 7)));
+        burst.push_back(make_op(PopSnoopData, DomainB, make_addr(tag_base + 2, 0, 7)));
       end
-      last_op = make_op(PopWbData, DomainA, make_addr(tag_base + 1200, 1, offset));
+      last_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 1200, 1, offset));
       burst.push_back(last_op);
       foreach (burst[index]) begin
         lbuf[burst[index].id] = random_line();
@@ -1020,7 +1020,7 @@ module tb_tag_pipe;
       int unsigned bubbles_before;
       int unsigned filler_count;
       offset = 7;
-      write_op = make_op(PopWbData, DomainA, make_addr(tag_base + 800, 0, offset));
+      write_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 800, 0, offset));
       lbuf[write_op.id] = random_line();
       wait_count(0);
 
@@ -1043,7 +1043,7 @@ module tb_tag_pipe;
       ) && filler_count < 8 * Cfg.WqAgeLimit) begin
         if (op_ready) begin
           filler_op =
-              make_op(PopWbData, DomainB, make_addr(tag_base + 2 * (filler_count % 8), 0, offset));
+              make_op(PopSnoopData, DomainB, make_addr(tag_base + 2 * (filler_count % 8), 0, offset));
           lbuf[filler_op.id] = random_line();
           issue_now(filler_op, filler_cycle);
           fillers.push_back(filler_op);
