@@ -265,10 +265,11 @@ its RTL was written, and these cases broke the first version of it.
        both waiting, every frame is R W R W R W R, so write-backs get 3 of 7
        slots and the equal mix runs at 6 lookups in 8 cycles.
      - target missed
-     - The issue arbiter is work-conserving, and when both kinds are ready in
-       a cycle that could book, the booking pass goes first only if the last
-       tracker pass was not a booking pass. Frames R W R W R W R and
-       W R W R W R W then alternate.
+     - The issue arbiter is work-conserving, and when a read and a
+       write-back are both ready in a cycle that could book, the read goes
+       first only if the last tracker pass was not a read. Frames
+       R W R W R W R and W R W R W R W then alternate. Fills and other
+       continuation passes still yield to reads, which keeps the miss rate.
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
        passes by kind), both builds. A home unit check with both backlogs,
        not yet written.

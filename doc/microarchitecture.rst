@@ -173,11 +173,14 @@ Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
 credits at issue (``books_data``). The home never issues two booked operations
 in adjacent cycles. The issue arbiter is work-conserving: a cycle goes to any
-ready pass when no booking pass can issue in it. When both a booking pass and
-another tracker pass are ready in a cycle that could book, the booking pass
-goes first unless the last tracker pass issued was itself a booking pass. With
-reads and write-backs both waiting, frames of R W R W R W R and W R W R W R W
-then alternate, 7 of each kind in 16 cycles. The back-invalidation buffer
+ready pass when no booking pass can issue in it. When a booking pass and a
+write-back pass are both ready in a cycle that could book, the booking pass
+goes first unless the last tracker pass issued was itself a booking pass, and
+the cycle is then open to every other pass. With reads and write-backs both
+waiting, frames of R W R W R W R and W R W R W R W alternate, 7 of each kind
+in 16 cycles. Fill, snoop-data and filter-update passes still yield to a read
+in such a cycle, because giving it to them delays the misses (the clean-miss
+rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The back-invalidation buffer
 alternates with the trackers as before. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
 

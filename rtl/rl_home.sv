@@ -368,28 +368,32 @@ module rl_home
   logic                    binv_selected;
   logic [    Trackers-1:0] issue_grant;
   logic                    issue_any;
+  // The issue path uses the one-hot grant alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [TrackerWidth-1:0] issue_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                    reads_waiting;
-  logic                    others_waiting;
+  logic                    writebacks_waiting;
   logic                    last_read;
   logic                    read_turn;
   logic                    booking_open;
 
-  // Find booking passes and other tracker passes that wait to issue
+  // Find booking passes and write-back passes that wait to issue
   always_comb begin
-    reads_waiting  = 1'b0;
-    others_waiting = 1'b0;
+    reads_waiting      = 1'b0;
+    writebacks_waiting = 1'b0;
     for (int t = 0; t < Trackers; t++) begin
       if (issue_req[t] && issue_op[t].books_data) reads_waiting = 1'b1;
-      if (issue_req[t] && !issue_op[t].books_data) others_waiting = 1'b1;
+      if (issue_req[t] && issue_op[t].kind == PopWriteback) writebacks_waiting = 1'b1;
     end
   end
 
-  // Give a cycle that could book to another pass when the last tracker pass was a read.
-  // Slot 7 never books, so reads alone would take every first slot of a frame and leave other
-  // passes three slots in seven.
-  assign read_turn = !last_read || !others_waiting;
+  // Give a cycle that could book to the other passes when the last tracker pass was a read
+  // and a write-back waits. Slot 7 never books, so reads alone would take every first slot of a
+  // frame and leave write-backs three slots in seven. Fills and snoop data keep yielding to
+  // reads, which start the misses.
+  assign read_turn = !last_read || !writebacks_waiting;
   assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
 
   // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
@@ -414,10 +418,20 @@ module rl_home
       .index_o  (issue_index)
   );
 
+  // Select the granted pass with the one-hot grant, which is shorter than a mux by index
+  pipe_op_t issue_selected;
+
+  always_comb begin
+    issue_selected = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      issue_selected |= issue_grant[t] ? issue_op[t] : '0;
+    end
+  end
+
   // Alternate with the back-invalidation buffer when both wait
   assign binv_selected = binv_op_valid_i && (binv_turn || !issue_any);
   assign op_valid_o = binv_op_valid_i || issue_any;
-  assign op_o = binv_selected ? binv_op_i : issue_op[issue_index];
+  assign op_o = binv_selected ? binv_op_i : issue_selected;
   assign binv_op_ready_o = op_ready_i && binv_selected;
   assign issue_gnt = (op_ready_i && !binv_selected) ? issue_grant : '0;
   assign book_o = op_valid_o && op_ready_i && op_o.books_data;
@@ -611,10 +625,7 @@ module rl_home
   logic                    hold_to_memory;
   logic [    Trackers-1:0] out_busy;
   logic [    Trackers-1:0] out_eligible;
-  // The line-out engine uses the index of the winner only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [    Trackers-1:0] out_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    out_any;
   logic                    out_taken;
 
@@ -636,6 +647,36 @@ module rl_home
   );
 
   assign out_from_memory_sel = out_from_memory[out_index];
+
+  // Select the winner's fields with its one-hot grant
+  core_id_t   out_core;
+  txn_id_t    out_txn;
+  logic [1:0] out_state_bits;
+  logic       out_poison_sel;
+  logic       out_to_memory_sel;
+  line_addr_t out_addr;
+  domain_id_t out_domain;
+
+  always_comb begin
+    out_core          = '0;
+    out_txn           = '0;
+    out_state_bits    = '0;
+    out_poison_sel    = 1'b0;
+    out_to_memory_sel = 1'b0;
+    out_addr          = '0;
+    out_domain        = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (out_grant[t]) begin
+        out_core          |= issue_op[t].core;
+        out_txn           |= issue_op[t].txn;
+        out_state_bits    |= 2'(out_state[t]);
+        out_poison_sel    |= out_poison[t];
+        out_to_memory_sel |= out_to_memory[t];
+        out_addr          |= tracker_addr[t];
+        out_domain        |= tracker_domain[t];
+      end
+    end
+  end
   assign out_taken = hold_valid && (hold_to_memory ? wr_ready_i : fwd_ready_i);
   assign out_read = out_any && !pipe_read && !read_pending && (!hold_valid || out_taken);
   assign out_done = out_taken ? (Trackers'(1) << hold_index) : '0;
@@ -658,14 +699,14 @@ module rl_home
       read_pending <= out_read;
       if (out_read) begin
         read_index     <= out_index;
-        read_to_memory <= out_to_memory[out_index];
-        fwd_o.core     <= issue_op[out_index].core;
-        fwd_o.txn      <= issue_op[out_index].txn;
-        fwd_o.state    <= out_state[out_index];
+        read_to_memory <= out_to_memory_sel;
+        fwd_o.core     <= out_core;
+        fwd_o.txn      <= out_txn;
+        fwd_o.state    <= mesi_e'(out_state_bits);
         fwd_o.home_id  <= home_id_t'(out_index);
-        fwd_o.poison   <= out_poison[out_index];
-        wr_o.addr      <= tracker_addr[out_index];
-        wr_o.domain    <= tracker_domain[out_index];
+        fwd_o.poison   <= out_poison_sel;
+        wr_o.addr      <= out_addr;
+        wr_o.domain    <= out_domain;
         wr_o.poison    <= 1'b0;
       end
 
