@@ -15,35 +15,59 @@ module rl_home_arbiter #(
 
   logic [Count-1:0] priority_mask;
   logic [Count-1:0] masked;
-  logic [Count-1:0] candidates;
+  logic [Count-1:0] masked_first;
+  logic [Count-1:0] request_first;
+  logic [Count-1:0] above_grant;
 
-  // Prefer requests above the last winner, then wrap
+  // Bits above each set bit, by a prefix OR of logarithmic depth
+  function automatic logic [Count-1:0] above(logic [Count-1:0] bits);
+    logic [Count-1:0] result;
+    result = bits << 1;
+    for (int shift = 1; shift < Count; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  // Prefer requests above the last winner, then wrap. Both lowest requests are found in
+  // parallel and the choice between them comes last.
   assign masked = request_i & priority_mask;
-  assign candidates = (masked != '0) ? masked : request_i;
-  assign grant_o = candidates & (~candidates + 1'b1);
+  assign masked_first = masked & ~above(masked);
+  assign request_first = request_i & ~above(request_i);
+  assign grant_o = (masked != '0) ? masked_first : request_first;
   assign valid_o = (request_i != '0);
 
+  // Encode the one-hot grant with an OR tree
   always_comb begin
     index_o = '0;
     for (int i = 0; i < Count; i++) begin
-      if (grant_o[i]) begin
-        index_o = IndexWidth'(i);
-      end
+      index_o |= grant_o[i] ? IndexWidth'(i) : '0;
     end
   end
 
   // Move the mask past the winner
+  assign above_grant = above(grant_o);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       priority_mask <= '1;
     end else if (advance_i && valid_o) begin
-      priority_mask <= ~((grant_o << 1) - 1'b1);
+      priority_mask <= above_grant;
     end
   end
 
 `ifndef SYNTHESIS
   // Waive SYNCASYNCNET because rst_ni only disables these assertions
   // verilator lint_off SYNCASYNCNET
+
+  // Pick the same winner as the carry form of the lowest set bit
+  logic [Count-1:0] candidates;
+
+  assign candidates = (masked != '0) ? masked : request_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   grant_o == (candidates & (~candidates + 1'b1)))
+  else $error("rl_home_arbiter: prefix grant differs from the lowest candidate");
 
   // Grant one requester at most, and only one that asks
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o))
