@@ -730,10 +730,9 @@ from its write-back buffer as the table gives, whether or not it has already
 sent the pulled beats. A core that loses its shared copy to a snoop while its
 UPGRADE is outstanding must accept a data grant M for that UPGRADE. A core
 must not drop a line silently while it has a request outstanding for that
-line. SHARED in answer to SNP_INV or BACK_INV,
-``keep_shared`` 1 with SNP_INV or BACK_INV, DATA from two cores for one snoop
-round, and any message that no agent of the block waits for are protocol
-errors. The testbench's core models must not send them.
+line. SHARED in answer to SNP_INV or BACK_INV, ``keep_shared`` 1 with SNP_INV
+or BACK_INV, DATA from two cores for one snoop round, and any message that no
+agent of the block waits for are protocol errors. The testbench's core models must not send them.
 
 Per-address order
 ~~~~~~~~~~~~~~~~~
@@ -743,7 +742,7 @@ whose line has an active tracker or an active back-invalidation entry waits,
 and requests that wait for one line run in the order in which they arrived on
 the request link. Requests to different lines may be served in any order.
 
-A tracker holds its line, for this order, from its allocation until its
+For this order, a tracker holds its line from its allocation until its
 requester's COMP_ACK has arrived and each write of the line that it started
 is done. A write-back's tracker holds it until it has sent WB_DONE or ERROR.
 Because of this, the block never sends a snoop of a line to a core while a
@@ -752,11 +751,11 @@ snoop of a line outstanding from any one home agent.
 
 A tracker has made its first pass when a pass of its request has left the
 tag pipeline without being turned back (by a closed block, or for want of a
-way or a buffer). A back-invalidation entry whose line has an active tracker that has
-made its first pass sends its BACK_INV snoops only after that tracker has
-finished, so a BACK_INV never overtakes a grant of the same line. A tracker
-that has not made its first pass waits behind the entry instead, because
-waiting for it would deadlock. A WRITEBACK waits behind an active entry of
+way or a buffer). A back-invalidation entry whose line has an active tracker
+that has made its first pass sends its BACK_INV snoops only after that tracker
+has finished, so a BACK_INV never overtakes a grant of the same line. A
+tracker that has not made its first pass waits behind the entry instead,
+because waiting for it would deadlock. A WRITEBACK waits behind an active entry of
 its line before its WB_PULL is sent. Once pulled, it does not hold back a
 BACK_INV until its one pass has been made, so the core can get BACK_INV while
 its pulled write-back is outstanding.
@@ -1391,8 +1390,8 @@ reference model must accept both.
        Write-back and back-invalidation data for a closed block wait until the
        commit. A WRITEBACK turned back this way keeps the data that it pulled
        and is not pulled again. A pass turned back by an owner write is
-       issued again when the owner write reopens the block. Data and states are as if the request had
-       arrived after the commit.
+       issued again when the owner write reopens the block. Data and states
+       are as if the request had arrived after the commit.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration
