@@ -28,20 +28,49 @@ module rl_home_resv
   logic [CountWidth-1:0]                 free;
   logic [TotalWidth-1:0]                 unused_total;
   logic [   Domains-1:0]                 under;
+  logic [   Domains-1:0]                 under_next_one;
   logic [   Domains-1:0]                 not_over;
   logic                                  pool_open;
+  logic                                  pool_open_next_one;
+
+  // The allocation comes late in the cycle, from the request pick, so it is only registered here
+  // and counted a cycle later. The counts and the terms below therefore hold every event but the
+  // last allocation, and the rule adds that one to them from registers.
+  logic                  alloc_q;
+  logic [DomainBits-1:0] alloc_domain_q;
+  logic [   Domains-1:0] alloc_here_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q        <= 1'b0;
+      alloc_domain_q <= '0;
+      alloc_here_q   <= '0;
+    end else begin
+      alloc_q        <= alloc_i;
+      alloc_domain_q <= alloc_domain_i;
+      for (int d = 0; d < Domains; d++) begin
+        alloc_here_q[d] <= alloc_i && (alloc_domain_i == DomainBits'(d));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation rule
   // ---------------------------------------------------------------------------
 
   // A domain under its reservation may always allocate. Any other domain takes only
-  // trackers that no domain's unused reservation holds. Both terms are registered
-  // from next-state values, so the queue pick sees no compare.
+  // trackers that no domain's unused reservation holds. The last allocation used a unit of
+  // its domain's reservation if it was under it, and otherwise a tracker of the pool.
+  logic alloc_under;
+  logic pool_after;
+
+  assign alloc_under = |(alloc_here_q & under);
+  assign pool_after = (alloc_q && !alloc_under) ? pool_open_next_one : pool_open;
+
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      can_alloc_o[d]   = under[d] || pool_open;
-      domain_busy_o[d] = (used[d] != '0);
+      can_alloc_o[d]   = (alloc_here_q[d] ? under_next_one[d] : under[d]) || pool_after;
+      domain_busy_o[d] = (used[d] != '0) || alloc_here_q[d];
     end
   end
 
@@ -69,8 +98,8 @@ module rl_home_resv
     end
   end
 
-  // Apply it one cycle later, unless that domain allocates or retires in the same cycle
-  assign pending_apply = pending_valid && !(alloc_i && alloc_domain_i == pending_domain) &&
+  // Apply it one cycle later, unless that domain's count changes in the same cycle
+  assign pending_apply = pending_valid && !alloc_here_q[pending_domain] &&
       !(retire_i && retire_domain_i == pending_domain);
 
   // Unused part of a reservation
@@ -90,7 +119,7 @@ module rl_home_resv
   logic [TotalWidth-1:0]                 unused_next;
 
   // An allocation and a retirement of one domain cancel out
-  assign same_domain = alloc_i && retire_i && (alloc_domain_i == retire_domain_i);
+  assign same_domain = alloc_q && retire_i && (alloc_domain_q == retire_domain_i);
 
   always_comb begin
     used_next     = used;
@@ -98,9 +127,9 @@ module rl_home_resv
     free_next     = free;
     unused_next   = unused_total;
 
-    if (alloc_i && !same_domain) begin
-      used_next[alloc_domain_i] = used[alloc_domain_i] + 1'b1;
-      if (under[alloc_domain_i]) begin
+    if (alloc_q && !same_domain) begin
+      used_next[alloc_domain_q] = used[alloc_domain_q] + 1'b1;
+      if (alloc_under) begin
         unused_next = unused_next - 1'b1;
       end
     end
@@ -110,9 +139,9 @@ module rl_home_resv
         unused_next = unused_next + 1'b1;
       end
     end
-    if (alloc_i && !retire_i) begin
+    if (alloc_q && !retire_i) begin
       free_next = free - 1'b1;
-    end else if (retire_i && !alloc_i) begin
+    end else if (retire_i && !alloc_q) begin
       free_next = free + 1'b1;
     end
 
@@ -125,25 +154,29 @@ module rl_home_resv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used           <= '0;
-      reserved       <= '0;
-      free           <= CountWidth'(Cfg.NumTrackers);
-      unused_total   <= '0;
-      under          <= '0;
-      not_over       <= '1;
-      pool_open      <= 1'b1;
-      pending_valid  <= 1'b0;
-      pending_domain <= '0;
-      pending_value  <= '0;
+      used               <= '0;
+      reserved           <= '0;
+      free               <= CountWidth'(Cfg.NumTrackers);
+      unused_total       <= '0;
+      under              <= '0;
+      under_next_one     <= '0;
+      not_over           <= '1;
+      pool_open          <= 1'b1;
+      pool_open_next_one <= 1'b1;
+      pending_valid      <= 1'b0;
+      pending_domain     <= '0;
+      pending_value      <= '0;
     end else begin
-      used         <= used_next;
-      reserved     <= reserved_next;
-      free         <= free_next;
-      unused_total <= unused_next;
-      pool_open    <= TotalWidth'(free_next) > unused_next;
+      used               <= used_next;
+      reserved           <= reserved_next;
+      free               <= free_next;
+      unused_total       <= unused_next;
+      pool_open          <= TotalWidth'(free_next) > unused_next;
+      pool_open_next_one <= TotalWidth'(free_next) > unused_next + 1'b1;
       for (int d = 0; d < Domains; d++) begin
-        under[d] <= used_next[d] < reserved_next[d];
-        not_over[d] <= used_next[d] <= reserved_next[d];
+        under[d]          <= used_next[d] < reserved_next[d];
+        under_next_one[d] <= used_next[d] + 1'b1 < reserved_next[d];
+        not_over[d]       <= used_next[d] <= reserved_next[d];
       end
 
       if (!pending_valid || pending_apply) begin
@@ -158,24 +191,28 @@ module rl_home_resv
   // Waive SYNCASYNCNET because rst_ni only disables these assertions
   // verilator lint_off SYNCASYNCNET
 
-  // Allocate only not_over the rule, retire only a counted tracker
+  // Allocate only as the rule allows, retire only a counted tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> can_alloc_o[alloc_domain_i])
   else
     $error("rl_home_resv: allocation for domain %0d breaks the reservation rule", alloc_domain_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> used[retire_domain_i] != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_i |-> used[retire_domain_i] != '0 || alloc_here_q[retire_domain_i])
   else $error("rl_home_resv: retirement for domain %0d with no tracker", retire_domain_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free != '0 || retire_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_i |-> free != CountWidth'(alloc_q) || retire_i)
   else $error("rl_home_resv: allocation with no free tracker");
 
   // Keep the registered terms equal to the rule
   for (genvar d = 0; d < Domains; d++) begin : gen_rule_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d]))
+                     under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d])
+                     && under_next_one[d] == (used[d] + 1'b1 < reserved[d]))
     else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pool_open == (TotalWidth'(free) > unused_total))
-  else $error("rl_home_resv: pool term out of date");
+                   pool_open == (TotalWidth'(free) > unused_total) &&
+                   pool_open_next_one == (TotalWidth'(free) > unused_total + 1'b1))
+  else $error("rl_home_resv: pool terms out of date");
 
   // Keep the free count in range
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free) <= Cfg.NumTrackers)
