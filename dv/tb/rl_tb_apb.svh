@@ -23,6 +23,9 @@ class rl_tb_apb;
   // access into a test failure, and 0 turns it off.
   int unsigned wait_limit;
 
+  // Every access of the register map takes at least two wait states
+  int unsigned min_wait;
+
   // Start the next access in the cycle after PREADY, with no idle cycle
   bit back_to_back;
   int unsigned chained;
@@ -38,6 +41,7 @@ class rl_tb_apb;
 
   function new();
     wait_limit = 200000;
+    min_wait = 2;
     next_ticket = 0;
     reset();
   endfunction
@@ -80,8 +84,9 @@ class rl_tb_apb;
       end
       2: begin
         if (rsp.pready) begin
-          if (wait_cycles == 0)
-            tb_error($sformatf("APB 0x%0h: completed without a wait state", req.paddr));
+          if (wait_cycles < min_wait)
+            tb_error($sformatf("APB 0x%0h: completed after %0d wait states, fewer than %0d",
+                               req.paddr, wait_cycles, min_wait));
           rdata  = rsp.prdata;
           slverr = rsp.pslverr;
           if (tb_model != null)
