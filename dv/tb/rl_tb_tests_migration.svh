@@ -16,7 +16,6 @@ localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
 // Issues of core requests on the observation port, by core and txn
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
-longint unsigned mig_last_issue[int unsigned];
 longint unsigned mig_fill_issue[int unsigned];
 
 // BACK_INV snoops by core and line, and AXI write addresses by line
@@ -53,7 +52,6 @@ always @(negedge clk_i) begin
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
       if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
-      mig_last_issue[key] = tb_cycle + 1;
     end
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
         !mig_fill_issue.exists(key))
@@ -1732,13 +1730,6 @@ task automatic mig_err_count(err_kind_e kind, output int unsigned count);
   bit error;
   reg_read(reg_err(kind, 0), value, error);
   count = value[15:0];
-endtask
-
-// Clear every error log and the interrupt status
-task automatic mig_clear_errors();
-  bit error;
-  for (int kind = 0; kind < NumErrKinds; kind++) reg_write(reg_err(err_kind_e'(kind), 0), 0, error);
-  reg_write(RegIrqStatus, 32'h7, error);
 endtask
 
 // Check the error interrupt, then clear it by writing one to its status bit
