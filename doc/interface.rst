@@ -249,7 +249,9 @@ types are type parameters, and their defaults are the types of ``rl_pkg``.
 
 The observation port carries no function. It shows when an operation enters
 the tag pipeline and when a migration holds its blocks, so that you can
-measure the fixed latencies of this document at the ports.
+measure the fixed latencies of this document at the ports. Every field is
+registered, so it is seen on the port one cycle after the cycle that it
+describes. The meanings below name the described cycle.
 
 .. list-table:: Observation port (``rl_pkg::obs_t``)
    :header-rows: 1
@@ -325,6 +327,11 @@ The throughput targets assume that the mesh stop hands out at least 11 + d
 data-out credits, where d is the number of cycles from a beat leaving the
 block to its credit coming back. A read holds two credits from its issue
 until its beats leave, so fewer credits cap the read rate below the link's.
+They also assume that the data-in credit loop, from a beat on the link to the
+next beat sent with the credit that it frees, is at most 4 cycles. The block
+returns the credit 2 cycles after the beat, so the mesh stop must use it
+within 2 cycles. With the 4 data-in credits, a longer loop caps the
+write-back rate below the target.
 
 The mesh stop must return outbound credits without waiting for the block to
 accept a request. In the same way, a core must sink snoops, completions and
@@ -630,10 +637,17 @@ the data-out link with the granted state. The requester answers each grant,
 with data or without, by COMP_ACK on the completion-in link with the grant's
 ``home_id``. ERROR, WB_PULL and WB_DONE get no COMP_ACK.
 
+The block pulls the data of a WRITEBACK before it looks up the line. When the
+request has its tracker and no back-invalidation entry of its line is active
+(see `Per-address order`_), the block sends WB_PULL and waits for both data
+beats. The lookup that follows decides what happens to the data, and the same
+pass writes the tag, the filter entry and the data. The outcome therefore
+depends only on the filter entry at that lookup, not on when WB_PULL was sent.
+
 .. list-table:: Write-backs
    :header-rows: 1
 
-   * - Filter entry
+   * - Filter entry at the lookup
      - Messages
      - Data
      - Filter afterwards
@@ -645,10 +659,14 @@ with data or without, by COMP_ACK on the completion-in link with the grant's
      - WB_PULL, two data beats from *r*, then WB_DONE
      - discarded, because a snoop already took the line
      - unchanged
+   * - any, request refused (see `Error completions`_)
+     - WB_PULL, two data beats from *r*, then ERROR
+     - discarded
+     - unchanged
 
-WB_DONE is sent after the data has been written into the LLC or handed to the
-write-back buffer. A core may free its write-back buffer entry when WB_DONE
-arrives.
+WB_DONE is sent after the data has been written into the LLC (directly or
+through the data array's write queue) or handed to the write-back buffer. A
+core may free its write-back buffer entry when WB_DONE or ERROR arrives.
 
 .. list-table:: Message sequences
    :header-rows: 1
@@ -666,8 +684,10 @@ arrives.
        then COMP_ACK from *r*
    * - WRITEBACK
      - WB_PULL, two data-in beats from *r*, then WB_DONE
-   * - refused request
+   * - refused RD_SHARED, RD_UNIQUE or UPGRADE
      - ERROR only
+   * - refused WRITEBACK
+     - WB_PULL, two data-in beats from *r*, then ERROR
    * - filter victim or displaced filter entry
      - BACK_INV to each listed core and one answer from each (a DATA answer
        followed by two data-in beats)
@@ -706,13 +726,15 @@ block accepts either answer.
      - NO_COPY
 
 A core whose write-back was snooped still answers the later WB_PULL with two
-beats, and the block discards them. A core that loses its shared copy to a
-snoop while its UPGRADE is outstanding must accept a data grant M for that
-UPGRADE. A core must not drop a line silently while it has a request
-outstanding for that line. SHARED in answer to SNP_INV or BACK_INV,
-``keep_shared`` 1 with SNP_INV or BACK_INV, DATA from two cores for one snoop
-round, and any message that no agent of the block waits for are protocol
-errors. The testbench's core models must not send them.
+beats, and the block discards them. Answering WB_PULL does not count as being
+snooped. Until WB_DONE or ERROR arrives, the core answers a snoop of the line
+from its write-back buffer as the table gives, whether or not it has already
+sent the pulled beats. A core that loses its shared copy to a snoop while its
+UPGRADE is outstanding must accept a data grant M for that UPGRADE. A core
+must not drop a line silently while it has a request outstanding for that
+line. SHARED in answer to SNP_INV or BACK_INV, ``keep_shared`` 1 with SNP_INV
+or BACK_INV, DATA from two cores for one snoop round, and any message that no
+agent of the block waits for are protocol errors. The testbench's core models must not send them.
 
 Per-address order
 ~~~~~~~~~~~~~~~~~
@@ -722,17 +744,23 @@ whose line has an active tracker or an active back-invalidation entry waits,
 and requests that wait for one line run in the order in which they arrived on
 the request link. Requests to different lines may be served in any order.
 
-A tracker holds its line until its requester's COMP_ACK has arrived and each
-write of the line that it started is done. A write-back's tracker holds the
-line until it has sent WB_DONE. Because of this, the block never sends a snoop
-of a line to a core while a grant of that line to that core is on its way, and
-a core has at most one snoop of a line outstanding from any one home agent.
+For this order, a tracker holds its line from its allocation until its
+requester's COMP_ACK has arrived and each write of the line that it started
+is done. A write-back's tracker holds it until it has sent WB_DONE or ERROR.
+Because of this, the block never sends a snoop of a line to a core while a
+grant of that line to that core is on its way, and a core has at most one
+snoop of a line outstanding from any one home agent.
 
-A back-invalidation entry whose line has an active tracker that has made its
-first pass sends its BACK_INV snoops only after that tracker has finished, so
-a BACK_INV never overtakes a grant of the same line. A tracker that has not
-made its first pass waits behind the entry instead, because waiting for it
-would deadlock.
+A tracker has made its first pass when a pass of its request has left the
+tag pipeline without being turned back (by a closed block, or for want of a
+way or a buffer). A back-invalidation entry whose line has an active tracker
+that has made its first pass sends its BACK_INV snoops only after that tracker
+has finished, so a BACK_INV never overtakes a grant of the same line. A
+tracker that has not made its first pass waits behind the entry instead,
+because waiting for it would deadlock. A WRITEBACK waits behind an active entry of
+its line before its WB_PULL is sent. Once pulled, it does not hold back a
+BACK_INV until its one pass has been made, so the core can get BACK_INV while
+its pulled write-back is outstanding.
 
 Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,7 +799,9 @@ The victim is an invalid way of the domain's owned columns of the set if one
 exists (the lowest such way). Otherwise each owned column offers one way from
 its own pseudo-LRU state and the domain's own 16-bit LFSR chooses among the
 offers. A way with a write still queued, a way allocated by an operation still
-in flight, and a way holding an uncorrectable entry are not chosen. Which
+in flight, and a way holding an uncorrectable entry are not chosen. A filter
+entry whose line has an active tracker is not chosen either, and a lookup that
+finds no other filter way is turned back until a tracker retires. Which
 valid way is chosen is not part of this specification. A reference model
 must accept any owned, eligible way, and it can predict a hit exactly only
 where no eviction in that set could have happened.
@@ -784,12 +814,12 @@ into the tag pipeline, for any domain, under any traffic, and whether or not
 a migration is running. If the request is issued in cycle *t*, beat 0 is on
 the data-out link in cycle *t* + 9 and beat 1 in cycle *t* + 10.
 
-Issue is the cycle in which ``obs_o.issue_valid`` and ``obs_o.issue_first``
-are both high with the request's ``core`` and ``txn``. A request can be issued
-more than once, because a pass can be returned to its tracker and issued
-again. Each such issue is shown the same way, and the latency counts from the
-issue whose pass hits. A pass of a read whose line is in the LLC is returned
-only in these cases:
+Issue is the cycle before the one in which ``obs_o.issue_valid`` and
+``obs_o.issue_first`` are both high with the request's ``core`` and ``txn``. A
+request can be issued more than once, because a pass can be returned to its
+tracker and issued again. Each such issue is shown the same way, and the
+latency counts from the issue whose pass hits. A pass of a read whose line is
+in the LLC is returned only in these cases:
 
 * the domain's LLC or filter block of the line's chunk is closed, by a
   migration window of the domain or by an owner write of one of the domain's
@@ -901,10 +931,12 @@ logged.
      - RD_SHARED, RD_UNIQUE, UPGRADE, and WRITEBACK for a filter mark (see
        `Errors and ECC`_)
 
-The first three are the partitioning errors. A WRITEBACK answered with ERROR
-gets no WB_PULL, and its data is lost. The block logs the domain and the line
-address, so that software can see the loss. You avoid it by writing back a
-domain's private caches before you release its slot (see `Software rules`_).
+The first three are the partitioning errors. A WRITEBACK is refused only at
+its lookup, after its data has been pulled. It gets WB_PULL, sends its two
+beats, and then gets ERROR, and its data is lost. The block logs the domain
+and the line address, so that software can see the loss. You avoid it by
+writing back a domain's private caches before you release its slot (see
+`Software rules`_).
 
 Memory port
 -----------
@@ -1081,10 +1113,12 @@ on memory.
 
 Each row read of a window checks the four ways of its block, and each error
 that it finds is logged with the command's domain, the set and the way, and
-with line address zero. It also sets the domain's uncorrectable mark for an
-uncorrectable entry. An LLC row read writes a correctable tag back corrected.
-A filter row read writes nothing back, and the moved copy of a correctable
-filter entry is written corrected. An uncorrectable entry is never moved:
+with line address zero. A row read that finds an uncorrectable entry also
+sets the domain's uncorrectable mark. An LLC row read writes a correctable
+tag back corrected. A filter row read writes nothing back, and the moved copy
+of a correctable filter entry is written corrected. A data error that a move
+read finds is logged in the same way, with line address zero. An
+uncorrectable entry is never moved:
 
 * In a MIGRATE without release it stays where it is in the source block.
 * In a MIGRATE with release and in the sweeps of FLUSH_DOMAIN it is
@@ -1120,24 +1154,31 @@ traffic or on any other domain's traffic.
      - 80
 
 ``obs_o.llc_blocks_closed`` (or ``sf_blocks_closed`` for a filter command)
-rises in the cycle after the close slot and falls in the cycle after the first
-migration slot that follows the commit slot. For each accepted command it is
-high for exactly the hold time above, in one run of consecutive cycles. A
-command is checked only after the previous command's hold has ended, so the
-runs of two commands never join, even with a filter command right behind an
-LLC one. It does not rise for a rejected command, for an owner write or for
-FLUSH_DOMAIN. ``HOLD`` reports the hold time of the last window.
+rises two cycles after the close slot and falls two cycles after the first
+migration slot that follows the commit slot, because the port is registered.
+For each accepted command it is high for exactly the hold time above, in one
+run of consecutive cycles. A command is checked only after the previous
+command's hold has ended, so the runs of two commands never join, even with a
+filter command right behind an LLC one. It does not rise for a rejected
+command, for an owner write or for FLUSH_DOMAIN. ``HOLD`` reports the hold
+time of the last window.
 
 FLUSH_DOMAIN
 ~~~~~~~~~~~~
 
-FLUSH_DOMAIN takes a time that depends on the domain's lines and traffic. It
-runs these steps:
+FLUSH_DOMAIN takes a time that depends on the domain's blocks and on the work
+that it had in flight when it was closed, but not on what the domain sends
+afterwards. It runs these steps:
 
 #. It closes the domain to allocation. From then on, the domain's reads and
    upgrades complete with ERROR. Its write-backs are pulled, written in place
    on an LLC hit, and otherwise written to memory without allocating.
-#. It waits until the domain has no active tracker.
+#. Two frames after the close slot, when the close has settled, it notes
+   every active tracker of the domain and waits until each of them has
+   retired. A tracker that the domain gets later sees the closed domain in
+   every pass, so it is answered as in step 1 and is not waited for. A noted
+   read hit whose filter update was deferred makes that update before it
+   retires.
 #. It back-invalidates all filter entries of the domain and waits for the last
    answer. Dirty data is written into the LLC if the LLC holds the line, and
    to memory otherwise.
@@ -1149,14 +1190,50 @@ runs these steps:
    bits, clears the domain's CAM entry and clears its uncorrectable marks.
 
 After it, the domain is not resident, so its requests complete with ERROR
-until you make it resident again.
+until you make it resident again. A WRITEBACK whose first pass comes after the
+CAM entry is cleared completes with ERROR and is logged as
+``ErrWbNonResident``, even when the flush's BACK_INV has already taken the
+line's data from the core's write-back buffer.
+
+The flush time, from the cycle in which the command leaves the queue to the
+cycle in which its result is posted, is at most
+
+   T = 64 + 4 x (F + L) + 547 x n\ :sub:`f` + 1,315 x n\ :sub:`l` + W
+
+.. list-table:: Terms of the flush time
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - F, L
+     - filter and LLC chunks of the build (128 and 128 large, 64 and 32 small)
+   * - n\ :sub:`f`, n\ :sub:`l`
+     - filter and LLC blocks that the domain owns
+   * - 547, 1,315
+     - for each block, its sweep window (528 or 1,296 cycles) with the
+       alignment to the migration slot, the scan steps and the free slot
+   * - W
+     - the waits on work in flight: the eviction buffer and the migration
+       reserve before the command starts (as for every command), the noted
+       trackers, the BACK_INV answers before each filter block and after the
+       last one, and the eviction buffer's writes to memory before each LLC
+       block
+
+Each wait in W ends when work that existed at the close is done, so it
+depends only on the answers of memory and of the domain's cores. Requests that
+arrive after the close can only compete with the noted trackers for shared
+resources. The issue slots, the outbound completion link, the memory read
+requests and the write-back buffer are granted round-robin among the
+trackers, so each grant that a noted tracker needs waits behind at most one
+grant of each other tracker, however many requests the domain sends.
 
 Profile counts
 --------------
 
 Each domain has ten counters: accesses and misses over all its lookups, and
 accesses and misses for each of the four profile groups. The group is the one
-in the map entry that the lookup used. Each RD_SHARED, RD_UNIQUE, UPGRADE and
+in the LLC map entry that the lookup used. The group field of a filter map
+entry is stored and read back but counts nothing. Each RD_SHARED, RD_UNIQUE, UPGRADE and
 WRITEBACK is counted once as an access, on its first pass that is neither
 turned back nor answered with ERROR. It is counted as a miss when that pass
 misses in the LLC. Later passes of the same request are not counted, and no
@@ -1209,10 +1286,10 @@ was lost may have held the only current copy of a line or the list of its
 sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
 written in place on an LLC hit and to memory, without allocating, on a miss. A
-WRITEBACK that misses in the filter at a filter-marked offset completes with
-ERROR and is not pulled, because the block cannot tell whether the core still
-owns the line, and the loss is logged with the line address. Only FLUSH_DOMAIN
-clears the mark.
+WRITEBACK that misses in the filter at a filter-marked offset has its pulled
+data dropped and completes with ERROR, because the block cannot tell whether
+the core still owns the line, and the loss is logged with the line address.
+Only FLUSH_DOMAIN clears the mark.
 
 Each error event is counted and logged with its kind, domain, set, way and
 line address where they apply (see `Error logs`_). Events of other kinds are
@@ -1357,6 +1434,15 @@ reference model must accept both.
        longer the owner, so its data is pulled and discarded. If the
        WRITEBACK came first, its data reaches the LLC and the read is served
        from there.
+   * - a back-invalidation against a WRITEBACK of the same line that has
+       been pulled but has not yet looked up the line
+     - the BACK_INV snoop is sent without waiting for the write-back. The
+       core answers DATA from its write-back buffer, and that data is written
+       into the LLC on a hit and to memory otherwise. The write-back waits
+       behind the entry, then finds no filter entry and is discarded with
+       WB_DONE. At a filter-marked offset it gets ERROR instead, as
+       `Errors and ECC`_ gives, because the block cannot tell this case
+       from a lost entry.
    * - BACK_INV against an UPGRADE of the same line
      - the UPGRADE waits behind the back-invalidation entry. The core answers
        BACK_INV with NO_COPY, and the UPGRADE then finds the core not listed
@@ -1366,8 +1452,10 @@ reference model must accept both.
        and then uses the new map. Passes that looked up before the close slot
        complete normally. A fill for a closed block goes to the requester only.
        Write-back and back-invalidation data for a closed block wait until the
-       commit. Data and states are as if the request had arrived after the
-       commit.
+       commit. A WRITEBACK turned back this way keeps the data that it pulled
+       and is not pulled again. A pass turned back by an owner write is
+       issued again when the owner write reopens the block. Data and states
+       are as if the request had arrived after the commit.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration

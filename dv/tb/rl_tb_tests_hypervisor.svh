@@ -17,7 +17,7 @@ endtask
 
 // Check the first logged ErrRegister event of a command rejected by a check
 task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
-                             int unsigned count);
+                             int unsigned count, bit budget = 1'b1);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -41,8 +41,11 @@ task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int un
                   src_column * TbCfg.ColumnWays,
               $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
                         info));
-  expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
-              "rejected command logged at offset 0x%0h", {high[9:0], low}));
+  // Only a budget rejection is a refused CMD_CTRL access with an offset
+  if (budget)
+    expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
+                "budget rejection logged at offset 0x%0h", {high[9:0], low}));
+  else tb_info($sformatf("rejected command logged with line address 0x%0h", {high[9:0], low}));
 endtask
 
 // Own one LLC column and one filter column of a chunk each, map logical chunks
@@ -194,9 +197,11 @@ task automatic test_budget_reject();
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after one MIGRATE of 8 lines: %0d", units));
   expect_map(TblLlcMap, 0, 0, map_value(0, 1, 1'b1, 0), "MIGRATE wrote the new group");
+  err_clear(ErrRegister);
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 2, 0, 1, 0, 1'b0, 0, status);
   expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
                                                status));
+  check_cmd_log(1, 0, 2, 1, 1'b0);
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after a rejected MIGRATE: %0d", units));
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, 2, 1'b0, 0, status);
@@ -285,6 +290,44 @@ task automatic test_budget_reject();
   wait_idle(5000);
   final_check(1);
   wait_idle(5000);
+endtask
+
+// The log of a rejected command names its domain, source set and source way
+task automatic test_cmd_log_fields();
+  longint unsigned ready;
+  cmd_status_e status;
+  bit error;
+
+  watchdog_limit = 200000;
+  reset_dut(16);
+  wait_ready(ready);
+  setup_grouped(2, 0, 5, 5, 1, 1);
+  table_write_ok(TblLlcOwner, 0, 5, 2, owner_value(1'b0, 2), "second LLC column");
+  table_write_ok(TblLlcOwner, 0, 6, 3, owner_value(1'b0, 2), "LLC column of chunk 6");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(2);
+
+  // Budget rejections from columns 1 and 2 of chunk 5
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 1, 5, 2, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 1, 1);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 2, 1);
+
+  // Rejections by the owner and column checks
+  write_budget(2, 4);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 3, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
+                                               status));
+  check_cmd_log(2, 5, 3, 1, 1'b0);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 6, 3, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrColumns, $sformatf("MIGRATE out of a two-column chunk: status %0d",
+                                                 status));
+  check_cmd_log(2, 5, 2, 1, 1'b0);
 endtask
 
 // Try an owner write and check whether it was taken
@@ -609,16 +652,19 @@ bit prof_placed[line_addr_t];
 
 function automatic void prof_note(int unsigned domain, int unsigned group, bit miss);
   snap_t counts;
-  if (!prof_expected.exists(domain)) begin
-    foreach (counts[index]) counts[index] = 0;
-    prof_expected[domain] = counts;
-  end
-  prof_expected[domain][RL_LLC_SNAP_ALL_ACCESSES]++;
-  prof_expected[domain][RL_LLC_SNAP_GROUP_ACCESSES(group)]++;
+  int unsigned accesses;
+  int unsigned misses;
+  foreach (counts[index]) counts[index] = 0;
+  if (prof_expected.exists(domain)) counts = prof_expected[domain];
+  accesses = RL_LLC_SNAP_GROUP_ACCESSES(group);
+  misses = RL_LLC_SNAP_GROUP_MISSES(group);
+  counts[RL_LLC_SNAP_ALL_ACCESSES]++;
+  counts[accesses]++;
   if (miss) begin
-    prof_expected[domain][RL_LLC_SNAP_ALL_MISSES]++;
-    prof_expected[domain][RL_LLC_SNAP_GROUP_MISSES(group)]++;
+    counts[RL_LLC_SNAP_ALL_MISSES]++;
+    counts[misses]++;
   end
+  prof_expected[domain] = counts;
 endfunction
 
 // Send one request and count it: a line that the LLC has never held misses
@@ -879,6 +925,25 @@ task automatic test_prof_counts();
               "a re-enabled timer runs a full interval");
   prof_compare(1, "after re-enabling");
   prof_clear();
+
+  // Record which map's group is counted when the LLC and filter entries differ
+  table_write_ok(TblLlcOwner, 0, 8, 0, owner_value(1'b0, 3), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 8, 0, owner_value(1'b0, 3), "filter owner");
+  table_write_ok(TblLlcMap, 2, 0, 0, map_value(8, 1, 1'b1, 3), "LLC map entry in group 1");
+  table_write_ok(TblSfMap, 2, 0, 0, map_value(8, 2, 1'b1, 3), "filter map entry in group 2");
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b1, 3), "CAM entry");
+  cores[2].domain = domain_id_t'(3);
+  do_request(2, ReqRdShared, tb_addr(3, 0, 0, 1), done);
+  expect_true(!done.error, "domain 3 read completes");
+  prof_wait(interval, intervals);
+  read_snapshot(3, first);
+  prof_clear();
+  tb_info($sformatf("a lookup with LLC group 1 and filter group 2 counted in group %0s",
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1 ? "1 (LLC map)" :
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1 ? "2 (filter map)" : "neither"));
+  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] +
+                  first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1,
+              "the lookup is counted once, in the group of one of its map entries");
   reg_write(RegProfCtrl, 32'h0, error);
   wait_idle(5000);
 endtask
@@ -1081,8 +1146,9 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
         HvMinPartition;
     if (sensitive[index]) rank.push_back(index);
   end
+  // Larger remainders first, equal ones to the lower domain
   rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
-                                                                  root_sum));
+                                                                  root_sum) - real'(item) * 1.0e-9);
   after = 0;
   for (int unsigned index = 0; index < hv_count; index++) after += target[index];
   foreach (rank[position]) if (after < total) begin
@@ -1152,6 +1218,58 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
                     hv_moves.size()));
 endtask
 
+// Read back every line that was written, from both cores of its domain at once;
+// the reference model checks each grant's data
+task automatic hv_readback();
+  line_addr_t lines[HvMaxDomains][$];
+  int unsigned errors;
+  int unsigned grants;
+  int unsigned total;
+  longint unsigned start;
+
+  total = 0;
+  foreach (model.latest[addr]) begin
+    int index;
+    index = hv_index(int'(addr[36+:6]));
+    if (index < 0 || model.lost.exists(addr)) continue;
+    lines[index].push_back(addr);
+    total++;
+  end
+  errors = 0;
+  foreach (cores[core]) errors += cores[core].errors_seen;
+  grants = model.grants_checked;
+  tb_info($sformatf("read-back of %0d written lines", total));
+  start = tb_cycle;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      begin
+        int unsigned index;
+        line_addr_t addr;
+        index = number % HvMaxDomains;
+        foreach (lines[index][position]) begin
+          if (position % 2 != number / HvMaxDomains) continue;
+          while (!cores[number].can_issue(ReqRdShared, lines[index][position])) begin
+            if (cores[number].pick_line(MesiE, addr)) void'(cores[number].drop(addr));
+            if (cores[number].pick_line(MesiS, addr)) void'(cores[number].drop(addr));
+            tick(1);
+          end
+          void'(cores[number].issue(ReqRdShared, lines[index][position]));
+        end
+      end
+    join_none
+  end
+  wait fork;
+  wait_idle(40000);
+  foreach (cores[core]) errors -= cores[core].errors_seen;
+  tb_info($sformatf("read-back: %0d grants checked by the model in %0d cycles",
+                    model.grants_checked - grants, tb_cycle - start));
+  expect_true(errors == 0, "no read-back request answered with ERROR");
+  expect_true(model.grants_checked - grants >= total, $sformatf(
+              "every written line read back (%0d grants for %0d lines)",
+              model.grants_checked - grants, total));
+endtask
+
 // Four domains whose working sets change phase while the driver resizes them
 task automatic test_hv_resize();
   longint unsigned ready;
@@ -1161,6 +1279,9 @@ task automatic test_hv_resize();
   int unsigned interval;
   int unsigned intervals;
   int unsigned logged;
+  int unsigned windows;
+  int unsigned committed;
+  int unsigned shortest;
   int chunk;
   int column;
   bit ok;
@@ -1252,6 +1373,22 @@ task automatic test_hv_resize();
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
                                                           hv_id[index], sizes[index]));
 
+  // Every committed MIGRATE held its blocks for exactly one window
+  windows = 0;
+  shortest = SpecLlcWindow;
+  foreach (mesh.llc_windows[index]) begin
+    windows++;
+    if (mesh.llc_windows[index] < shortest) shortest = mesh.llc_windows[index];
+    if (mesh.llc_windows[index] != SpecLlcWindow)
+      tb_error($sformatf("window %0d held its blocks %0d cycles, expected %0d", index,
+                         mesh.llc_windows[index], SpecLlcWindow));
+  end
+  committed = 0;
+  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[index];
+  tb_info($sformatf("%0d LLC windows for %0d committed MIGRATEs", windows, committed));
+  expect_true(windows == committed, "one LLC window for each committed MIGRATE");
+  $display("MEASURE hv_resize_window_shortest %0d %0d", shortest, SpecLlcWindow);
+
   // Drain and read every line back
   hv_traffic_on = 1'b0;
   reg_write(RegProfCtrl, 32'h0, ok);
@@ -1261,7 +1398,7 @@ task automatic test_hv_resize();
   empty_caches();
   tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
                     hv_steps, hv_commands, hv_owner_writes, hv_spares));
-  final_check(HvMaxDomains);
+  hv_readback();
   wait_idle(5000);
 endtask
 
@@ -1502,6 +1639,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "budget_reject": test_budget_reject();
+    "cmd_log_fields": test_cmd_log_fields();
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
