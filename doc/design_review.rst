@@ -122,10 +122,11 @@ Findings
        write-backs update in place or go to memory), waits for the domain's
        trackers, back-invalidates its filter entries, sweeps its LLC blocks,
        and only then frees the blocks and clears the CAM entry.
-     - ``flush_under_traffic`` (the domain's cores keep reading and writing
-       back during the flush), fails: the flush waits for the domain to have
-       no active tracker, which its own refused requests never allow. Listed
-       as a known issue.
+     - ``flush_under_traffic`` and ``flush_request_storm`` (the domain's
+       cores keep reading and writing back during the flush, at 30 and 100
+       percent, and the flush time is checked against the specification's
+       bound), pass. The bound's allowance for work in flight at the close is
+       fixed by the test, not derived.
    * - 9
      - A double-bit error in the filter entry of a modified line makes the
        entry look invalid. Another core gets stale data with grant E, and the
