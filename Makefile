@@ -3,6 +3,7 @@
 BUILDS    ?= large small
 BUILD_DIR ?= build
 PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
 
 include tools/tools.mk
 
@@ -14,10 +15,11 @@ SLANG_LINT     = slang -q --top
 all: lint test elab
 
 help:
-	@echo "make lint   Verilator -Wall and slang on every build"
-	@echo "make test   unit and top-level tests in the simulator and Verilator"
-	@echo "make elab   synthesis elaboration check on every build"
-	@echo "make model  protocol model checks (outside CI)"
+	@echo "make lint     Verilator -Wall and slang on every build"
+	@echo "make test     unit and top-level tests in the simulator and Verilator"
+	@echo "make elab     synthesis elaboration check on every build"
+	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
+	@echo "make model    protocol model checks (outside CI)"
 
 lint: $(BUILDS:%=lint-%)
 
@@ -29,7 +31,8 @@ $(BUILDS:%=lint-%): lint-%:
 
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) $(TEST_ARGS)
+	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
+	  --simulators sim,verilator --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
 
 elab: $(BUILDS:%=elab-%)
 
@@ -52,4 +55,4 @@ space := $(empty) $(empty)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --work $(BUILD_DIR)/mut
+	  --work $(BUILD_DIR)/mut --jobs $(JOBS)

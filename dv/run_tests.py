@@ -2,18 +2,20 @@
 # Regression runner
 
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_LINE = re.compile(r"^PASS\b", re.M)
 FAIL_LINE = re.compile(r"^(FAIL\b|%Error|%Fatal|Error|Fatal)", re.M)
 MEASURE_LINE = re.compile(r"^MEASURE .*$", re.M)
+SIMULATORS = ("sim", "verilator")
 
 
 def read_list(path):
@@ -28,11 +30,20 @@ def read_list(path):
     return rows
 
 
+# A key is a test name, optionally narrowed by @build and @simulator (reg_id@small@verilator)
 def read_known(path):
     known = {}
     for row in read_list(path):
-        known[row[0]] = " ".join(row[1:])
+        name, *qualifiers = row[0].split("@")
+        known[row[0]] = (name, set(qualifiers), " ".join(row[1:]))
     return known
+
+
+def known_reason(known, test, build, simulator):
+    for name, qualifiers, reason in known.values():
+        if name == test and qualifiers <= {build, simulator}:
+            return reason
+    return None
 
 
 def run(cmd, cwd, log, timeout):
@@ -63,7 +74,43 @@ def judge(code, text):
     return True, ""
 
 
-def unit_jobs(args):
+class Job:
+    def __init__(self, name, kind, weight=1, test="", build="", simulator="", cmd=None,
+                 model=None):
+        self.name = name
+        self.kind = kind
+        self.weight = weight
+        self.test = test
+        self.build = build
+        self.simulator = simulator
+        self.cmd = cmd or []
+        self.model = model
+        self.ok = False
+        self.reason = ""
+        self.secs = 0.0
+        self.text = ""
+
+
+# Verilator model of one unit testbench or of one build of the top level
+class Model:
+    def __init__(self, key, files, top, defines, threads):
+        self.key = key
+        self.files = files
+        self.top = top
+        self.defines = defines
+        self.threads = threads
+        self.done = False
+        self.ok = False
+        self.exe = ""
+        self.log = ""
+
+
+def verilator_seed(seed):
+    # Seed 0 would make Verilator pick a random seed of its own
+    return seed if seed.isdigit() and int(seed) > 0 else "1"
+
+
+def unit_jobs(args, models):
     jobs = []
     unit_root = os.path.join(ROOT, "dv", "unit")
     for name in sorted(os.listdir(unit_root)) if os.path.isdir(unit_root) else []:
@@ -71,15 +118,19 @@ def unit_jobs(args):
         if not os.path.exists(os.path.join(ROOT, flist)):
             continue
         top = f"tb_{name}"
+        test = f"unit/{name}"
         if "sim" in args.simulators:
-            jobs.append((f"unit/{name}/sim", "sim", [*args.sim_cmd, "-f", flist, "--top", top,
-                                                     *args.sim_flags]))
+            jobs.append(Job(f"{test}/sim", "run", test=test, simulator="sim",
+                            cmd=[*args.sim_cmd, "-f", flist, "--top", top, *args.sim_flags]))
         if "verilator" in args.simulators:
-            jobs.append((f"unit/{name}/verilator", "verilator", (flist, top, [])))
+            key = f"unit_{name}"
+            models[key] = Model(key, ["-f", flist], top, [], args.unit_build_jobs)
+            jobs.append(Job(f"{test}/verilator", "run", test=test, simulator="verilator",
+                            model=models[key], cmd=["+verilator+seed+1"]))
     return jobs
 
 
-def top_jobs(args):
+def top_jobs(args, models):
     jobs = []
     rows = []
     for list_name in ("tests.txt", "protocol.txt"):
@@ -93,52 +144,106 @@ def top_jobs(args):
         defines = ["+define+RL_SMALL"] if build == "small" else []
         plus = [f"+TEST={name}", f"+SEED={seed}"]
         files = ["-f", f"rtl/rl_{build}.f", "-f", "dv/tb/files.f"]
-        if "sim" in args.simulators:
-            jobs.append((f"top/{build}/{name}/sim", "sim",
-                         [*args.sim_cmd, *defines, *files, "--top", "tb_top", "--seed", seed,
-                          *args.sim_flags, *plus]))
+        if "sim" in args.simulators or "sim" in args.top_simulators:
+            jobs.append(Job(f"top/{build}/{name}/sim", "run", test=name, build=build,
+                            simulator="sim",
+                            cmd=[*args.sim_cmd, *defines, *files, "--top", "tb_top", "--seed",
+                                 seed, *args.sim_flags, *plus]))
         if "verilator" in args.top_simulators:
-            jobs.append((f"top/{build}/{name}/verilator", "verilator",
-                         (files, "tb_top", defines, plus)))
+            key = f"top_{build}"
+            if key not in models:
+                models[key] = Model(key, files, "tb_top", defines, args.top_build_jobs)
+            jobs.append(Job(f"top/{build}/{name}/verilator", "run", test=name, build=build,
+                            simulator="verilator", model=models[key],
+                            cmd=[f"+verilator+seed+{verilator_seed(seed)}", *plus]))
     return jobs
 
 
-def verilator_build(args, key, files, top, defines):
-    mdir = os.path.join(args.build_dir, "verilator", key)
+# Compile files of over 4 MB without optimization. The testbench's tests are inlined into one
+# coroutine that no split can divide, and the C++ compiler takes many minutes on it at -Os.
+BIG_SOURCE = 4 << 20
+
+
+def verilator_build(args, model):
+    mdir = os.path.join(args.build_dir, "verilator", model.key)
     os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
-           "--top-module", top, "-Mdir", mdir, "-j", "2", *defines]
-    for item in files if isinstance(files, list) else ["-f", files]:
-        cmd.append(item)
-    log = os.path.join(mdir, "build.log")
-    code, text, _ = run(cmd, ROOT, log, args.timeout)
-    return code, text, os.path.join(mdir, f"V{top}")
+    model.log = os.path.join(mdir, "build.log")
+    model.exe = os.path.join(mdir, f"V{model.top}")
+    if os.path.exists(model.exe):
+        os.remove(model.exe)
+    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+           "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
+           "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
+           *model.defines, *model.files]
+    code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
+    if code == 0:
+        big = [name[:-4] + ".o" for name in sorted(os.listdir(mdir))
+               if name.endswith(".cpp") and os.path.getsize(os.path.join(mdir, name)) > BIG_SOURCE]
+        with open(os.path.join(mdir, "big.mk"), "w") as out:
+            out.writelines(f"{name}: OPT_FAST := -O0\n" for name in big)
+        cmd = ["make", "-C", mdir, "-f", f"V{model.top}.mk", "-f", "big.mk",
+               f"-j{model.threads}"]
+        code, more, more_secs = run(cmd, ROOT, model.log + ".make", args.build_timeout)
+        text, secs = text + more, secs + more_secs
+    model.ok = code == 0 and os.path.exists(model.exe)
+    reason = "" if model.ok else ("wall-clock time-out" if code == "timeout"
+                                  else f"exit code {code}, see {model.log}")
+    return model.ok, reason, secs, text
 
 
-def execute(args, job, cache):
-    name, kind, cmd = job
-    log = os.path.join(args.build_dir, "logs", name.replace("/", "_") + ".log")
+def execute(args, job):
+    if job.kind == "build":
+        job.ok, job.reason, job.secs, job.text = verilator_build(args, job.model)
+        return
+    log = os.path.join(args.build_dir, "logs", job.name.replace("/", "_") + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
-    if kind == "sim":
-        code, text, secs = run(cmd, ROOT, log, args.timeout)
-        return name, *judge(code, text), secs, text
-    if len(cmd) == 3:
-        flist, top, plus = cmd
-        key, files, defines = name.replace("/", "_"), flist, []
+    if job.simulator == "verilator":
+        if not job.model.ok:
+            job.reason = f"Verilator build failed, see {job.model.log}"
+            with open(log, "w") as out:
+                out.write(job.reason + "\n")
+            return
+        cmd = [job.model.exe, "+verilator+rand+reset+2", *job.cmd]
     else:
-        files, top, defines, plus = cmd
-        key, files = "top_" + name.split("/")[1], files
-    if key not in cache:
-        cache[key] = verilator_build(args, key, files, top, defines)
-    bcode, btext, exe = cache[key]
-    if bcode != 0:
-        return name, False, "Verilator build failed", 0.0, btext
-    seed = [p.split("=", 1)[1] for p in plus if p.startswith("+SEED=")]
-    extra = [f"+verilator+seed+{seed[0]}"] if seed else []
-    code, text, secs = run([exe, "+verilator+rand+reset+2", *extra, *plus], ROOT, log,
-                           args.timeout)
-    return name, *judge(code, text), secs, text
+        cmd = job.cmd
+    code, job.text, job.secs = run(cmd, ROOT, log, args.timeout)
+    job.ok, job.reason = judge(code, job.text)
+
+
+# Start jobs while their weight fits in the free cores; builds first, then runs whose model is done
+def schedule(args, jobs, builds, report):
+    pending = list(builds) + list(jobs)
+    finished = queue.Queue()
+    free = args.jobs
+    running = 0
+
+    def worker(job):
+        try:
+            execute(args, job)
+        except Exception as error:  # a crash of the runner is a failed job, never a pass
+            job.ok, job.reason = False, f"runner error: {error}"
+        finished.put(job)
+
+    while pending or running:
+        started = True
+        while started:
+            started = False
+            for job in pending:
+                if job.model is not None and job.kind == "run" and not job.model.done:
+                    continue
+                if job.weight <= free or running == 0:
+                    pending.remove(job)
+                    free -= job.weight
+                    running += 1
+                    threading.Thread(target=worker, args=(job,), daemon=True).start()
+                    started = True
+                    break
+        job = finished.get()
+        free += job.weight
+        running -= 1
+        if job.kind == "build":
+            job.model.done = True
+        report(job)
 
 
 def main():
@@ -146,72 +251,97 @@ def main():
     parser.add_argument("--sim-cmd", required=True)
     parser.add_argument("--sim-flags", default="")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
-    parser.add_argument("--simulators", default="sim,verilator")
-    parser.add_argument("--top-simulators", default="")
+    parser.add_argument("--simulators", default="sim,verilator",
+                        help="unit testbenches in these, top-level tests in the simulator "
+                             "if sim is named (sim, verilator, none)")
+    parser.add_argument("--top-simulators", default="",
+                        help="top-level tests in these as well (verilator)")
     parser.add_argument("--builds", default="large,small")
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="cores shared by every build and run")
+    parser.add_argument("--top-build-jobs", type=int, default=0,
+                        help="make jobs of each top-level Verilator build (default: a share of --jobs)")
+    parser.add_argument("--unit-build-jobs", type=int, default=1)
     args = parser.parse_args()
     args.sim_cmd = shlex.split(args.sim_cmd)
     args.sim_flags = shlex.split(args.sim_flags)
-    args.simulators = args.simulators.split(",")
-    args.top_simulators = args.top_simulators.split(",")
-    args.builds = args.builds.split(",")
+    args.simulators = [s for s in args.simulators.split(",") if s]
+    args.top_simulators = [s for s in args.top_simulators.split(",") if s]
+    args.builds = [b for b in args.builds.split(",") if b]
     args.build_dir = os.path.abspath(args.build_dir)
+    for name in args.simulators + args.top_simulators:
+        if name not in SIMULATORS + ("none",):
+            parser.error(f"unknown simulator {name}")
+    top_builds = len(args.builds) if "verilator" in args.top_simulators else 0
+    if args.top_build_jobs <= 0:
+        # Leave two cores to the simulator runs and unit builds while the top builds compile
+        args.top_build_jobs = max(1, (args.jobs - 2) // top_builds) if top_builds else 1
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
 
-    jobs = unit_jobs(args) + top_jobs(args)
+    models = {}
+    jobs = unit_jobs(args, models) + top_jobs(args, models)
     if not jobs:
         print("no tests found")
         print("0 passed, 1 failed")
         return 1
+    builds = [Job(f"verilator model {model.key}", "build", weight=model.threads, model=model)
+              for model in sorted(models.values(), key=lambda m: (not m.key.startswith("top"),
+                                                                  m.key))]
+    print(f"{len(jobs)} tests, {len(builds)} Verilator builds, {args.jobs} cores "
+          f"({args.top_build_jobs} per top-level build)", flush=True)
 
-    # Build each Verilator model once before the runs share it
-    cache = {}
-    verilator_jobs = [j for j in jobs if j[1] == "verilator"]
-    other_jobs = [j for j in jobs if j[1] != "verilator"]
+    start = time.time()
+    done_count = [0]
+    total = len(jobs) + len(builds)
+
+    def report(job):
+        done_count[0] += 1
+        elapsed = time.time() - start
+        if job.kind == "build":
+            state = "BUILT" if job.ok else "BUILD-FAIL"
+            note = f" ({job.reason})" if job.reason else ""
+            print(f"{state:10s} {job.name} {job.secs:6.1f}s{note} "
+                  f"[{done_count[0]}/{total}, {elapsed:.0f}s]", flush=True)
+            return
+        state = status(job, known)
+        note = f" ({job.reason})" if job.reason else ""
+        print(f"{state:10s} {job.name} {job.secs:6.1f}s{note}", flush=True)
+        if done_count[0] % 20 == 0:
+            print(f"progress: {done_count[0]} of {total} jobs done after {elapsed:.0f}s",
+                  flush=True)
+
+    schedule(args, jobs, builds, report)
+
     passed = failed = expected = 0
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(execute, args, job, cache) for job in other_jobs]
-        for job in verilator_jobs:
-            results.append(execute(args, job, cache))
-            print_result(results[-1], known)
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
-            print_result(results[-1], known)
-
-    for name, ok, reason, secs, text in sorted(results):
-        base = name.split("/")[-2] if name.startswith("top/") else name
-        if ok:
+    for job in jobs:
+        state = status(job, known)
+        if state == "PASS":
             passed += 1
-        elif base in known or name in known:
+        elif state == "KNOWN-FAIL":
             expected += 1
         else:
             failed += 1
     print()
     print("Measurements")
-    for name, ok, reason, secs, text in sorted(results):
-        for line in MEASURE_LINE.findall(text):
-            print(f"  {name}: {line}")
+    for job in sorted(jobs, key=lambda j: j.name):
+        for line in MEASURE_LINE.findall(job.text):
+            print(f"  {job.name}: {line}")
     print()
     print(f"known failures (listed in dv/tests/known_failures.txt): {expected}")
+    print(f"time: {time.time() - start:.0f}s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
-def print_result(result, known):
-    name, ok, reason, secs, _ = result
-    base = name.split("/")[-2] if name.startswith("top/") else name
-    if ok:
-        state = "PASS"
-    elif base in known or name in known:
-        state = "KNOWN-FAIL"
-    else:
-        state = "FAIL"
-    note = f" ({reason})" if reason else ""
-    print(f"{state:10s} {name} {secs:6.1f}s{note}", flush=True)
+def status(job, known):
+    if job.ok:
+        return "PASS"
+    if known_reason(known, job.test, job.build, job.simulator) is not None:
+        return "KNOWN-FAIL"
+    return "FAIL"
 
 
 if __name__ == "__main__":

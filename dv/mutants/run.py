@@ -2,6 +2,7 @@
 # Mutant runner
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shlex
@@ -54,6 +55,8 @@ def copy_tree(source, target, test):
 
 
 def sources(test):
+    if test.startswith("proof/"):
+        test = "top/large"
     if test.startswith("unit/"):
         name = test.split("/")[1]
         return ["--top", f"tb_{name}", "-f", f"dv/unit/{name}/files.f"]
@@ -95,6 +98,9 @@ def run_test(folder, test, args):
 
 
 def baseline(test, args, cache):
+    if test.startswith("proof/"):
+        folder = os.path.join(HERE, "proofs", test.split("/")[1])
+        return "" if os.path.isfile(os.path.join(folder, "proof.sby")) else f"{folder}/proof.sby is missing"
     if test not in cache:
         folder = os.path.join(args.work, "base", test.replace("/", "_"))
         copy_tree(args.source, folder, test)
@@ -105,6 +111,31 @@ def baseline(test, args, cache):
             cache[test] = "" if verdict == "pass" else f"unchanged design: {verdict} {reason}".strip()
         print(f"baseline {test}: {cache[test] or 'passes'}", flush=True)
     return cache[test]
+
+
+# Prove the changed file equal to the original with the row's miter; the modules of the
+# original get the prefix gold_ and those of the copy gate_
+def run_proof(folder, row, args):
+    work = os.path.join(folder, "proof")
+    shutil.copytree(os.path.join(HERE, "proofs", row["test"].split("/")[1]), work)
+    for name in os.listdir(os.path.join(args.source, "rtl")):
+        if name.endswith("pkg.sv"):
+            shutil.copy(os.path.join(args.source, "rtl", name), work)
+    for prefix, tree in (("gold", args.source), ("gate", folder)):
+        with open(os.path.join(tree, row["file"])) as handle:
+            text = re.sub(r"^module\s+(\w+)", rf"module {prefix}_\1", handle.read(), flags=re.M)
+        with open(os.path.join(work, f"{prefix}.sv"), "w") as handle:
+            handle.write(text)
+    try:
+        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=work, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", "the proof hit the wall-clock limit"
+    with open(os.path.join(folder, "proof.log"), "w") as log:
+        log.write(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
+        return "equivalent", "proved"
+    return "unproved", f"the proof did not pass, see {folder}/proof.log"
 
 
 def run_row(row, args, cache):
@@ -131,6 +162,9 @@ def run_row(row, args, cache):
 
     if not builds(folder, row["test"]):
         return "no-build", note + f"see {folder}/build.log"
+    if row["test"].startswith("proof/"):
+        status, reason = run_proof(folder, row, args)
+        return status, note + reason
     verdict, reason = run_test(folder, row["test"], args)
     status = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
     return status, note + reason
@@ -146,6 +180,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mut"))
     parser.add_argument("--record", action="store_true", help="write each status into the table")
+    parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
     args = parser.parse_args()
     args.sim_cmd = args.sim_cmd if args.sim_cmd is not None else make_variable("SIM_CMD")
     args.sim_flags = args.sim_flags if args.sim_flags is not None else make_variable("SIM_FLAGS")
@@ -183,17 +218,27 @@ def main():
     for folder in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(args.source, folder))
 
-    # Apply each fault to a copy and run its test
+    # Run each test once unchanged, then apply each fault to a copy and run its test
     cache, results = {}, {}
-    for count, row in enumerate(chosen, 1):
+    live = [row for row in chosen if row["status"] not in RETIRED]
+    for row in chosen:
         if row["status"] in RETIRED:
             results[row["id"]] = (row["status"], "retired before this run", 0.0)
-            continue
-        start = time.time()
-        status, reason = run_row(row, args, cache)
-        results[row["id"]] = (status, reason, time.time() - start)
-        print(f"[{count}/{len(chosen)}] {row['id']} {row['unit']} {row['operator']} {row['test']}: "
-              f"{status} {reason} ({time.time() - start:.0f}s)", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(lambda test: baseline(test, args, cache),
+                      sorted({row["test"] for row in live})))
+
+        def one(row):
+            start = time.time()
+            status, reason = run_row(row, args, cache)
+            return row, status, reason, time.time() - start
+
+        futures = [pool.submit(one, row) for row in live]
+        for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            row, status, reason, secs = future.result()
+            results[row["id"]] = (status, reason, secs)
+            print(f"[{count}/{len(live)}] {row['id']} {row['unit']} {row['operator']} {row['test']}: "
+                  f"{status} {reason} ({secs:.0f}s)", flush=True)
 
     # Summarize and judge the CI rows
     failed = []
@@ -208,7 +253,7 @@ def main():
                   f"{'yes' if in_ci else 'no':3} {shown}")
             out.write("\t".join([row["id"], row["unit"], row["class"], row["operator"], row["test"],
                                  "yes" if in_ci else "no", shown, reason]) + "\n")
-            if in_ci and shown not in ("killed", "waived") and reason != "retired before this run":
+            if in_ci and shown not in ("killed", "waived", "equivalent") and reason != "retired before this run":
                 failed.append(row["id"])
     if args.record:
         for row in rows:
