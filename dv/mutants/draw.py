@@ -21,6 +21,7 @@ UNITS = [
     ("tag_pipe", ["rl_tag_pipe*"], "unit/tag_pipe"),
     ("repl", ["rl_repl"], "unit/tag_pipe"),
     ("data_array", ["rl_data_array"], "unit/tag_pipe"),
+    ("home", ["rl_home_resv"], "unit/home_resv"),
     ("home", ["rl_home*"], "unit/home"),
     ("pipe_decode", ["rl_pipe_decode"], "unit/home"),
     ("snoop_filter", ["rl_snoop_filter"], "unit/tag_pipe"),

@@ -1,0 +1,192 @@
+// Tracker reservation testbench
+
+module tb_home_resv;
+  import rl_pkg::*;
+
+`ifdef RL_LARGE
+  localparam rl_cfg_t Cfg = RlCfgLarge;
+`else
+  localparam rl_cfg_t Cfg = RlCfgSmall;
+`endif
+  localparam int unsigned Domains = Cfg.NumDomains;
+  localparam int unsigned DomainBits = domain_width(Cfg);
+  localparam int unsigned Trackers = Cfg.NumTrackers;
+  localparam int unsigned Active = 5;
+  localparam int unsigned Rounds = 400;
+  localparam int unsigned ChangeCycles = 40;
+  localparam int unsigned SettleCycles = 2 * Domains + 8;
+  localparam int unsigned CheckCycles = 120;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  alloc;
+  logic [DomainBits-1:0]                 alloc_domain;
+  logic                                  retire;
+  logic [DomainBits-1:0]                 retire_domain;
+  logic [   Domains-1:0][MaxTrackerWidth-1:0] reservation;
+  logic [   Domains-1:0]                 can_alloc;
+  logic [   Domains-1:0]                 domain_busy;
+
+  rl_home_resv #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .alloc_i        (alloc),
+      .alloc_domain_i (alloc_domain),
+      .retire_i       (retire),
+      .retire_domain_i(retire_domain),
+      .reservation_i  (reservation),
+      .can_alloc_o    (can_alloc),
+      .domain_busy_o  (domain_busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycle;
+  int unsigned checks;
+  int unsigned pool_closed;
+  int unsigned used[Domains];
+  int unsigned free_count;
+  int unsigned domains[Active];
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "FAIL watchdog after %0d cycles", cycle);
+  end
+
+  function automatic int unsigned unused(int unsigned domain);
+    return (reservation[domain] > used[domain]) ? reservation[domain] - used[domain] : 0;
+  endfunction
+
+  // Take a tracker while under the reservation, or while more trackers are free than
+  // the other domains' unused reservations
+  function automatic bit rule(int unsigned domain);
+    int unsigned others;
+    others = 0;
+    for (int d = 0; d < Domains; d++) if (d != domain) others += unused(d);
+    return (used[domain] < reservation[domain]) || (free_count > others);
+  endfunction
+
+  function automatic int unsigned reserved_sum();
+    int unsigned sum;
+    sum = 0;
+    for (int d = 0; d < Domains; d++) sum += reservation[d];
+    return sum;
+  endfunction
+
+  // Compare the allocation rule of every domain and the busy flags with the model
+  task automatic compare(string phase);
+    for (int d = 0; d < Domains; d++) begin
+      if (can_alloc[d] !== rule(d)) begin
+        $fatal(1, "FAIL cycle %0d (%s): domain %0d can_alloc %b, rule gives %b (used %0d, reserved %0d, free %0d)",
+               cycle, phase, d, can_alloc[d], rule(d), used[d], reservation[d], free_count);
+      end
+      if (domain_busy[d] !== (used[d] != 0)) begin
+        $fatal(1, "FAIL cycle %0d (%s): domain %0d busy %b with %0d trackers", cycle, phase, d,
+               domain_busy[d], used[d]);
+      end
+      checks++;
+    end
+  endtask
+
+  // Drive one cycle of allocations and retirements of the active domains
+  task automatic step(int unsigned alloc_percent, int unsigned retire_percent);
+    int unsigned pick;
+    alloc  = 1'b0;
+    retire = 1'b0;
+    if ($urandom_range(99) < retire_percent) begin
+      pick = domains[$urandom_range(Active - 1)];
+      if (used[pick] > 0) begin
+        retire = 1'b1;
+        retire_domain = DomainBits'(pick);
+      end
+    end
+    if ($urandom_range(99) < alloc_percent) begin
+      pick = domains[$urandom_range(Active - 1)];
+      if (can_alloc[pick] && (free_count > 0 || retire)) begin
+        alloc = 1'b1;
+        alloc_domain = DomainBits'(pick);
+      end
+    end
+    @(posedge clk);
+    if (alloc) begin
+      used[alloc_domain]++;
+      free_count--;
+    end
+    if (retire) begin
+      used[retire_domain]--;
+      free_count++;
+    end
+    #1;
+  endtask
+
+  // Change one active domain's reservation, keeping the sum within the tracker count
+  task automatic change_reservation();
+    int unsigned domain;
+    int unsigned room;
+    domain = domains[$urandom_range(Active - 1)];
+    room = Trackers - (reserved_sum() - reservation[domain]);
+    reservation[domain] = MaxTrackerWidth'($urandom_range(room < 16 ? room : 16));
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    alloc = 1'b0;
+    retire = 1'b0;
+    foreach (used[d]) used[d] = 0;
+    free_count = Trackers;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  initial begin
+    void'($urandom(17));
+    alloc = 1'b0;
+    alloc_domain = '0;
+    retire = 1'b0;
+    retire_domain = '0;
+    reservation = '0;
+    domains = '{0, 1, 2, Domains / 2, Domains - 1};
+    $display("home_resv: %0d domains, %0d trackers, %0d rounds", Domains, Trackers, Rounds);
+    reset_all();
+    compare("after reset");
+
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      // Reset in mid-traffic, with the reservations kept in their registers
+      if (round == Rounds / 2) begin
+        $display("home_resv: reset at cycle %0d", cycle);
+        reset_all();
+        repeat (SettleCycles) step(0, 0);
+        compare("after the mid-traffic reset");
+      end
+
+      // Change reservations while their domains keep taking and returning trackers
+      for (int unsigned count = 0; count < ChangeCycles; count++) begin
+        if (count % 8 == 0) change_reservation();
+        step(85, 60);
+      end
+
+      // Let every change apply, then check each cycle under greedy allocation
+      repeat (SettleCycles) step(0, 0);
+      compare("settled");
+      for (int unsigned count = 0; count < CheckCycles; count++) begin
+        step(90, 35);
+        compare("steady");
+        if (!can_alloc[domains[0]] && used[domains[0]] >= reservation[domains[0]]) pool_closed++;
+      end
+      if (round % 100 == 0)
+        $display("home_resv: round %0d, cycle %0d, %0d checks, %0d cycles with the pool closed",
+                 round, cycle, checks, pool_closed);
+    end
+
+    if (pool_closed == 0) $fatal(1, "FAIL the shared pool never closed, so the rule was not probed");
+    $display("home_resv: %0d checks, %0d cycles with the pool closed", checks, pool_closed);
+    $display("PASS tb_home_resv after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule
