@@ -1383,6 +1383,82 @@ task automatic test_flush_under_traffic();
   wait_idle(5000);
 endtask
 
+// Make four dirty LLC lines in each listed set of domain 1 through core 0
+task automatic make_dirty(int unsigned lchunk, int unsigned first_offset, int unsigned offsets,
+                          int unsigned first_tag, int unsigned tags);
+  core_done_t done;
+  for (int unsigned offset = first_offset; offset < first_offset + offsets; offset++) begin
+    for (int unsigned tag = first_tag; tag < first_tag + tags; tag++) begin
+      do_request(0, ReqRdUnique, tb_addr(1, lchunk, offset, tag), done);
+      do_request(0, ReqWriteback, tb_addr(1, lchunk, offset, tag), done);
+    end
+  end
+endtask
+
+// Dirty victims of many misses while write responses are slow, so the write-back buffer fills
+task automatic test_wbb_full();
+  int uids[$];
+  line_addr_t addrs[$];
+  core_done_t done;
+  int unsigned outstanding;
+  int unsigned peak;
+  int unsigned entries;
+  longint unsigned start;
+
+  watchdog_limit = 400000;
+  entries = 16;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fill every owned way of 32 sets with dirty lines
+  for (int unsigned lchunk = 0; lchunk < 2; lchunk++) make_dirty(lchunk, 0, TbCfg.BlockSets, 1, 4);
+  wait_idle(5000);
+  tb_info("32 sets full of dirty lines");
+
+  // Miss in each set at once, so each fill has a dirty victim
+  memory.write_latency = 3000;
+  for (int unsigned lchunk = 0; lchunk < 2; lchunk++) begin
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      int uid;
+      addrs.push_back(tb_addr(1, lchunk, offset, 9));
+      request(1 + (offset % 3), ReqRdShared, addrs[$], uid);
+      uids.push_back(uid);
+    end
+  end
+
+  // Count writes awaiting their response, at most one per write-back buffer entry
+  peak  = 0;
+  start = tb_cycle;
+  while (!(mesh.idle() && memory.idle())) begin
+    bit seen_id[int unsigned];
+    outstanding = memory.wr_jobs.size() + memory.aw_q.size();
+    if (outstanding > peak) peak = outstanding;
+    foreach (memory.wr_jobs[index]) begin
+      if (seen_id.exists(memory.wr_jobs[index].id))
+        fail_now($sformatf("two writes with ID %0d outstanding", memory.wr_jobs[index].id));
+      seen_id[memory.wr_jobs[index].id] = 1'b1;
+    end
+    tick(1);
+    if (tb_cycle - start > 100000) fail_now("traffic did not drain within 100000 cycles");
+  end
+  tb_info($sformatf("at most %0d writes outstanding", peak));
+  expect_true(peak <= entries, $sformatf("at most %0d writes outstanding, seen %0d", entries,
+              peak));
+  expect_true(peak >= entries - 1, $sformatf(
+              "the write-back buffer filled (%0d writes outstanding at most)", peak));
+  foreach (uids[index]) begin
+    wait_done(1 + (index % TbCfg.BlockSets % 3), uids[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("miss of %s completes with data",
+                addr_str(addrs[index])));
+  end
+
+  // Read every line back against the model
+  memory.write_latency = 20;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1415,6 +1491,7 @@ task automatic run_test();
     "owner_write_race": test_owner_write_race();
     "mig_columns_rule": test_mig_columns_rule();
     "flush_under_traffic": test_flush_under_traffic();
+    "wbb_full": test_wbb_full();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
