@@ -1459,6 +1459,75 @@ task automatic test_wbb_full();
   wait_idle(5000);
 endtask
 
+// A MIGRATE pushed while the eviction buffer drains waits for it to empty
+task automatic test_mig_wait_buffers();
+  logic [31:0] result;
+  logic [31:0] hold;
+  bit error;
+  int unsigned writes;
+  int unsigned windows;
+  longint unsigned drained;
+  longint unsigned start;
+  longint unsigned ready;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns columns 0 and 1 of chunk 0
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fill both columns of twelve sets with dirty lines, lowest invalid way first
+  make_dirty(0, 0, 12, 1, 8);
+  wait_idle(5000);
+  writes = memory.writes;
+
+  // Displace the 48 dirty lines of column 0, more than the write-back buffer takes, and hold
+  // their write responses back so the eviction buffer drains slowly
+  memory.write_latency = 3000;
+  push_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "first MIGRATE pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("first MIGRATE status %0d", result[2:0]));
+  tick(16);
+  expect_true(memory.writes < writes + 48, "displaced lines still draining after the first window");
+
+  // Push the second at once and note when the last displaced line reaches memory
+  windows = mesh.llc_windows.size();
+  push_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, error);
+  expect_true(!error, "second MIGRATE pushed");
+  drained = 0;
+  start   = tb_cycle;
+  while (mesh.llc_windows.size() == windows) begin
+    if (drained == 0 && memory.writes >= writes + 48) drained = tb_cycle;
+    tick(1);
+    if (tb_cycle - start > 100000) fail_now("no second window within 100000 cycles");
+  end
+  tb_info($sformatf("displaced lines written by cycle %0d, second window from cycle %0d", drained,
+                    mesh.llc_closed_from));
+  expect_true(drained != 0 && mesh.llc_closed_from > drained,
+              "the second window starts after the eviction buffer has drained");
+  expect_true(mesh.llc_windows[windows] == SpecLlcWindow, $sformatf(
+              "second window of %0d cycles", mesh.llc_windows[windows]));
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("second MIGRATE status %0d", result[2:0]));
+  reg_read(RegHold, hold, error);
+  expect_true(hold[15:0] == SpecLlcWindow, $sformatf("HOLD reads %0d", hold[15:0]));
+
+  memory.write_latency = 20;
+  wait_idle(20000);
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1492,6 +1561,7 @@ task automatic run_test();
     "mig_columns_rule": test_mig_columns_rule();
     "flush_under_traffic": test_flush_under_traffic();
     "wbb_full": test_wbb_full();
+    "mig_wait_buffers": test_mig_wait_buffers();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
