@@ -1528,6 +1528,73 @@ task automatic test_mig_wait_buffers();
   wait_idle(5000);
 endtask
 
+// One pass of the replacement isolation test: domain 1 evicts one of four dirty lines in
+// each of four sets, domain 2 optionally hits lines in the sets of the complement index
+task automatic isolation_pass(bit with_other, int unsigned tag_base, output int unsigned victims[4]);
+  core_done_t  done;
+  longint unsigned ready;
+  longint unsigned start;
+  int unsigned writes;
+  line_addr_t  addr;
+
+  reset_dut(16);
+  wait_ready(ready);
+  setup_domain(1, 0, 0, 1, 0, '{0});
+  setup_domain(2, 1, LlcChunks - 1, 1, 0, '{0});
+  cores[0].domain = domain_id_t'(1);
+  cores[1].domain = domain_id_t'(2);
+
+  for (int unsigned set = 0; set < 4; set++) begin
+    make_dirty(0, set, 1, tag_base + 1, 4);
+    if (with_other) begin
+      // Fill domain 2's ways of the complement set, then hit one of them
+      for (int unsigned tag = 1; tag <= 4; tag++) begin
+        addr = tb_addr(2, 0, TbCfg.BlockSets - 1 - set, tag_base + tag);
+        do_request(1, ReqRdShared, addr, done);
+        void'(cores[1].drop(addr));
+      end
+      addr = tb_addr(2, 0, TbCfg.BlockSets - 1 - set, tag_base + 1 + set);
+      do_request(1, ReqRdShared, addr, done);
+      void'(cores[1].drop(addr));
+    end
+    wait_idle(5000);
+
+    // Miss in the full set and find which dirty line went to memory
+    writes = memory.writes;
+    addr = tb_addr(1, 0, set, tag_base + 5);
+    do_request(0, ReqRdShared, addr, done);
+    void'(cores[0].drop(addr));
+    start = tb_cycle;
+    while (memory.writes == writes && tb_cycle - start < 2000) tick(1);
+    wait_idle(5000);
+    victims[set] = 0;
+    for (int unsigned tag = 1; tag <= 4; tag++) begin
+      if (memory.mem.exists(tb_addr(1, 0, set, tag_base + tag))) begin
+        expect_true(victims[set] == 0, $sformatf("one victim in set %0d", set));
+        victims[set] = tag;
+      end
+    end
+    expect_true(victims[set] != 0, $sformatf("a dirty victim of set %0d written to memory", set));
+  end
+endtask
+
+// Domain 1's victims are the same with and without domain 2's hits in other sets
+task automatic test_repl_isolation();
+  int unsigned alone[4];
+  int unsigned shared[4];
+
+  isolation_pass(1'b0, 100, alone);
+  isolation_pass(1'b1, 200, shared);
+  foreach (alone[set]) begin
+    tb_info($sformatf("set %0d: victim %0d alone, %0d beside domain 2", set, alone[set],
+                      shared[set]));
+    expect_true(alone[set] == shared[set], $sformatf(
+                "set %0d: domain 1's victim does not depend on domain 2's hits", set));
+  end
+  final_check(2);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1562,6 +1629,7 @@ task automatic run_test();
     "flush_under_traffic": test_flush_under_traffic();
     "wbb_full": test_wbb_full();
     "mig_wait_buffers": test_mig_wait_buffers();
+    "repl_isolation": test_repl_isolation();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
