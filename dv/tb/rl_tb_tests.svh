@@ -1595,6 +1595,50 @@ task automatic test_repl_isolation();
   wait_idle(5000);
 endtask
 
+// Eight cores miss on eight lines of one filter set at once, more than the domain's ways
+task automatic test_sf_set_burst();
+  line_addr_t lines[8];
+  int uids[8];
+  core_done_t done;
+  int unsigned owner;
+
+  watchdog_limit = 400000;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  for (int unsigned round = 0; round < 12; round++) begin
+    // Send the eight misses back to back
+    foreach (lines[index]) begin
+      lines[index] = tb_addr(1, round % 4, 3 + round % 2, 16 * round + index + 1);
+      request(index, ReqRdShared, lines[index], uids[index]);
+    end
+    foreach (lines[index]) begin
+      wait_done(index, uids[index], done);
+      expect_true(!done.error && done.with_data, $sformatf("round %0d: read of line %0d", round,
+                  index));
+    end
+    wait_idle(5000);
+
+    // Take each line unique from the next core; every other copy must be gone
+    foreach (lines[index]) begin
+      owner = (index + 1) % 8;
+      do_request(owner, ReqRdUnique, lines[index], done);
+      expect_true(!done.error && done.state == MesiM, $sformatf(
+                  "round %0d: RD_UNIQUE of line %0d granted M", round, index));
+      foreach (cores[core]) begin
+        if (core != owner)
+          expect_true(cores[core].state_of(lines[index]) == MesiI, $sformatf(
+                      "round %0d: core %0d keeps no copy of line %0d once core %0d owns it",
+                      round, core, index, owner));
+      end
+      do_request(owner, ReqWriteback, lines[index], done);
+    end
+    wait_idle(5000);
+  end
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1630,6 +1674,7 @@ task automatic run_test();
     "wbb_full": test_wbb_full();
     "mig_wait_buffers": test_mig_wait_buffers();
     "repl_isolation": test_repl_isolation();
+    "sf_set_burst": test_sf_set_burst();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
