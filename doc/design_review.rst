@@ -52,9 +52,11 @@ Findings
      - A command waits with its blocks open until the eviction buffer is
        empty and every reserved back-invalidation entry is free. Normal filter
        victims never use the reserve.
-     - ``mig_window_saturated`` (B saturates filter misses while an earlier
-       migration's dirty lines drain, and the hold time equals the
-       constant), not yet written
+     - ``mig_window_saturated`` (every other domain saturates filter misses
+       and read hits while an earlier migration's dirty lines drain, for
+       empty, clean, dirty and destination-full blocks of both arrays, and
+       each hold time equals the constant derived from the slot schedule),
+       passes
    * - 3
      - During the drain of the original plan, a back-invalidation data pass or
        a tracker's later pass into a closed source block is turned back, and
@@ -65,7 +67,8 @@ Findings
        window waits for none of them.
      - ``mig_inflight_passes`` (a migration starts while a dirty
        back-invalidation and a snoop that finds no copy are in flight on the
-       source chunk), not yet written. Protocol model (``make model``).
+       source chunk, and both are answered inside the window), passes.
+       Protocol model (``make model``).
    * - 4
      - Read hits issued in adjacent cycles both need the data-out link in the
        same cycle (beat 1 of the first and beat 0 of the second). One beat is
@@ -108,8 +111,8 @@ Findings
        and the specification states the rule that software writes back a
        domain's private caches before it releases the slot.
      - ``err_no_slot`` (WRITEBACK from a domain with no slot).
-       ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected),
-       not yet written.
+       ``cmd_nonresident_reject`` (filter MIGRATE and FLUSH_DOMAIN rejected
+       and nothing changed, WRITEBACK refused and logged), passes.
    * - 8
      - During FLUSH_DOMAIN, a late write-back or fill of the domain is placed
        in a block that was already swept. The line never reaches memory, the
@@ -134,9 +137,14 @@ Findings
        offset complete with ERROR until the domain is flushed (kept per
        domain and offset, row 13). Poisoned data stays poisoned through
        moves and is logged when it is written to memory.
-     - ``ecc_tag_uncorrectable``, ``ecc_sf_uncorrectable`` and
-       ``ecc_data_migrated``, not yet written. Tag pipeline unit testbench
-       (single and double tag errors).
+     - ``ecc_sf_uncorrectable`` (the next reader gets ERROR, not stale data,
+       and the owner's WRITEBACK is refused and logged) passes.
+       ``ecc_mark_migration`` (see row 13) covers the lost dirty tag.
+       ``ecc_data_migrated`` (a corrected and a poisoned word inside a
+       migrated line) passes. ``ecc_corrected_reads`` and ``ecc_data_poison`` cover the
+       corrected reads, the poisoned read and the write of a poisoned line to
+       memory, and pass. Tag pipeline unit testbench (single and double tag
+       errors).
    * - 10
      - The drain before a window lasts as long as the domain's own operations
        on the two blocks, and these can wait on resources that other domains
@@ -188,7 +196,7 @@ Findings
        The bad way is invalidated when its block changes owner.
      - ``ecc_mark_migration`` (a double-bit error in a dirty line's tag, a
        migration of its chunk, and reads at that offset complete with ERROR
-       until the flush), not yet written
+       until the flush), passes
 
 Lesser points
 -------------
@@ -204,7 +212,8 @@ These were also fixed in the plan. Each is covered as shown.
    * - A read of a line waits for the write response of any write of it, and
        writes of one line reach memory in order.
      - ``axi_same_line_order`` (memory model that reorders across IDs and
-       delays write responses), not yet written
+       delays write responses, a line written twice in a row and read right
+       behind its last write), passes
    * - A write to a line cancels an older queued write of it, and a read of a
        line with a queued write takes the queued data.
      - tag pipeline unit testbench (write-queue forward and cancel)
@@ -221,13 +230,14 @@ These were also fixed in the plan. Each is covered as shown.
    * - The back-invalidation buffer has 16 shared entries and 64 reserved for
        migrations, enough for a filter block in which every entry is
        displaced.
-     - ``mig_sf_full_displace``, not yet written
+     - ``mig_sf_full_displace`` (a full filter block of live entries
+       displaced into a full destination, with races on the
+       back-invalidations), passes
    * - The register port gets one table access a frame during a window, and
        an access to the migrating domain's tables waits for the commit.
-     - ``regs_during_window``, not yet written
+     - ``regs_during_window``, passes
    * - Every command check is made before any block closes.
-     - ``mig_columns_rule`` passes. ``cmd_nonresident_reject``, not yet
-       written
+     - ``mig_columns_rule`` passes. ``cmd_nonresident_reject`` (see row 7)
    * - The window constant includes the alignment to the migration slot.
      - ``window_hold``
    * - The specification states what each link does across a reset of the
@@ -242,3 +252,93 @@ These were also fixed in the plan. Each is covered as shown.
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
        paths are among the failing ones. Listed as a known issue.
+
+One-pass write-back
+-------------------
+
+The write-back was changed to pull its data before its lookup, so that it
+takes one pass instead of two. The change was reviewed in the same way before
+its RTL was written, and these cases broke the first version of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The arbiter rule that gives a cycle that could book only to a booking
+       pass serves reads in every such cycle. With reads and write-backs
+       both waiting, every frame is R W R W R W R, so write-backs get 3 of 7
+       slots and the equal mix runs at 6 lookups in 8 cycles.
+     - target missed
+     - The issue arbiter is work-conserving, and when a read and a
+       write-back are both ready in a cycle that could book, the read goes
+       first only if the last tracker pass was not a read. Frames
+       R W R W R W R and W R W R W R W then alternate. Fills and other
+       continuation passes still yield to reads, which keeps the miss rate.
+     - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
+       passes by kind), both builds. A home unit check with both backlogs,
+       not yet written.
+   * - W2
+     - A pulled write-back is turned back by a filter window that displaces
+       its line's entry. If its tracker counted as holding the line, the
+       entry would wait for the tracker while the tracker waits for the
+       entry, and the migration reserve would never be freed.
+     - deadlock
+     - A tracker has made its first pass only when a pass has left the
+       pipeline without being turned back, and only then does an entry wait
+       for it. A write-back reaches that point only with its one pass, after
+       which it waits for nothing but its completion.
+     - ``wb_pulled_binv`` (protocol model case 13), not yet written.
+       ``closed_pass_after_commit`` and ``window_hold_inflight`` rerun.
+   * - W3
+     - The write-back pass results had no row for a pass that meets a
+       back-invalidation push of its own line at P5. Read as stale, the
+       owner's data is lost (protocol model case 6).
+     - data loss (on one reading)
+     - The filter never picks as victim an entry whose line has an active
+       tracker, and the lookup is turned back with ``ResNoWay`` instead, so
+       the case cannot happen. The specification now states this rule.
+     - ``first_pass_binv_push`` (four write-backs right behind a read that
+       needs a filter victim among their lines)
+   * - W4
+     - The data-in link carries 0.875 beats a cycle at the target with only
+       4 beat credits, which needs a credit loop of at most 4 cycles. The
+       specification stated no loop for this link.
+     - target missed (with a slower mesh stop)
+     - The specification states the assumption: a data-in credit loop of at
+       most 4 cycles, of which the block takes 2. The credit count is
+       unchanged.
+     - ``all_hit_mix`` with the testbench's mesh stop, which uses a credit in
+       the cycle after it arrives. A run with a slower mesh stop, not yet
+       written.
+   * - W5
+     - The message model pulled a write-back while a back-invalidation entry
+       of its line was active, which the specification forbids. It also has
+       no refused write-back.
+     - undefined outcome
+     - A write-back waits behind an active entry of its line before WB_PULL,
+       as every request does, and the model does the same. A refused
+       write-back stays out of the model because its data is lost by design,
+       and the protocol model description says so.
+     - ``make model``
+   * - W6
+     - A pulled write-back that waited behind a back-invalidation of its own
+       line misses in the filter at a filter-marked offset. One section
+       said WB_DONE, another ERROR.
+     - undefined outcome
+     - ERROR, logged as a possible loss. The block cannot tell this case
+       from a filter entry lost to an uncorrectable error, in which the
+       core's data may be the only current copy. Both sections say so.
+     - ``ecc_mark_migration``, not yet written
+   * - W7
+     - A pass turned back by an owner write was said to sleep on a commit,
+       which an owner write does not make, so it would never wake.
+     - deadlock (in the text)
+     - The sleep ends when the block reopens, by a commit, an open or the end
+       of an owner write. The RTL already wakes on all three.
+     - ``owner_write_race``

@@ -172,10 +172,135 @@ to the write queue), and no write at all for a pass whose status is
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
 credits at issue (``books_data``). The home never issues two booked operations
-in adjacent cycles. A cycle in which a read could book goes only to a booking
-pass or to the back-invalidation buffer, because the cycle after a booking is
-always open to the other passes. The pipeline raises ``unbook`` at P4 when the action has
-no ``data_read_core``.
+in adjacent cycles. The issue arbiter is work-conserving: a cycle goes to any
+ready pass when no booking pass can issue in it. When a booking pass and a
+write-back pass are both ready in a cycle that could book, the booking pass
+goes first unless the last tracker pass issued was itself a booking pass, and
+the cycle is then open to every other pass. With reads and write-backs both
+waiting, frames of R W R W R W R and W R W R W R W alternate, 7 of each kind
+in 16 cycles. Fill, snoop-data and filter-update passes still yield to a read
+in such a cycle, because giving it to them delays the misses (the clean-miss
+rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The back-invalidation buffer
+alternates with the trackers as before. The pipeline raises ``unbook`` at P4
+when the action has no ``data_read_core``.
+
+Trackers
+--------
+
+Each of the trackers carries one core request from allocation to retirement
+through the phases below. A tracker holds its line address from allocation, so
+the request queue keeps later requests to the line waiting behind it.
+
+.. list-table:: Tracker phases
+   :header-rows: 1
+
+   * - Phase
+     - The tracker
+   * - ``PhaseIdle``
+     - is free
+   * - ``PhaseCheck``, ``PhaseBinvWait``
+     - asks the back-invalidation buffer for an entry of its line, and waits
+       for that entry to be freed if there is one
+   * - ``PhaseIssue``, ``PhasePass``
+     - asks the issue arbiter for a pass, then waits for its result at P5
+   * - ``PhaseSleep``
+     - sleeps after a turned-back pass, for ``ResClosed`` until the block
+       reopens (``commit``, raised by a migration's commit or open and by the
+       end of an owner write), and for ``ResNoWay`` and ``ResNoBuffer`` until
+       a way or buffer is freed
+   * - ``PhaseSnoop``
+     - sends its snoops and collects the answers and any dirty line
+   * - ``PhaseMemory``
+     - reads the line from memory into its line buffer
+   * - ``PhasePull``
+     - waits for the two pulled data beats of a WRITEBACK
+   * - ``PhaseOutput``
+     - sends its line buffer to the requester or to the write-back buffer
+   * - ``PhaseComplete``
+     - sends WB_PULL, GRANT, WB_DONE or ERROR on the completion link
+   * - ``PhaseAck``
+     - waits for COMP_ACK
+   * - ``PhaseRetire``
+     - waits for its queued data write, then retires
+
+Every request starts in ``PhaseCheck``. A read or upgrade then issues its
+first pass. A WRITEBACK sends WB_PULL (``PhaseComplete``), waits for both
+beats (``PhasePull``) and then issues its one pass. That pass reads the data
+from the tracker's line buffer at P4 and, for the owner, writes the tag, the
+filter entry and the data at P5. A first pass turned back goes back to
+``PhaseCheck``, because a migration may have displaced the line's filter
+entry while it slept. A write-back keeps its pulled line across the
+turn-back and is not pulled again.
+
+A tracker holds its line for back-invalidations (``holds_line_o``) only once a
+pass has left P5 without being turned back. A write-back's tracker reaches
+that point only with its one pass, after which it waits for nothing but its
+completion and its queued write, so a back-invalidation entry never waits on a
+write-back that waits on the entry. The filter never picks as its victim an
+entry whose line has an active tracker (``sf_victim_busy``), and the lookup is
+turned back with ``ResNoWay`` instead. A write-back pass therefore never meets
+a back-invalidation push of its own line.
+
+.. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
+   :header-rows: 1
+
+   * - Kind
+     - Books data
+     - Data source
+     - Writes at P5
+   * - ``PopRead``, ``PopUpgrade``
+     - yes
+     - none
+     - filter entry, PLRU, data read for a hit
+   * - ``PopWriteback``
+     - no
+     - line buffer (pulled)
+     - tag, filter entry, PLRU and data for the owner, nothing when stale
+   * - ``PopSnoopData``
+     - no
+     - line buffer (snooped)
+     - filter entry, and tag and data for RD_SHARED
+   * - ``PopFill``
+     - no
+     - line buffer (memory)
+     - tag and data of the allocated way
+   * - ``PopSfUpdate``
+     - no
+     - none
+     - filter entry left over by a read hit
+
+A hit of RD_SHARED, RD_UNIQUE or WRITEBACK therefore takes one pass. The data
+array has one port, so a pass makes at most one data RAM access at P5. A
+write-back hit and a write-back that allocates over a clean or invalid way
+write the data RAM directly. A write-back that allocates over a dirty victim
+reads the victim at P5 and puts its own line in the write queue, so it needs
+both a free write-queue entry and a free write-back buffer entry, and is
+turned back with ``ResNoBuffer`` otherwise.
+
+The outcome of the write-back pass is one of these:
+
+.. list-table:: Write-back pass results
+   :header-rows: 1
+
+   * - Status
+     - Case
+     - Tracker next
+   * - ``ResDone``
+     - owner, line written into the LLC
+     - WB_DONE, retire once any queued write is done
+   * - ``ResMiss``
+     - owner, LLC miss while the domain is closing or at an LLC-marked offset
+     - line to the write-back buffer, then WB_DONE
+   * - ``ResStale``
+     - requester not the exclusive owner
+     - WB_DONE, line dropped
+   * - ``ResClosed``, ``ResNoWay``, ``ResNoBuffer``
+     - block closed, no eligible way, no buffer
+     - sleep, then ``PhaseCheck`` and the same pass again, not counted as an
+       access
+   * - an error status
+     - partitioning error, or a filter miss at a filter-marked offset
+     - ERROR, line dropped
 
 Migration slot
 --------------
@@ -341,29 +466,68 @@ effect.
 Window constants
 ----------------
 
-The LLC window runs ``llc_window_slots`` migration slots: the close slot,
-for each of the ``BlockSets`` chunk offsets a source row read, a destination
-row read and two slots for each of the ``ColumnWays`` ways (move read, move
-write), and the commit slot. The filter window runs ``sf_window_slots``: the
-close slot, four slots an offset (two row reads, destination row write, source
-row write) and the commit slot. A command starts only in a migration slot, so
-the hold time in cycles is eight times the slot count.
+The window constant is the length of the worst case, and every window is
+padded to it. The engine owns one pipeline slot in eight (count 7), and each
+window operation takes one whole slot, so the constant is eight cycles times
+the number of slots that the worst case needs. You can derive it in four
+steps.
+
+#. Find the worst case of one chunk offset. For the LLC it is a source block
+   whose four ways all hold lines of the migrated chunk while the destination
+   row must also be read to find its free ways (destination full, or full of
+   dirty lines). The plan of the offset needs both rows, so the offset starts
+   with two row reads (source, then destination). Each line then needs two
+   accesses to the single-ported data array, a move read through the
+   corrector that also invalidates the source tag, and a write of the line and
+   its tag at the destination. A slot makes at most one data access at P5, so
+   each way needs two slots. That is 2 + 2 x 4 = 10 slots an offset.
+#. For the filter the entries carry no data. The worst offset needs the same
+   two row reads, then one masked row write that places every moved entry in
+   the destination and one that clears the moved and displaced entries in the
+   source. Displaced entries go to the reserved back-invalidation entries,
+   which need no slot. That is 4 slots an offset.
+#. Multiply by the 16 chunk offsets of a block and add the close slot and the
+   commit slot. The LLC window has 16 x 10 + 2 = 162 slots and the filter
+   window 16 x 4 + 2 = 66 slots.
+#. Convert slots to cycles. The close is made in a migration slot and the hold
+   ends in the cycle after the first migration slot that follows the commit
+   slot, so the hold spans whole frames, one for each slot, and needs no
+   further alignment term. The LLC hold is 162 x 8 = 1,296 cycles and the
+   filter hold 66 x 8 = 528 cycles.
+
+A window that has less work (empty, clean or partly filled blocks) runs the
+same schedule and leaves the unused slots empty, so its hold equals the
+constant. Other domains' traffic uses only slots 0 to 6, and the buffers that
+the window fills are reserved before the close, so no input can lengthen it.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Block (sets x ways)
      - LLC slots
      - LLC hold (cycles)
      - Filter slots
      - Filter hold (cycles)
-   * - large, small
-     - 162
+   * - large
+     - 16 x 4
+     - 16 x (2 + 2 x 4) + 2 = 162
      - 1,296
-     - 66
+     - 16 x 4 + 2 = 66
+     - 528
+   * - small
+     - 16 x 4
+     - 16 x (2 + 2 x 4) + 2 = 162
+     - 1,296
+     - 16 x 4 + 2 = 66
      - 528
    * - proof
-     - 14
+     - 2 x 2
+     - 2 x (2 + 2 x 2) + 2 = 14
      - 112
-     - 10
+     - 2 x 4 + 2 = 10
      - 80
+
+The small build has the same block shape as the large one, so its constants
+are the same. The constants are ``llc_window_cycles`` and ``sf_window_cycles``
+in ``rl_pkg``, and ``window_hold`` (``make test``) measures them on both builds.

@@ -7,7 +7,7 @@ is a multiple of four. Address bits 1 and 0 are ignored. A write always
 replaces the whole word, so PSTRB and PPROT are not used. Reserved bits read
 as zero and are ignored on writes.
 
-Every access takes at least one wait state: PREADY rises in the second cycle
+Every access takes at least two wait states: PREADY rises in the third cycle
 of the access phase. Table accesses and snapshot reads take longer (see
 `Wait states`_). An access to an offset that holds no register, or a write
 that breaks a rule, completes with PSLVERR, changes nothing and is logged as
@@ -378,7 +378,8 @@ reads back the data you wrote.
      - as read. Refused if the slot is out of range, or the entry is valid and
        its domain is out of range or valid in another slot.
    * - LLC map, filter map
-     - bit 9 valid, bits 8:7 profile group, bits 6:0 physical chunk
+     - bit 9 valid, bits 8:7 profile group (counted only from the LLC map),
+       bits 6:0 physical chunk
      - as read, with bits 15:10 naming the domain that you are restoring.
        Refused if the slot's CAM entry is valid, the slot or chunk is out of
        range, or the entry is valid and the domain owns no column of its
@@ -500,8 +501,10 @@ result.
 A read of ``CMD_RESULT`` with ``VALID`` set removes that result from the FIFO.
 A read with ``VALID`` clear returns zero and changes nothing. The checks that
 give each status, and their order, are those of the interface specification
-(section Migration and maintenance). The budget check is made when the
-command leaves the queue, so a budget that you raise before then counts.
+(section Migration and maintenance). The budget check is made in the cycle
+before the command at the head of the queue is offered to the engine or
+rejected, so a budget that you raise before then counts. A command already
+offered keeps its offer if you then lower its domain's budget.
 
 Budgets and reservations
 ------------------------
@@ -652,11 +655,13 @@ value to ``ERR_COUNT[k]`` clears the count and the log of kind k.
      - ``LINE``
      - line address bits 41 to 32 (PA bits 47 to 38)
 
-Fields that do not apply to an event read zero. For ``ErrRegister`` the line
-address holds the register offset of the refused access (0x0050 for a
-MIGRATE rejected for its budget), and for a command rejected by a check the
-domain, the source chunk's first set and the source column's first way. A
-logged event of a kind whose ``ERR_MASK`` bit is set raises
+Fields that do not apply to an event read zero. An ``ErrRegister`` event
+of a refused access holds the access's register offset as its line address.
+A MIGRATE rejected for its budget (check 1) holds the domain and the offset
+of ``CMD_CTRL`` (0x0050) as its line address, with set and way zero. A
+command rejected by any later check (2 to 7) holds the domain, the source
+chunk's first set and the source column's first way, and its line address
+reads zero. A logged event of a kind whose ``ERR_MASK`` bit is set raises
 ``IRQ_STATUS.ERROR``.
 
 Wait states

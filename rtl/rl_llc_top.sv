@@ -176,6 +176,9 @@ module rl_llc_top
   logic llc_blocks_closed;
   logic sf_blocks_closed;
   logic [Cfg.NumDomains-1:0] domain_busy;
+  logic [Cfg.NumTrackers-1:0] tracker_active;
+  domain_id_t [Cfg.NumTrackers-1:0] tracker_domain;
+  logic [Cfg.NumTrackers-1:0] tracker_retire;
 
   // Register file
   logic cmd_valid;
@@ -248,31 +251,34 @@ module rl_llc_top
     err_tag
   };
 
-  // Remember which array the running command migrates
+  // Array of the window in its hold, kept by the engine past the next command's acceptance
   logic window_sf;
+
+  // Register the observation port, so that no input reaches an output through the issue
+  // arbiter. Every field shows the cycle before the one in which it is seen.
+  obs_t obs_next;
+
+  always_comb begin
+    obs_next = '0;
+    obs_next.issue_valid = op_valid && op_ready;
+    obs_next.issue_first = op.first;
+    obs_next.issue_kind = op.kind;
+    obs_next.issue_req = op.req;
+    obs_next.issue_core = op.core;
+    obs_next.issue_txn = op.txn;
+    obs_next.issue_domain = op.domain;
+    obs_next.llc_blocks_closed = window_active && !window_sf;
+    obs_next.sf_blocks_closed = window_active && window_sf;
+    obs_next.llc_any_closed = llc_blocks_closed;
+    obs_next.sf_any_closed = sf_blocks_closed;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_sf <= 1'b0;
-    end else if (cmd_valid && cmd_ready) begin
-      window_sf <= cmd.sf;
+      obs_o <= '0;
+    end else begin
+      obs_o <= obs_next;
     end
-  end
-
-  // Drive the observation port
-  always_comb begin
-    obs_o = '0;
-    obs_o.issue_valid = op_valid && op_ready;
-    obs_o.issue_first = op.first;
-    obs_o.issue_kind = op.kind;
-    obs_o.issue_req = op.req;
-    obs_o.issue_core = op.core;
-    obs_o.issue_txn = op.txn;
-    obs_o.issue_domain = op.domain;
-    obs_o.llc_blocks_closed = window_active && !window_sf;
-    obs_o.sf_blocks_closed = window_active && window_sf;
-    obs_o.llc_any_closed = llc_blocks_closed;
-    obs_o.sf_any_closed = sf_blocks_closed;
   end
 
   // ---------------------------------------------------------------------------
@@ -394,6 +400,9 @@ module rl_llc_top
       .wbb_freed_i      (wbb_freed),
       .reservation_i    (reservation),
       .domain_busy_o    (domain_busy),
+      .tracker_active_o (tracker_active),
+      .tracker_domain_o (tracker_domain),
+      .tracker_retire_o (tracker_retire),
       .err_event_o      (err_home)
   );
 
@@ -536,6 +545,7 @@ module rl_llc_top
       .tbl_rsp_o          (tbl_rsp),
       .busy_o             (mig_busy),
       .window_active_o    (window_active),
+      .window_sf_o        (window_sf),
       .hold_cycles_o      (hold_cycles),
       .frame_count_i      (frame_count),
       .mig_op_o           (mig_op),
@@ -551,6 +561,9 @@ module rl_llc_top
       .owner_query_row_i  (owner_query_row),
       .cam_entries_i      (cam_entries),
       .domain_busy_i      (domain_busy),
+      .tracker_active_i   (tracker_active),
+      .tracker_domain_i   (tracker_domain),
+      .tracker_retire_i   (tracker_retire),
       .mig_push_valid_o   (mig_push_valid),
       .mig_push_o         (mig_push),
       .reserve_free_i     (reserve_free),

@@ -190,6 +190,12 @@ class rl_tb_mesh;
     if (cmp_valid) begin
       take_credit(LinkCmp, "completion");
       cmp_buf.push_back(cmp);
+      case (cmp.op)
+        CmpGrant: model.note_response(int'(cmp.core), int'(cmp.txn), "GRANT", 1'b1);
+        CmpWbDone: model.note_response(int'(cmp.core), int'(cmp.txn), "WB_DONE", 1'b0);
+        CmpError: model.note_response(int'(cmp.core), int'(cmp.txn), "ERROR", 1'b0);
+        default: ;
+      endcase
       flits_in[LinkCmp]++;
       tb_debug($sformatf(
                "completion %0d to core %0d txn %0d id %0d", cmp.op, cmp.core, cmp.txn, cmp.home_id
@@ -199,6 +205,7 @@ class rl_tb_mesh;
       take_credit(LinkDout, "data-out");
       dout_buf.push_back(dout);
       flits_in[LinkDout]++;
+      if (dout.beat == 1'b0) model.note_response(int'(dout.core), int'(dout.txn), "data", 1'b1);
       watch_beat(dout);
     end
     watch_obs(obs);
@@ -209,26 +216,30 @@ class rl_tb_mesh;
     else out_held[link]--;
   endfunction
 
+  // The observation port is registered, so a sample shows the cycle before
   function void watch_obs(obs_t obs);
     int unsigned key;
-    if (obs.issue_valid) begin
+    longint unsigned cycle;
+    cycle = tb_cycle - 1;
+    if (obs.issue_valid && cycle > measure_start) begin
       lookups++;
-      if (obs.issue_first) begin
-        first_lookups++;
-        if (obs.issue_req != ReqWriteback) begin
-          key = int'(obs.issue_core) * 256 + int'(obs.issue_txn);
-          issue_at[key] = tb_cycle;
-        end
+      if (obs.issue_first) first_lookups++;
+    end
+    if (obs.issue_valid && obs.issue_first) begin
+      model.note_issue(obs);
+      if (obs.issue_req != ReqWriteback) begin
+        key = int'(obs.issue_core) * 256 + int'(obs.issue_txn);
+        issue_at[key] = cycle;
       end
     end
 
-    if (obs.llc_blocks_closed || obs.sf_blocks_closed) model.last_closed = tb_cycle;
-    if (obs.llc_blocks_closed && !llc_closed_prev) llc_closed_from = tb_cycle;
+    if (obs.llc_blocks_closed || obs.sf_blocks_closed) model.last_closed = cycle;
+    if (obs.llc_blocks_closed && !llc_closed_prev) llc_closed_from = cycle;
     if (!obs.llc_blocks_closed && llc_closed_prev)
-      llc_windows.push_back(int'(tb_cycle - llc_closed_from));
-    if (obs.sf_blocks_closed && !sf_closed_prev) sf_closed_from = tb_cycle;
+      llc_windows.push_back(int'(cycle - llc_closed_from));
+    if (obs.sf_blocks_closed && !sf_closed_prev) sf_closed_from = cycle;
     if (!obs.sf_blocks_closed && sf_closed_prev)
-      sf_windows.push_back(int'(tb_cycle - sf_closed_from));
+      sf_windows.push_back(int'(cycle - sf_closed_from));
     llc_closed_prev = obs.llc_blocks_closed;
     sf_closed_prev  = obs.sf_blocks_closed;
   endfunction
@@ -277,6 +288,7 @@ class rl_tb_mesh;
         tb_error($sformatf("%s: data after %0d cycles, sooner than a hit", what, latency));
     end else begin
       hits++;
+      model.note_hit(int'(flit.core), int'(flit.txn), addr, issue_at[key]);
       if (hits == 1 || latency < hit_latency_min) hit_latency_min = latency;
       if (latency > hit_latency_max) hit_latency_max = latency;
       if (latency != SpecHitLatency)
@@ -349,6 +361,7 @@ class rl_tb_mesh;
         if (cores[index].req_q.size() > 0) begin
           req_flit  = cores[index].req_q.pop_front();
           req_valid = 1'b1;
+          model.note_arrival(req_flit);
           req_credits--;
           reqs_sent++;
           rr_req = index + 1;
@@ -369,7 +382,10 @@ class rl_tb_mesh;
           rsp_flit = rsp.flit;
           rsp_valid = 1'b1;
           rsp_credits--;
-          if (rsp.is_ack) cores[index].ack_sent(rsp.addr);
+          if (rsp.is_ack) begin
+            cores[index].ack_sent(rsp.addr);
+            model.note_ack(rsp.addr);
+          end
           rr_rsp = index + 1;
           break;
         end
@@ -414,6 +430,7 @@ class rl_tb_mesh;
     deliver();
     foreach (cores[index]) cores[index].step();
     drive();
+    model.step(idle() && !model.mem_busy);
   endfunction
 
   function bit idle();
