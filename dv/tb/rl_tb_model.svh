@@ -214,9 +214,14 @@ class rl_tb_model;
     line_addr_t got_addr;
     int unsigned got_version;
     string what;
+    bit foreign;
 
     what = $sformatf("core %0d %s %s", core, req_str(op), addr_str(addr));
     grants_checked++;
+
+    // A domain that reads another domain's line sees only its own partition
+    // and memory, so any value that the line has had is correct for it
+    foreign = addr[36+:6] != '0 && int'(addr[36+:6]) != int'(cores[core].domain);
 
     if (poison) tb_error($sformatf("%s: poisoned data without an injected error", what));
 
@@ -224,7 +229,9 @@ class rl_tb_model;
       tb_error($sformatf("%s: data matches no line value", what));
     end else if (got_addr != addr) begin
       tb_error($sformatf("%s: data of line %s returned", what, addr_str(got_addr)));
-    end else if (!lost.exists(addr) && got_version != latest_of(addr)) begin
+    end else if (foreign && got_version > latest_of(addr)) begin
+      tb_error($sformatf("%s: version %0d was never written", what, got_version));
+    end else if (!foreign && !lost.exists(addr) && got_version != latest_of(addr)) begin
       tb_error(
           $sformatf(
           "%s: stale data, version %0d where %0d is the latest", what, got_version, latest_of(addr)

@@ -355,6 +355,14 @@ task automatic ni_b_hypervisor();
   end
 endtask
 
+// Victims can sit in the write-back buffer after the links go quiet, so
+// wait twice before the memory logs are read
+task automatic ni_drain();
+  wait_idle(40000);
+  tick(1000);
+  wait_idle(40000);
+endtask
+
 task automatic test_noninterference();
   string alone[$];
   string shared[$];
@@ -365,7 +373,7 @@ task automatic test_noninterference();
   int unsigned steps;
 
   watchdog_limit = 2000000;
-  steps = 400;
+  steps = 700;
   ni_pool_a.delete();
   ni_pool_b.delete();
   for (int unsigned tag = 0; tag < 4; tag++)
@@ -380,7 +388,7 @@ task automatic test_noninterference();
   // Run 1: A alone
   ni_start(1);
   ni_run_a(steps, alone);
-  wait_idle(20000);
+  ni_drain();
   foreach (memory.write_log[index]) begin
     line_addr_t addr;
     int unsigned version;
@@ -399,7 +407,7 @@ task automatic test_noninterference();
   ni_b_commands = 0;
   ni_b_paused = 1'b0;
   mesh.set_backpressure(75);
-  memory.set_backpressure(40);
+  memory.set_backpressure(12);
   ni_a_done = 1'b0;
   fork
     begin
@@ -414,7 +422,7 @@ task automatic test_noninterference();
     end
     ni_b_hypervisor();
   join
-  wait_idle(40000);
+  ni_drain();
   mesh.set_backpressure(100);
   memory.set_backpressure(100);
   foreach (memory.write_log[index]) begin
@@ -510,11 +518,158 @@ task automatic test_address_order();
   report_model();
 endtask
 
+// Two domains share the chunks and look up the same addresses: neither sees
+// the other's lines, filter entries or data
+task automatic test_alias_isolation();
+  longint unsigned ready;
+  core_done_t done;
+  line_addr_t lines[$];
+  int unsigned reads;
+  int unsigned hits;
+  int unsigned snoops;
+
+  reset_dut(16);
+  wait_ready(ready);
+  for (int unsigned chunk = 0; chunk < 2; chunk++) begin
+    for (int unsigned column = 0; column < 2; column++) begin
+      table_write_ok(TblLlcOwner, 0, chunk, column, owner_value(1'b0, column + 1), "LLC owner");
+      table_write_ok(TblSfOwner, 0, chunk, column, owner_value(1'b0, column + 1), "filter owner");
+    end
+  end
+  for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned lchunk = 0; lchunk < 2; lchunk++) begin
+      table_write_ok(TblLlcMap, slot, lchunk, 0, map_value(lchunk, 0, 1'b1, slot + 1), "LLC map");
+      table_write_ok(TblSfMap, slot, lchunk, 0, map_value(lchunk, 0, 1'b1, slot + 1), "filter map");
+    end
+    table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, slot + 1), "CAM");
+  end
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(core < 2 ? 1 : 2);
+    cores[core].store_on_unique = 1'b0;
+  end
+  for (int unsigned tag = 0; tag < 2; tag++)
+    for (int unsigned offset = 0; offset < 4; offset++) lines.push_back(tb_addr(1, 0, offset, tag));
+
+  // A places its lines and hits them
+  tb_info("domain 1 places eight lines");
+  foreach (lines[index]) begin
+    do_request(0, ReqRdShared, lines[index], done);
+    void'(cores[0].drop(lines[index]));
+  end
+  reads = memory.reads;
+  hits  = mesh.hits;
+  foreach (lines[index]) do_request(0, ReqRdShared, lines[index], done);
+  expect_true(mesh.hits == hits + lines.size() && memory.reads == reads,
+              "domain 1 hits its own lines");
+
+  // B looks up the same addresses: misses, and no snoop of A's core
+  tb_info("domain 2 reads the same addresses");
+  reads  = memory.reads;
+  hits   = mesh.hits;
+  snoops = cores[0].snoops_got[SnpShared] + cores[0].snoops_got[SnpInv];
+  foreach (lines[index]) begin
+    do_request(2, ReqRdShared, lines[index], done);
+    expect_true(done.state == MesiE, $sformatf(
+                "domain 2 granted E for %s, which no core of it holds", addr_str(lines[index])));
+  end
+  expect_true(memory.reads == reads + lines.size(), $sformatf(
+              "each read of domain 2 misses (%0d memory reads)", memory.reads - reads));
+  expect_true(mesh.hits == hits, "domain 2 hits none of domain 1's lines");
+  expect_true(cores[0].snoops_got[SnpShared] + cores[0].snoops_got[SnpInv] == snoops,
+              "domain 1's holder is never snooped for domain 2");
+
+  // A modifies a line; B still reads its own copy, and snoops only its own core
+  expect_true(cores[0].store(lines[0]), "domain 1 modifies its line");
+  do_request(3, ReqRdShared, lines[0], done);
+  expect_true(done.state == MesiS && cores[2].snoops_got[SnpShared] == 1,
+              "domain 2's reader snoops domain 2's holder");
+  expect_true(cores[3].cache[lines[0]].version == 0, $sformatf(
+              "domain 2 reads its own clean copy (version %0d)", cores[3].cache[lines[0]].version));
+  expect_true(cores[0].state_of(lines[0]) == MesiM, "domain 1 keeps its modified copy");
+
+  // B thrashes its own column in the same sets; A's lines stay
+  tb_info("domain 2 fills its ways of the shared sets");
+  for (int unsigned tag = 2; tag < 8; tag++) begin
+    for (int unsigned offset = 0; offset < 4; offset++) begin
+      do_request(2, ReqRdShared, tb_addr(2, 0, offset, tag), done);
+      void'(cores[2].drop(tb_addr(2, 0, offset, tag)));
+    end
+  end
+  for (int index = 1; index < lines.size(); index++) void'(cores[0].drop(lines[index]));
+  reads = memory.reads;
+  hits  = mesh.hits;
+  for (int index = 1; index < lines.size(); index++) do_request(0, ReqRdShared, lines[index], done);
+  expect_true(mesh.hits == hits + lines.size() - 1 && memory.reads == reads, $sformatf(
+              "domain 1's lines survive domain 2's fills (%0d hits, %0d memory reads)",
+              mesh.hits - hits, memory.reads - reads));
+
+  // A writes its line back; B still gets memory's value
+  do_request(0, ReqWriteback, lines[0], done);
+  void'(cores[2].drop(lines[0]));
+  void'(cores[3].drop(lines[0]));
+  do_request(3, ReqRdShared, lines[0], done);
+  expect_true(cores[3].cache[lines[0]].version == 0, $sformatf(
+              "domain 2 does not see domain 1's written-back data (version %0d)",
+              cores[3].cache[lines[0]].version));
+  do_request(1, ReqRdShared, lines[0], done);
+  expect_true(cores[1].cache[lines[0]].version == 1, "domain 1 reads its written-back data");
+  wait_idle(5000);
+  report_model();
+endtask
+
+// Profile counts of three domains with lines in every group against the model
+task automatic test_profile_model();
+  int unsigned domains;
+  int unsigned listed[$];
+  longint unsigned ready;
+
+  domains = 3;
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+  for (int unsigned domain = 1; domain <= domains; domain++) begin
+    for (int unsigned chunk = 2 * domain; chunk < 2 * domain + 2; chunk++) begin
+      table_write_ok(TblLlcOwner, 0, chunk, 0, owner_value(1'b0, domain), "LLC owner");
+      table_write_ok(TblSfOwner, 0, chunk, 0, owner_value(1'b0, domain), "filter owner");
+    end
+    for (int unsigned lchunk = 0; lchunk < 4; lchunk++) begin
+      table_write_ok(TblLlcMap, domain, lchunk, 0, map_value(2 * domain + lchunk % 2, lchunk, 1'b1,
+                                                             domain), "LLC map");
+      table_write_ok(TblSfMap, domain, lchunk, 0, map_value(2 * domain + lchunk % 2, 0, 1'b1,
+                                                            domain), "filter map");
+    end
+    table_write_ok(TblCam, domain, 0, 0, cam_value(1'b1, domain), "CAM");
+    listed.push_back(domain);
+  end
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'((core % domains) + 1);
+    cores[core].keep_log = 1'b0;
+  end
+  make_pool(domains, 64);
+
+  for (int round = 0; round < 2; round++) begin
+    profile_start(30000);
+    tb_info($sformatf("profile interval %0d: random traffic", round));
+    traffic_mix = MixRandom;
+    traffic_percent = 10;
+    traffic_issued = 0;
+    traffic_limit = 500;
+    traffic_on = 1'b1;
+    while (traffic_issued < traffic_limit) tick(50);
+    traffic_on = 1'b0;
+    wait_idle(20000);
+    check_profile_counts(listed);
+  end
+  report_model();
+endtask
+
 task automatic run_domain_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "noninterference": test_noninterference();
     "address_order": test_address_order();
+    "alias_isolation": test_alias_isolation();
+    "profile_model": test_profile_model();
     default: found = 1'b0;
   endcase
 endtask
