@@ -601,6 +601,9 @@ task automatic test_all_hit_mix();
   tick(4000);
   traffic_on = 1'b0;
   cycles = tb_cycle - mesh.measure_start;
+
+  // Let the registered observation port show the last measured cycle
+  tick(1);
   first_rate = real'(mesh.first_lookups) / real'(cycles);
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
@@ -1335,18 +1338,35 @@ task automatic test_mig_columns_rule();
 endtask
 
 // FLUSH_DOMAIN while the domain's cores keep reading and writing back
-task automatic test_flush_under_traffic();
+// Bound on the flush time of a domain that owns sf_blocks filter blocks and llc_blocks LLC
+// blocks (interface specification, FLUSH_DOMAIN). The waits on work in flight at the close are
+// budgeted for the testbench's models: 2,000 cycles for the domain's trackers, 1,000 for the
+// BACK_INV answers of each filter block and for the drain after the filter sweep, 1,000 for
+// the eviction buffer before each LLC block, and 16 cycles for polling the result.
+function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned llc_blocks);
+  int unsigned fixed;
+  int unsigned waits;
+  fixed = 64 + 4 * (SfChunks + LlcChunks) + (SpecSfWindow + 19) * sf_blocks
+        + (SpecLlcWindow + 19) * llc_blocks;
+  waits = 2000 + 1000 * (sf_blocks + 1) + 1000 * llc_blocks + 16;
+  return fixed + waits;
+endfunction
+
+task automatic test_flush_under_traffic(int unsigned percent);
   logic [31:0] result;
   logic [31:0] value;
   bit error;
   int unsigned errors_before;
+  longint unsigned start;
+  int unsigned flush_cycles;
+  int unsigned bound;
 
   watchdog_limit = 400000;
   start_block(2);
   make_pool(2, 64);
   foreach (cores[core]) cores[core].keep_log = 1'b0;
   traffic_mix = MixRandom;
-  traffic_percent = 30;
+  traffic_percent = percent;
   traffic_issued = 0;
   traffic_limit = 1 << 30;
   traffic_on = 1'b1;
@@ -1357,8 +1377,17 @@ task automatic test_flush_under_traffic();
   tb_info($sformatf("flushing domain 1 after %0d requests", traffic_issued));
   push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
   expect_true(!error, "FLUSH_DOMAIN pushed");
+  start = tb_cycle;
   wait_result(result);
+  flush_cycles = tb_cycle - start;
   expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+
+  // Check the flush time against the specification's bound, with the domain's traffic running
+  // throughout. Domain 1 owns two blocks of each array.
+  bound = flush_bound(2, 2);
+  $display("MEASURE flush_cycles %0d %0d", flush_cycles, bound);
+  expect_true(flush_cycles <= bound, $sformatf(
+              "flush took %0d cycles under the domain's traffic, bound %0d", flush_cycles, bound));
   tick(200);
   traffic_on = 1'b0;
   wait_idle(20000);
@@ -1381,6 +1410,60 @@ task automatic test_flush_under_traffic();
   empty_caches();
   final_check(2);
   wait_idle(5000);
+endtask
+
+// A flush drops an LLC line and a filter entry whose stored codes are uncorrectable. Neither
+// can be written back, so each loss must reach the error log with its set, way and domain.
+task automatic test_flush_uncorrectable_logged();
+  core_done_t done;
+  line_addr_t llc_addr;
+  line_addr_t sf_addr;
+  int llc_way;
+  int sf_way;
+  bit error;
+  logic [31:0] result;
+  logic [31:0] count;
+  logic [31:0] info;
+
+  // Domain 1 maps logical chunk 1 onto physical chunk 1 of both arrays
+  llc_addr = tb_addr(1, 1, 7, 9);
+  sf_addr  = tb_addr(1, 1, 8, 9);
+  start_block(1);
+  do_request(0, ReqRdUnique, llc_addr, done);
+  do_request(0, ReqWriteback, llc_addr, done);
+  do_request(1, ReqRdUnique, sf_addr, done);
+  wait_idle(2000);
+
+  // Make both stored codes uncorrectable
+  bd_find_llc_way(bd_llc_set(1, llc_addr), llc_addr, llc_way);
+  bd_find_sf_way(bd_sf_set(1, sf_addr), sf_addr, sf_way);
+  expect_true(llc_way >= 0 && sf_way >= 0, "dirty line and filter entry found");
+  if (llc_way < 0 || sf_way < 0) return;
+  bd_flip_llc_tag(bd_llc_set(1, llc_addr), llc_way, 128'd3);
+  bd_flip_sf_entry(bd_sf_set(1, sf_addr), sf_way, 128'd3);
+  model.mark_lost(llc_addr);
+  model.mark_lost(sf_addr);
+
+  push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+
+  // Check the first logged event of each kind
+  reg_read(reg_err(ErrTagUncorrected, 0), count, error);
+  reg_read(reg_err(ErrTagUncorrected, 1), info, error);
+  tb_info($sformatf("uncorrectable tag events %0d, info 0x%0h", count, info));
+  expect_true(count >= 1, "the dropped tag is logged");
+  expect_true(info[31] && info[10:0] == 11'(bd_llc_set(1, llc_addr)) &&
+              info[19:16] == 4'(llc_way) && info[29:24] == 6'd1,
+              "the tag log names its set, way and domain");
+  reg_read(reg_err(ErrSfUncorrected, 0), count, error);
+  reg_read(reg_err(ErrSfUncorrected, 1), info, error);
+  tb_info($sformatf("uncorrectable filter events %0d, info 0x%0h", count, info));
+  expect_true(count >= 1, "the dropped filter entry is logged");
+  expect_true(info[31] && info[10:0] == 11'(bd_sf_set(1, sf_addr)) &&
+              info[19:16] == 4'(sf_way) && info[29:24] == 6'd1,
+              "the filter log names its set, way and domain");
 endtask
 
 task automatic run_test();
@@ -1414,8 +1497,10 @@ task automatic run_test();
     "way_deadlock": test_way_deadlock();
     "owner_write_race": test_owner_write_race();
     "mig_columns_rule": test_mig_columns_rule();
-    "flush_under_traffic": test_flush_under_traffic();
+    "flush_under_traffic": test_flush_under_traffic(30);
+    "flush_request_storm": test_flush_under_traffic(100);
     "backdoor_access": test_backdoor_access();
+    "flush_uncorrectable_logged": test_flush_uncorrectable_logged();
     default: begin
       bit found;
       run_protocol_test(test_name, found);

@@ -9,10 +9,15 @@ localparam int unsigned MigSfSlots = 1 + TbCfg.BlockSets * 4 + 1;
 localparam int unsigned MigLlcHold = MigFrameCycles * MigLlcSlots;
 localparam int unsigned MigSfHold = MigFrameCycles * MigSfSlots;
 
+// Stored entry widths, below the check bits, for the error-injection masks
+localparam int unsigned MigLlcEntryBits = llc_entry_width(TbCfg);
+localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
+
 // Issues of core requests on the observation port, by core and txn
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
 longint unsigned mig_last_issue[int unsigned];
+longint unsigned mig_fill_issue[int unsigned];
 
 // BACK_INV snoops by core and line, and AXI write addresses by line
 int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
@@ -50,6 +55,9 @@ always @(negedge clk_i) begin
       if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
       mig_last_issue[key] = tb_cycle + 1;
     end
+    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
+        !mig_fill_issue.exists(key))
+      mig_fill_issue[key] = tb_cycle + 1;
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
@@ -379,8 +387,13 @@ task automatic test_mig_window_saturated();
     mig_push(CmdMigrate, 1'b1, 1'b0, 1, 0, 0, 12 + s, 20 + s, 0, 20 + s, 1, error);
     expect_true(!error, $sformatf("filter %s command pushed", labels[s]));
   end
-  for (int unsigned s = 0; s < 8; s++)
-  mig_expect_result(CmdOk, $sformatf("%s %s", s < 4 ? "LLC" : "filter", labels[s%4]));
+  // Slow the memory port once the destination-full window runs, so that its
+  // displaced dirty lines are still draining when the next command is taken
+  for (int unsigned s = 0; s < 8; s++) begin
+    mig_expect_result(CmdOk, $sformatf("%s %s", s < 4 ? "LLC" : "filter", labels[s%4]));
+    if (s == 2) memory.ready_percent = 2;
+    if (s == 4) memory.ready_percent = 100;
+  end
   tick(16);
   reg_read(RegHold, hold, error);
   mig_hit_watch = 1'b0;
@@ -527,7 +540,9 @@ task automatic test_cmd_nonresident_reject();
   expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdMigrate && result[13:8] == 1,
               $sformatf("filter MIGRATE of a non-resident domain: result 0x%0h, status %0d expected",
                         result, CmdErrSlot));
-  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 1);
+  // A command rejected by a check after the budget logs its source block and
+  // a zero line address
+  check_error_log(ErrRegister, 1, '0, 1);
   reg_read(reg_err(ErrRegister, 1), value, error);
   expect_true(value[10:0] == 11'(1 * TbCfg.BlockSets) && value[19:16] == 4'(2 * TbCfg.ColumnWays),
               $sformatf("rejection logged at set %0d way %0d, expected the source block's first (%0d, %0d)",
@@ -540,7 +555,7 @@ task automatic test_cmd_nonresident_reject();
   expect_true(result[2:0] == CmdErrSlot && result[5:4] == CmdFlushDomain && result[13:8] == 1,
               $sformatf("FLUSH_DOMAIN of a non-resident domain: result 0x%0h, status %0d expected",
                         result, CmdErrSlot));
-  check_error_log(ErrRegister, 1, line_addr_t'(RegCmdCtrl), 2);
+  check_error_log(ErrRegister, 1, '0, 2);
   tick(MigLlcHold);
 
   // Check that neither command changed anything
@@ -1683,6 +1698,560 @@ task automatic test_mig_inflight_passes();
   wait_idle(5000);
 endtask
 
+// Check the count and the whole first-event log of one error kind
+task automatic mig_check_log(err_kind_e kind, int unsigned count, int unsigned domain,
+                             int unsigned set, int unsigned way, line_addr_t addr,
+                             bit check_addr = 1'b1, bit check_place = 1'b1);
+  logic [31:0] value;
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  reg_read(reg_err(kind, 1), info, error);
+  reg_read(reg_err(kind, 2), low, error);
+  reg_read(reg_err(kind, 3), high, error);
+  tb_info($sformatf("error kind %0d: count %0d, set %0d, way %0d, domain %0d, line 0x%0h", kind,
+                    value[15:0], info[10:0], info[19:16], info[29:24], {high[9:0], low}));
+  expect_true(value[15:0] == count, $sformatf("error kind %0d counted %0d times, expected %0d", kind,
+                                              value[15:0], count));
+  expect_true(info[31], $sformatf("error kind %0d log valid", kind));
+  expect_true(info[29:24] == domain, $sformatf("error kind %0d logged domain %0d, expected %0d", kind,
+                                               info[29:24], domain));
+  if (check_place)
+    expect_true(info[10:0] == set && info[19:16] == way, $sformatf(
+              "error kind %0d logged set %0d way %0d, expected set %0d way %0d", kind, info[10:0],
+              info[19:16], set, way));
+  if (check_addr)
+    expect_true({high[9:0], low} == 42'(addr), $sformatf(
+                "error kind %0d logged line 0x%0h, expected 0x%0h", kind, {high[9:0], low}, addr));
+endtask
+
+task automatic mig_err_count(err_kind_e kind, output int unsigned count);
+  logic [31:0] value;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  count = value[15:0];
+endtask
+
+// Clear every error log and the interrupt status
+task automatic mig_clear_errors();
+  bit error;
+  for (int kind = 0; kind < NumErrKinds; kind++) reg_write(reg_err(err_kind_e'(kind), 0), 0, error);
+  reg_write(RegIrqStatus, 32'h7, error);
+endtask
+
+// Check the error interrupt, then clear it by writing one to its status bit
+task automatic mig_check_irq(bit expected, string label);
+  logic [31:0] value;
+  bit error;
+  reg_read(RegIrqStatus, value, error);
+  expect_true(value[2] == expected && irq_o == expected, $sformatf(
+              "%s: IRQ_STATUS.ERROR %0d and irq_o %0d, expected %0d", label, value[2], irq_o,
+              expected));
+  reg_write(RegIrqStatus, 32'h4, error);
+  tick(2);
+  reg_read(RegIrqStatus, value, error);
+  expect_true(!value[2] && !irq_o, $sformatf("%s: interrupt cleared by writing one", label));
+endtask
+
+// Read a line whose data must come back poisoned. The core model takes no
+// poisoned beat, so the beats are held at the mesh stop, their poison bits
+// are counted and cleared, and then they are delivered.
+task automatic mig_read_poisoned(int unsigned core, line_addr_t addr, output int unsigned poisoned,
+                                 output core_done_t done);
+  int uid;
+  int unsigned txn;
+  int unsigned beats;
+  longint unsigned start;
+  mesh.out_take_percent[LinkDout] = 0;
+  request(core, ReqRdShared, addr, uid);
+  txn = protocol_txn(core, uid);
+  start = tb_cycle;
+  do begin
+    tick(1);
+    beats = 0;
+    foreach (mesh.dout_buf[index])
+    if (int'(mesh.dout_buf[index].core) == core && int'(mesh.dout_buf[index].txn) == txn) beats++;
+    if (tb_cycle - start > 5000) fail_now($sformatf("read of %s never returned data", addr_str(addr)));
+  end while (beats < 2 && !cores[core].done_log.exists(uid));
+  poisoned = 0;
+  foreach (mesh.dout_buf[index]) begin
+    if (int'(mesh.dout_buf[index].core) != core || int'(mesh.dout_buf[index].txn) != txn) continue;
+    if (mesh.dout_buf[index].poison) poisoned++;
+    mesh.dout_buf[index].poison = 1'b0;
+  end
+  mesh.out_take_percent[LinkDout] = 100;
+  wait_done(core, uid, done);
+endtask
+
+// Domain 1 in slot 0: LLC columns 0 and 1 of chunk 0 and column 0 of chunks
+// 1 and 2, filter column 0 of chunks 0 to 2, logical chunk c on chunk c
+task automatic mig_ecc_partition();
+  longint unsigned ready;
+  bit error;
+  reset_dut(16);
+  wait_ready(ready);
+  mig_give(1'b0, 0, 1, 1);
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 8);
+  reg_write(RegIrqEnable, 32'h4, error);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+endtask
+
+// Place a dirty line in the LLC and return its set and way
+task automatic mig_dirty_line(line_addr_t addr, output int unsigned set, output int way);
+  core_done_t done;
+  do_request(0, ReqRdUnique, addr, done);
+  do_request(0, ReqWriteback, addr, done);
+  set = bd_llc_set(int'(addr[OffsetBits+:LlcChunkBits]), addr);
+  bd_find_llc_way(set, addr, way);
+  expect_true(way >= 0, $sformatf("line %s found in the LLC", addr_str(addr)));
+endtask
+
+// Corrected tag, filter and data reads, their logs and the interrupt
+task automatic test_ecc_corrected_reads();
+  core_done_t done;
+  line_addr_t addr;
+  logic [127:0] tag_before;
+  logic [127:0] tag_after;
+  logic [127:0] word_before;
+  logic [127:0] word_after;
+  logic [31:0] value;
+  int unsigned set;
+  int unsigned reads;
+  int unsigned count;
+  int way;
+  bit error;
+
+  watchdog_limit = 200000;
+  mig_ecc_partition();
+  expect_true(!irq_o, "no interrupt after reset");
+
+  // Tag: one flipped tag bit is corrected, used and written back
+  addr = tb_addr(1, 0, 4, 1);
+  mig_dirty_line(addr, set, way);
+  bd_read_llc_tag(set, way, tag_before);
+  bd_flip_llc_tag(set, way, 128'(1) << 3);
+  reads = memory.reads;
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(!done.error && memory.reads == reads, "read of a line with a corrected tag hits");
+  bd_read_llc_tag(set, way, tag_after);
+  expect_true(tag_after == tag_before, "corrected tag written back in the same pass");
+  mig_check_log(ErrTagCorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b1, "corrected tag");
+  void'(cores[1].drop(addr));
+  do_request(1, ReqRdShared, addr, done);
+  mig_err_count(ErrTagCorrected, count);
+  expect_true(count == 1, "the written-back tag reads clean");
+  void'(cores[1].drop(addr));
+
+  // Filter: one flipped bit of an exclusive entry, which the next reader uses
+  addr = tb_addr(1, 0, 6, 2);
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "core 2 holds the line E");
+  begin
+    int sf_way;
+    int unsigned sf_set;
+    sf_set = bd_sf_set(0, addr);
+    bd_find_sf_way(sf_set, addr, sf_way);
+    expect_true(sf_way >= 0, "filter entry found");
+    bd_flip_sf_entry(sf_set, sf_way, 128'(1) << 1);
+    do_request(3, ReqRdShared, addr, done);
+    expect_true(!done.error && done.state == MesiS && cores[2].snoops_got[SnpShared] == 1,
+                "reader of a corrected exclusive entry snoops the owner and is granted S");
+    mig_check_log(ErrSfCorrected, 1, 1, sf_set, sf_way, addr);
+    mig_check_irq(1'b1, "corrected filter entry");
+    do_request(4, ReqRdShared, addr, done);
+    mig_err_count(ErrSfCorrected, count);
+    expect_true(count == 1, "the written-back filter entry reads clean");
+  end
+
+  // Data: one flipped data bit, with its kind masked from the interrupt
+  reg_write(RegErrMask, 32'h7ff & ~32'h10, error);
+  addr = tb_addr(1, 0, 8, 3);
+  mig_dirty_line(addr, set, way);
+  bd_read_data_word(set, way, 5, word_before);
+  bd_flip_data_word(set, way, 5, 128'(1) << 17);
+  do_request(5, ReqRdShared, addr, done);
+  expect_true(!done.error && done.with_data, "read of a line with a corrected data word completes");
+  wait_idle(2000);
+  bd_read_data_word(set, way, 5, word_after);
+  expect_true(word_after == word_before, "corrected data word written back");
+  mig_check_log(ErrDataCorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b0, "corrected data word with its kind masked");
+  void'(cores[5].drop(addr));
+  do_request(5, ReqRdShared, addr, done);
+  mig_err_count(ErrDataCorrected, count);
+  expect_true(count == 1, "the written-back data word reads clean");
+  reg_write(RegErrMask, 32'h7ff, error);
+
+  // A write to ERR_COUNT clears the count and the log
+  reg_write(reg_err(ErrTagCorrected, 0), 0, error);
+  reg_read(reg_err(ErrTagCorrected, 0), value, error);
+  expect_true(value[15:0] == 0, "ERR_COUNT cleared");
+  reg_read(reg_err(ErrTagCorrected, 1), value, error);
+  expect_true(!value[31], "ERR_INFO no longer valid");
+  wait_idle(2000);
+endtask
+
+// An uncorrectable data word returns the line poisoned, and the poisoned
+// dirty line is logged when it is written to memory. The flipped bits are
+// check bits, so the data bits stay right and the memory model can check them.
+task automatic test_ecc_data_poison();
+  core_done_t done;
+  line_addr_t addr;
+  logic [31:0] result;
+  int unsigned set;
+  int unsigned poisoned;
+  int way;
+  bit error;
+
+  watchdog_limit = 200000;
+  mig_ecc_partition();
+  addr = tb_addr(1, 0, 9, 1);
+  mig_dirty_line(addr, set, way);
+  bd_flip_data_word(set, way, 2, 128'(3) << WordWidth);
+
+  mig_read_poisoned(1, addr, poisoned, done);
+  expect_true(!done.error && done.with_data && poisoned == 2, $sformatf(
+              "read of an uncorrectable word returns the line with poison on %0d of 2 beats",
+              poisoned));
+  mig_check_log(ErrDataUncorrected, 1, 1, set, way, addr);
+  mig_check_irq(1'b1, "uncorrectable data word");
+  void'(cores[1].drop(addr));
+
+  // The line stays poisoned for the next reader
+  mig_read_poisoned(2, addr, poisoned, done);
+  expect_true(poisoned == 2, $sformatf("second read poisoned on %0d of 2 beats", poisoned));
+  void'(cores[2].drop(addr));
+
+  // FLUSH_DOMAIN writes the dirty poisoned line to memory as it is
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  expect_true(mig_writes_of(addr) == 1, $sformatf("poisoned line written to memory %0d times",
+                                                  mig_writes_of(addr)));
+  mig_check_log(ErrPoisonToMemory, 1, 1, 0, 0, addr, 1'b1, 1'b0);
+endtask
+
+// Make domain 1 resident again after a flush, on the same blocks and maps
+task automatic mig_ecc_restore();
+  mig_give(1'b0, 0, 1, 1);
+  for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+    mig_give(1'b0, chunk, 0, 1);
+    mig_give(1'b1, chunk, 0, 1);
+  end
+  mig_map(0, 0, 0, 0, 1);
+  mig_map(0, 1, 1, 1, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+endtask
+
+// An uncorrectable tag of a dirty line, then a migration of its chunk: reads
+// at that offset get ERROR, never stale data, until FLUSH_DOMAIN
+task automatic test_ecc_mark_migration();
+  core_done_t done;
+  line_addr_t dirty;
+  line_addr_t clean;
+  line_addr_t owned;
+  line_addr_t other_chunk;
+  logic [31:0] result;
+  int unsigned set;
+  int unsigned reads;
+  int unsigned pulls;
+  int unsigned count;
+  int way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+
+  // Logical chunk 0 lives in column 0 of chunk 0 only for this test
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b1, 0), "column 1 of chunk 0 freed");
+  dirty = tb_addr(1, 0, 6, 1);
+  clean = tb_addr(1, 0, 6, 2);
+  owned = tb_addr(1, 0, 6, 3);
+  other_chunk = tb_addr(1, 1, 6, 4);
+  mig_dirty_line(dirty, set, way);
+  do_request(1, ReqRdShared, clean, done);
+  void'(cores[1].drop(clean));
+  do_request(3, ReqRdUnique, owned, done);
+  expect_true(done.state == MesiM, "core 3 holds a line of the same set in M");
+
+  // Two check bits of the dirty line's tag: the tag is intact but uncorrectable
+  bd_flip_llc_tag(set, way, 128'(3) << MigLlcEntryBits);
+  reads = memory.reads;
+  do_request(2, ReqRdShared, dirty, done);
+  expect_true(done.error, "read of the line behind the uncorrectable tag answered with ERROR");
+  expect_true(memory.reads == reads, "no stale memory data read for it");
+  // Every lookup of the set by the domain finds the bad way again, a later
+  // pass of core 3's request included, so the count is at least one
+  mig_err_count(ErrTagUncorrected, count);
+  mig_check_log(ErrTagUncorrected, count > 0 ? count : 1, 1, set, way, '0, 1'b0);
+  mig_check_irq(1'b1, "uncorrectable tag");
+
+  // Hits at the marked offset still work, misses there get ERROR in any chunk
+  do_request(2, ReqRdShared, clean, done);
+  expect_true(!done.error && done.with_data, "hit at the marked offset served");
+  void'(cores[2].drop(clean));
+  do_request(2, ReqRdShared, other_chunk, done);
+  expect_true(done.error, "miss at the marked offset of another chunk answered with ERROR");
+  do_request(2, ReqRdShared, tb_addr(1, 0, 7, 1), done);
+  expect_true(!done.error, "miss at an unmarked offset served");
+  void'(cores[2].drop(tb_addr(1, 0, 7, 1)));
+
+  // Move the chunk: the mark stays with the domain and the offset
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 2, 0, error);
+  protocol_migrate_done(1'b0, "ecc_mark_migration");
+  reads = memory.reads;
+  do_request(2, ReqRdShared, dirty, done);
+  expect_true(done.error && memory.reads == reads,
+              "after the migration the lost line is still answered with ERROR, not stale data");
+  do_request(2, ReqRdShared, clean, done);
+  expect_true(!done.error && done.with_data, "the moved clean line hits in its new block");
+  void'(cores[2].drop(clean));
+
+  // The owner's write-back at the marked offset is accepted
+  pulls = cores[3].pulls;
+  do_request(3, ReqWriteback, owned, done);
+  expect_true(!done.error && cores[3].pulls == pulls + 1,
+              "owner's WRITEBACK at an LLC-marked offset accepted and pulled");
+  do_request(4, ReqRdShared, owned, done);
+  if (done.error)
+    expect_true(model.mem_version_of(owned) == model.latest_of(owned),
+                "a written-back line that now misses was written to memory");
+  else void'(cores[4].drop(owned));
+  mig_err_count(ErrTagUncorrected, count);
+  tb_info($sformatf("%0d uncorrectable tag events logged", count));
+
+  // FLUSH_DOMAIN clears the mark; the line behind the bad tag was lost
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  model.mark_lost(dirty);
+  mig_ecc_restore();
+  do_request(2, ReqRdShared, other_chunk, done);
+  expect_true(!done.error, "after the flush the offset is no longer marked");
+  do_request(5, ReqRdShared, dirty, done);
+  expect_true(!done.error && cores[5].cache[dirty].version == model.mem_version_of(dirty),
+              "after the flush the lost line reads what memory holds");
+  do_request(6, ReqRdShared, owned, done);
+  expect_true(!done.error && cores[6].cache[owned].version == model.latest_of(owned),
+              "the written-back line survived the flush");
+  wait_idle(5000);
+endtask
+
+// An uncorrectable filter entry of a modified line: the next reader gets
+// ERROR, not stale data, and the owner's write-back is refused and logged
+task automatic test_ecc_sf_uncorrectable();
+  core_done_t done;
+  line_addr_t addr;
+  line_addr_t neighbour;
+  logic [31:0] result;
+  int unsigned sf_set;
+  int unsigned pulls;
+  int unsigned count;
+  int sf_way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  addr = tb_addr(1, 0, 10, 1);
+  neighbour = tb_addr(1, 1, 10, 2);
+  do_request(2, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "core 2 holds the line in M");
+  sf_set = bd_sf_set(0, addr);
+  bd_find_sf_way(sf_set, addr, sf_way);
+  expect_true(sf_way >= 0, "filter entry found");
+  bd_flip_sf_entry(sf_set, sf_way, 128'(3) << MigSfEntryBits);
+
+  do_request(3, ReqRdShared, addr, done);
+  expect_true(done.error, "reader of a line whose filter entry is lost answered with ERROR");
+  expect_true(cores[2].snoops_got[SnpShared] == 0 && cores[2].state_of(addr) == MesiM,
+              "the owner keeps its modified copy");
+  mig_err_count(ErrSfUncorrected, count);
+  mig_check_log(ErrSfUncorrected, count > 0 ? count : 1, 1, sf_set, sf_way, '0, 1'b0);
+  mig_check_irq(1'b1, "uncorrectable filter entry");
+  do_request(3, ReqRdShared, neighbour, done);
+  expect_true(done.error, "filter miss at the marked offset of another chunk answered with ERROR");
+
+  // The owner's write-back misses in the filter at the marked offset
+  mig_err_count(ErrRequest, count);
+  pulls = cores[2].pulls;
+  do_request(2, ReqWriteback, addr, done);
+  expect_true(done.error && cores[2].pulls == pulls,
+              "WRITEBACK that misses at a filter-marked offset refused unpulled");
+  mig_check_log(ErrRequest, count + 1, 1, 0, 0, addr, 1'b1, 1'b0);
+
+  // FLUSH_DOMAIN clears the mark
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  mig_ecc_restore();
+  do_request(3, ReqRdShared, neighbour, done);
+  expect_true(!done.error, "after the flush the filter offset is no longer marked");
+  do_request(4, ReqRdShared, addr, done);
+  expect_true(!done.error && cores[4].cache[addr].version == model.mem_version_of(addr),
+              "after the flush the lost line reads what memory holds");
+  wait_idle(5000);
+endtask
+
+// A correctable data error inside a migrated line arrives corrected and is
+// logged once, and an uncorrectable one stays poisoned through the move
+task automatic test_ecc_data_migrated();
+  core_done_t done;
+  line_addr_t fixed;
+  line_addr_t poisoned_line;
+  logic [31:0] result;
+  logic [127:0] word_before;
+  logic [127:0] word_after;
+  int unsigned fixed_set;
+  int unsigned poison_set;
+  int unsigned poisoned;
+  int unsigned count;
+  int fixed_way;
+  int poison_way;
+  int moved_way;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  fixed = tb_addr(1, 0, 3, 1);
+  poisoned_line = tb_addr(1, 0, 12, 1);
+  mig_dirty_line(fixed, fixed_set, fixed_way);
+  mig_dirty_line(poisoned_line, poison_set, poison_way);
+  bd_read_data_word(fixed_set, fixed_way, 4, word_before);
+  bd_flip_data_word(fixed_set, fixed_way, 4, 128'(1) << 40);
+  bd_flip_data_word(poison_set, poison_way, 1, 128'(3) << (WordWidth + 2));
+
+  // Move the source column into column 1 of the same chunk
+  mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, fixed_way / TbCfg.ColumnWays, 0,
+           1 - fixed_way / TbCfg.ColumnWays, error);
+  protocol_migrate_done(1'b0, "ecc_data_migrated");
+  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, fixed);
+  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, poisoned_line);
+
+  // The corrected line was written corrected at the destination
+  bd_find_llc_way(fixed_set, fixed, moved_way);
+  expect_true(moved_way >= 0 && moved_way / TbCfg.ColumnWays != fixed_way / TbCfg.ColumnWays,
+              $sformatf("corrected line moved to way %0d", moved_way));
+  if (moved_way >= 0) begin
+    bd_read_data_word(fixed_set, moved_way, 4, word_after);
+    expect_true(word_after == word_before, "moved word stored corrected");
+  end
+  do_request(1, ReqRdShared, fixed, done);
+  expect_true(!done.error && cores[1].cache[fixed].version == model.latest_of(fixed),
+              "moved line reads its latest data");
+  mig_err_count(ErrDataCorrected, count);
+  expect_true(count == 1, $sformatf("the correctable error logged once (%0d)", count));
+
+  // The poisoned line is still poisoned after the move
+  mig_read_poisoned(2, poisoned_line, poisoned, done);
+  expect_true(!done.error && poisoned == 2, $sformatf(
+              "moved poisoned line returned with poison on %0d of 2 beats", poisoned));
+  wait_idle(5000);
+endtask
+
+// A corrected data read of a dirty line queues its corrected write-back, and
+// the fill pass of a miss in the same set, issued in the next request slot,
+// must not take that way. The miss is sent first, and the read is aimed so
+// that its hit pass enters the pipeline one cycle before the fill pass.
+task automatic test_corrected_writeback_victim();
+  core_done_t done;
+  line_addr_t victim;
+  line_addr_t fill;
+  longint unsigned start;
+  longint unsigned read_delay;
+  longint unsigned fill_delay;
+  int unsigned set;
+  int unsigned count;
+  int unsigned key_read;
+  int unsigned key_fill;
+  int unsigned adjacent;
+  int way;
+  int uid_read;
+  int uid_fill;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  adjacent = 0;
+
+  // Measure when a request and a memory fill pass issue after they are sent
+  mig_issue_delay(5, tb_addr(1, 0, 15, 77), read_delay);
+  mig_fill_issue.delete();
+  mig_issue_watch = 1'b1;
+  start = tb_cycle;
+  request(5, ReqRdShared, tb_addr(1, 0, 14, 78), uid_fill);
+  key_fill = mig_key(5, uid_fill);
+  wait_done(5, uid_fill, done);
+  expect_true(mig_fill_issue.exists(key_fill), "fill pass seen on the observation port");
+  fill_delay = mig_fill_issue.exists(key_fill) ? mig_fill_issue[key_fill] - start : 0;
+  tb_info($sformatf("a miss issues its fill pass %0d cycles after it is sent", fill_delay));
+
+  // Logical chunk 1 has one LLC column, so four lines fill a set
+  for (int unsigned round = 0; round < TbCfg.BlockSets; round++) begin
+    int aim;
+    victim = tb_addr(1, 1, round, 1);
+    mig_dirty_line(victim, set, way);
+    for (int unsigned tag = 2; tag <= TbCfg.ColumnWays; tag++) begin
+      do_request(1, ReqRdShared, tb_addr(1, 1, round, tag), done);
+      void'(cores[1].drop(tb_addr(1, 1, round, tag)));
+    end
+    bd_flip_data_word(set, way, round % WordsPerLine, 128'(1) << (round * 3));
+
+    fill = tb_addr(1, 1, round, 40);
+    aim = int'(fill_delay) - int'(read_delay) - 1 + int'(round % 7) - 3;
+    mig_first_issue.delete();
+    mig_fill_issue.delete();
+    request(3, ReqRdShared, fill, uid_fill);
+    key_fill = mig_key(3, uid_fill);
+    tick(aim);
+    request(2, ReqRdShared, victim, uid_read);
+    key_read = mig_key(2, uid_read);
+    wait_done(2, uid_read, done);
+    expect_true(!done.error && done.with_data, $sformatf("round %0d: corrected read completes", round));
+    wait_done(3, uid_fill, done);
+    expect_true(!done.error && done.with_data, $sformatf("round %0d: fill completes", round));
+    wait_idle(2000);
+    if (mig_first_issue.exists(key_read) && mig_fill_issue.exists(key_fill)) begin
+      longint gap;
+      gap = longint'(mig_fill_issue[key_fill]) - longint'(mig_first_issue[key_read]);
+      tb_info($sformatf("round %0d: fill pass issued %0d cycles after the corrected read", round,
+                        gap));
+      if (gap == 1) adjacent++;
+    end
+    void'(cores[2].drop(victim));
+    void'(cores[3].drop(fill));
+
+    // Both lines read back with their own data
+    do_request(4, ReqRdShared, fill, done);
+    expect_true(!done.error && cores[4].cache[fill].version == model.latest_of(fill), $sformatf(
+                "round %0d: the filled line reads its own data", round));
+    void'(cores[4].drop(fill));
+    do_request(4, ReqRdShared, victim, done);
+    expect_true(!done.error && cores[4].cache[victim].version == model.latest_of(victim), $sformatf(
+                "round %0d: the corrected line reads its latest data", round));
+    void'(cores[4].drop(victim));
+  end
+  mig_issue_watch = 1'b0;
+  $display("MEASURE corrected_writeback_victim_adjacent_rounds %0d -", adjacent);
+  expect_true(adjacent >= 1, $sformatf(
+              "%0d rounds with the fill pass in the request slot after the corrected read", adjacent));
+  mig_err_count(ErrDataCorrected, count);
+  $display("MEASURE corrected_writeback_victim_corrections %0d %0d", count, TbCfg.BlockSets);
+  expect_true(count == TbCfg.BlockSets, $sformatf("%0d corrected data reads logged", count));
+  wait_idle(5000);
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1694,6 +2263,12 @@ task automatic run_migration_test(input string name, output bit found);
     "mig_map_restore": test_mig_map_restore();
     "mig_fold_min_partition": test_mig_fold_min_partition();
     "mig_inflight_passes": test_mig_inflight_passes();
+    "ecc_corrected_reads": test_ecc_corrected_reads();
+    "ecc_data_poison": test_ecc_data_poison();
+    "ecc_mark_migration": test_ecc_mark_migration();
+    "ecc_sf_uncorrectable": test_ecc_sf_uncorrectable();
+    "ecc_data_migrated": test_ecc_data_migrated();
+    "corrected_writeback_victim": test_corrected_writeback_victim();
     default: found = 1'b0;
   endcase
 endtask
