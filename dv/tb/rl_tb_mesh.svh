@@ -192,6 +192,7 @@ class rl_tb_mesh;
       cmp_buf.push_back(cmp);
       case (cmp.op)
         CmpGrant: model.note_response(int'(cmp.core), int'(cmp.txn), "GRANT", 1'b1);
+        CmpWbPull: model.note_pull(int'(cmp.core), int'(cmp.txn));
         CmpWbDone: model.note_response(int'(cmp.core), int'(cmp.txn), "WB_DONE", 1'b0);
         CmpError: model.note_response(int'(cmp.core), int'(cmp.txn), "ERROR", 1'b0);
         default: ;

@@ -810,10 +810,13 @@ class rl_tb_model;
   function void note_snoop_data(int unsigned core, snp_op_e op, line_addr_t addr,
                                 int unsigned version);
     if (op == SnpShared) begin
+      // The data goes to the LLC partition of the domain whose filter listed the core
+      if (!listed.exists(core) || !listed[core].exists(addr)) return;
       foreach (txns[key]) begin
         int unsigned domain;
         if (txns[key].addr != addr || key / 256 == core || txn_ops[key] == ReqWriteback) continue;
         domain = txns[key].domain;
+        if (domain != listed[core][addr]) continue;
         place(domain, addr);
         if (!command_near(domain)) dirty_llc[domain][addr] = version;
       end
@@ -979,6 +982,32 @@ class rl_tb_model;
 
   function void note_ack(line_addr_t addr);
     ack_open.delete(addr);
+  endfunction
+
+  // A write-back is pulled only after the order check of its line
+  function void note_pull(int unsigned core, int unsigned txn);
+    int unsigned key;
+    line_addr_t  addr;
+    key = txn_key(core, txn);
+    if (!txns.exists(key)) return;
+    addr = txns[key].addr;
+    orders_checked++;
+    if (arrivals.exists(addr) && arrivals[addr].size() > 0 && arrivals[addr][0] != key)
+      tb_error($sformatf(
+               "core %0d txn %0d WB_PULL %s: sent before core %0d txn %0d, which arrived first on the line",
+               core,
+               txn,
+               addr_str(addr),
+               arrivals[addr][0] / 256,
+               arrivals[addr][0] % 256
+               ));
+    if (ack_open.exists(addr))
+      tb_error($sformatf(
+               "core %0d txn %0d WB_PULL %s: sent before the previous grant of the line had its CompAck",
+               core,
+               txn,
+               addr_str(addr)
+               ));
   endfunction
 
   function void note_response(int unsigned core, int unsigned txn, string kind, bit needs_ack);
