@@ -9,6 +9,7 @@ typedef struct {
   int unsigned version;
   bit          snooped;
   bit          pulled;
+  home_id_t    pull_id;
 } wb_entry_t;
 
 typedef struct {
@@ -121,7 +122,7 @@ class rl_tb_core;
   endfunction
 
   function mesi_e holds(line_addr_t addr);
-    if (wbuf.exists(addr) && !wbuf[addr].snooped && !wbuf[addr].pulled) return MesiM;
+    if (wbuf.exists(addr) && !wbuf[addr].snooped) return MesiM;
     if (cache.exists(addr)) return cache[addr].state;
     return MesiI;
   endfunction
@@ -167,7 +168,7 @@ class rl_tb_core;
     number = free_txn();
 
     if (op == ReqWriteback) begin
-      wbuf[addr] = '{version: cache[addr].version, snooped: 1'b0, pulled: 1'b0};
+      wbuf[addr] = '{version: cache[addr].version, snooped: 1'b0, pulled: 1'b0, pull_id: '0};
       cache.delete(addr);
     end
 
@@ -230,6 +231,12 @@ class rl_tb_core;
     completed++;
   endfunction
 
+  // Data for a home agent still waiting here to be sent
+  function bit beats_queued(home_id_t home_id);
+    foreach (din_q[index]) if (din_q[index].home_id == home_id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void send_ack(line_addr_t addr, home_id_t home_id);
     core_rsp_t rsp;
     rsp.flit   = '{op: RspCompAck, core: core_id_t'(id), home_id: home_id, keep_shared: 1'b0};
@@ -286,6 +293,7 @@ class rl_tb_core;
           return;
         end
         wbuf[txn.addr].pulled = 1'b1;
+        wbuf[txn.addr].pull_id = flit.home_id;
         pulls++;
         din_q.push_back('{home_id: flit.home_id,
                         data: line_value(txn.addr, wbuf[txn.addr].version)});
@@ -297,6 +305,8 @@ class rl_tb_core;
         end
         if (!wbuf[txn.addr].pulled)
           tb_error($sformatf("%s: done before the data was pulled", what));
+        else if (beats_queued(wbuf[txn.addr].pull_id))
+          tb_error($sformatf("%s: done before the pulled beats were sent", what));
         model.note_wb_done(id, number, wbuf[txn.addr].snooped, wbuf[txn.addr].version);
         wbuf.delete(txn.addr);
         finish(number, 1'b0, 1'b0, MesiI);
@@ -304,6 +314,11 @@ class rl_tb_core;
       default: begin
         errors_seen++;
         if (txn.op == ReqWriteback) begin
+          // A refused write-back is pulled first and refused after both beats
+          if (!wbuf[txn.addr].pulled)
+            tb_error($sformatf("%s: write-back refused without WB_PULL", what));
+          else if (beats_queued(wbuf[txn.addr].pull_id))
+            tb_error($sformatf("%s: write-back refused before the pulled beats were sent", what));
           wbuf.delete(txn.addr);
           model.mark_lost(txn.addr);
         end
@@ -390,7 +405,7 @@ class rl_tb_core;
     rsp.addr   = addr;
     rsp.is_ack = 1'b0;
 
-    if (wbuf.exists(addr) && !wbuf[addr].snooped && !wbuf[addr].pulled) begin
+    if (wbuf.exists(addr) && !wbuf[addr].snooped) begin
       rsp.flit.op = RspData;
       din_q.push_back('{home_id: flit.home_id, data: line_value(addr, wbuf[addr].version)});
       model.note_snoop_data(id, flit.op, addr, wbuf[addr].version);

@@ -394,8 +394,8 @@ task automatic test_err_no_slot();
   do_request(0, ReqRdUnique, addr, done);
   table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "slot released");
   do_request(0, ReqWriteback, addr, done);
-  expect_true(done.error && cores[0].pulls == 0,
-              "WRITEBACK of a released domain refused, unpulled");
+  expect_true(done.error && cores[0].pulls == 1,
+              "WRITEBACK of a released domain pulled once, then refused");
   check_error_log(ErrWbNonResident, 1, addr);
   wait_idle(2000);
 endtask
