@@ -6,7 +6,9 @@ cases through it, step by step, and by recomputing its budgets. Each row below
 is a case that broke the plan, how bad it was, the fix (or why there is none)
 and the test or run that covers it. Rows 10 to 13 came from a second pass over
 the amended plan, and their fixes are the settled decisions of the
-microarchitecture description. The interface specification states the
+microarchitecture description. Rows 14 to 19 came from a review of the
+change that makes FLUSH_DOMAIN wait only for the trackers that its domain
+held at the close. The interface specification states the
 visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
@@ -120,13 +122,14 @@ Findings
        block is freed while it holds a line, and the next owner can hit it.
      - data loss, isolation break
      - The flush first closes the domain to allocation (reads get ERROR,
-       write-backs update in place or go to memory), waits for the domain's
-       trackers, back-invalidates its filter entries, sweeps its LLC blocks,
-       and only then frees the blocks and clears the CAM entry.
+       write-backs update in place or go to memory), waits for the trackers
+       that the domain held when the close settled, back-invalidates its
+       filter entries, sweeps its LLC blocks, and only then frees the blocks
+       and clears the CAM entry. Waiting for the domain to hold no tracker at
+       all hung, because its own refused reads kept taking trackers.
      - ``flush_under_traffic`` (the domain's cores keep reading and writing
-       back during the flush), fails: the flush waits for the domain to have
-       no active tracker, which its own refused requests never allow. Listed
-       as a known issue.
+       back during the flush, which must end within its bound) and
+       ``flush_request_storm`` (the same at the full request rate)
    * - 9
      - A double-bit error in the filter entry of a modified line makes the
        entry look invalid. Another core gets stale data with grant E, and the
@@ -199,6 +202,55 @@ Findings
      - ``ecc_mark_migration`` (a double-bit error in a dirty line's tag, a
        migration of its chunk, and reads at that offset complete with ERROR
        until the flush), passes
+   * - 14
+     - Requests that the domain sends after the close compete with the noted
+       trackers for issue slots, the completion link and the write-back
+       buffer, so the flush time could grow with them.
+     - bound missed
+     - None in the design. These resources are granted round-robin among the
+       trackers, so each grant that a noted tracker needs waits behind at
+       most one grant of each other tracker. The specification states the
+       policy and the bound.
+     - ``flush_request_storm``. The testbench's allowance for the waits is
+       not derived from the models' latencies (a known issue).
+   * - 15
+     - A noted read hit whose filter update was deferred waits for a shared
+       back-invalidation entry, and another domain's filter victims can keep
+       all 16 busy, so the flush waits on that domain.
+     - timing isolation, possible stall
+     - Not fixed. The proposed fix lets the closing domain's deferred update
+       take a migration-reserve entry, which is free during the wait. The
+       specification states that the update is made before the tracker
+       retires.
+     - ``flush_deferred_filter_update``, not yet written
+   * - 16
+     - A noted tracker that retires and is given to a new request in the next
+       cycle could keep its bit set if the bit were cleared only on an idle
+       sample.
+     - hang
+     - The bit is cleared on the tracker's retirement grant as well as when
+       the tracker is seen idle.
+     - ``flush_request_storm``
+   * - 17
+     - The argument that later write-backs never allocate rests on the
+       write-back flow, which the one-pass write-back changes.
+     - data loss if the two changes land out of step
+     - The flush relies on a closing domain's write-back never allocating and
+       on a core answering BACK_INV from its write-back buffer until WB_DONE.
+       Both hold in the one-pass flow.
+     - ``flush_under_traffic`` on the merged design
+   * - 18
+     - The snapshot is taken two frames after the close slot, which the
+       specification's wording by arrival did not match.
+     - unclear specification
+     - Step 2 of FLUSH_DOMAIN is worded by tracker, at the settled close.
+     - none needed
+   * - 19
+     - A WRITEBACK that gets its tracker after the CAM clear is refused and
+       logged as lost, although the flush's BACK_INV took its data.
+     - false loss report
+     - Stated in the FLUSH_DOMAIN section of the specification.
+     - ``flush_under_traffic`` (not checked there yet)
 
 Lesser points
 -------------
