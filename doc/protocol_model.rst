@@ -92,6 +92,12 @@ entry as a victim at any time.
        pass waits while the blocks are closed, except a fill, which goes only
        to the requester.
 
+A WRITEBACK is sent WB_PULL as soon as it gets its tracker, which, like every
+request, waits while a back-invalidation entry of its line is active. An entry
+can appear after the pull. The one pass of the write-back waits while an entry
+is active or the blocks are closed, and then keeps the data if the filter
+shows the requester as exclusive owner and drops it otherwise.
+
 A data value is 0 or 1, and every store flips it. A copy that is one store
 behind always differs from the latest value, so a stale copy shows on the
 paths that have a single store in between.
@@ -167,7 +173,9 @@ Left out
 A second line, tracker reservations and the shared pool, credits, domains
 and translation, FLUSH_DOMAIN, ECC and poison, reset, and the timing of the
 window. The message model's only error completion is an ERROR answer to a read
-at its first pass, which changes no state. The deferred filter update of a
+at its first pass, which changes no state. A refused WRITEBACK (pulled, then
+answered with ERROR) is left out, because its data is lost by design and the
+data invariant would not hold after it. The deferred filter update of a
 read hit is a choice at the first pass of a filter miss. The liveness check
 asks only that completion can be reached, with no fairness, so a run that
 only starves one request is not reported.
@@ -238,8 +246,8 @@ every cycle advances the slot counter. Progress is checked only as the
 invariant on sleeping passes. Also left out are the filter window, MIGRATE
 with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
-age limit and bubble, and the first pass of a WRITEBACK, which is merged into
-its data pass. PLRU and LFSR become a free choice of victim. Memory answers a
+age limit and bubble, and the pull of a WRITEBACK, which comes before its one
+pass and is modelled as data that the tracker already holds. PLRU and LFSR become a free choice of victim. Memory answers a
 miss at once, and a fill issues any number of cycles later. The two-line run
 has at most two home passes in flight, and three passes collide only with the
 migration operation in slot 7. The three-line run has no migration.
@@ -260,14 +268,17 @@ follows them.
 #. At P4 a first pass (RD_SHARED, RD_UNIQUE, UPGRADE or WRITEBACK) whose line
    is in the back-invalidation buffer, or is being pushed into it by the pass
    at P5, is turned back. It is replayed when the entry frees.
-#. A filter way is never protected by an active tracker. Rule 2 orders its
-   back-invalidation behind the tracker.
+#. The models let any filter entry become a victim, whatever trackers its
+   line has, and rule 2 orders its back-invalidation behind the tracker. The
+   RTL is stricter: it never picks an entry whose line has an active tracker
+   (Interface specification, Fills and allocation), which is one of the
+   choices that the models cover.
 #. The requester's own bit in a filter entry never counts as another holder.
 #. A core never drops a line silently while it has a request outstanding for
    that line.
 #. A write-back buffer answers the first snoop of its line with DATA and
    ``keep_shared`` 0, and every later snoop with NO_COPY. It still answers
-   WB_PULL with its data.
+   WB_PULL with its data, and answering WB_PULL does not count as a snoop.
 #. The busy-way mask counts a write-queue push made at P5 in the same cycle
    (a corrected write-back) as a queued write.
 #. A pass turned back by a closed block sleeps on the commit only if its
@@ -299,8 +310,8 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11
-and 12 have no top-level test yet, and case 7 needs a data error injected
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11,
+12 and 13 have no top-level test yet, and case 7 needs a data error injected
 behind the ports.
 
 1. BACK_INV overtakes a grant
@@ -418,6 +429,17 @@ data pass allocates a way and queues its data at P5 while the next pass of the
 set at P4 picks the same way as a dirty victim. The victim read finds a queued
 write. Settled decision 2 rules this out, and ``allocation_busy_way.txt``
 tests it.
+
+13. Write-back buffer silent after the pull
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a core that answers every snoop with NO_COPY once it has sent its pulled
+beats, core 1 holds the line in M and writes it back. The write-back is
+pulled, and before its pass the filter entry is evicted (a migration's
+displacement does the same). BACK_INV gets NO_COPY, the entry retires, and the
+write-back's pass finds no filter entry and drops the only current copy. Core
+0 then reads the old value from memory. The last sentence of rule 7 fixes it,
+and ``wb_pulled_binv.txt`` tests it.
 
 Checks of the models
 --------------------

@@ -157,15 +157,32 @@ module rl_home
   logic                           pick_valid;
   mesh_req_t                      pick_req;
 
-  // Take the lowest idle tracker
+  // Find the lowest idle tracker a cycle ahead, leaving out the one taken in this cycle, so
+  // that the queue pick and the reservation counts start from registers
+  logic [    Trackers-1:0] tracker_idle_next;
+  logic                    free_next;
+  logic [TrackerWidth-1:0] free_index_next;
+
+  assign tracker_idle_next = ~tracker_active & ~alloc;
+
   always_comb begin
-    tracker_free = 1'b0;
-    alloc_index  = '0;
+    free_next       = 1'b0;
+    free_index_next = '0;
     for (int t = Trackers - 1; t >= 0; t--) begin
-      if (!tracker_active[t]) begin
-        tracker_free = 1'b1;
-        alloc_index  = TrackerWidth'(t);
+      if (tracker_idle_next[t]) begin
+        free_next       = 1'b1;
+        free_index_next = TrackerWidth'(t);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracker_free <= 1'b0;
+      alloc_index  <= '0;
+    end else begin
+      tracker_free <= free_next;
+      alloc_index  <= free_index_next;
     end
   end
 
@@ -175,6 +192,20 @@ module rl_home
   assign tracker_active_o = tracker_active;
   assign tracker_domain_o = tracker_domain;
   assign tracker_retire_o = retire_gnt;
+
+  // Count a retirement in the reservations a cycle late, which only holds a tracker back
+  logic                  resv_retire;
+  logic [DomainBits-1:0] resv_retire_domain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_retire        <= 1'b0;
+      resv_retire_domain <= '0;
+    end else begin
+      resv_retire        <= retire_valid;
+      resv_retire_domain <= tracker_domain[retire_index][DomainBits-1:0];
+    end
+  end
 
   rl_home_queue #(
       .Cfg(Cfg)
@@ -202,8 +233,8 @@ module rl_home
       .rst_ni         (rst_ni),
       .alloc_i        (pick_valid),
       .alloc_domain_i (pick_req.domain[DomainBits-1:0]),
-      .retire_i       (retire_valid),
-      .retire_domain_i(tracker_domain[retire_index][DomainBits-1:0]),
+      .retire_i       (resv_retire),
+      .retire_domain_i(resv_retire_domain),
       .reservation_i  (reservation_i),
       .can_alloc_o    (can_alloc),
       .domain_busy_o  (domain_busy_o)
@@ -287,22 +318,54 @@ module rl_home
   // Back-invalidation order check, one tracker a cycle
   // ---------------------------------------------------------------------------
 
-  logic [TrackerWidth-1:0] check_index;
+  // Pick a tracker in one cycle and query its line in the next, so that no path runs from a
+  // tracker's phase through the arbiter and the buffer's compare back to the phases. The
+  // picked tracker stays in its check phase until the answer comes with its grant.
+  logic [    Trackers-1:0] check_pick;
+  logic [    Trackers-1:0] check_pick_q;
   logic                    check_valid;
+  logic                    check_valid_q;
+  line_addr_t              check_addr;
+  line_addr_t              check_addr_q;
+  // The check uses the one-hot pick alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TrackerWidth-1:0] check_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rl_home_arbiter #(
       .Count(Trackers)
   ) u_check_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(check_req),
+      .request_i(check_req & ~check_pick_q),
       .advance_i(1'b1),
-      .grant_o  (check_gnt),
+      .grant_o  (check_pick),
       .valid_o  (check_valid),
       .index_o  (check_index)
   );
 
-  assign binv_query_addr_o = check_valid ? tracker_addr[check_index] : '0;
+  // Select the picked line with the one-hot pick
+  always_comb begin
+    check_addr = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      check_addr |= check_pick[t] ? tracker_addr[t] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_pick_q  <= '0;
+      check_valid_q <= 1'b0;
+      check_addr_q  <= '0;
+    end else begin
+      check_pick_q  <= check_pick;
+      check_valid_q <= check_valid;
+      check_addr_q  <= check_addr;
+    end
+  end
+
+  assign check_gnt = check_pick_q;
+  assign binv_query_addr_o = check_valid_q ? check_addr_q : '0;
 
   // ---------------------------------------------------------------------------
   // Issue arbiter
@@ -313,20 +376,33 @@ module rl_home
   logic                    binv_selected;
   logic [    Trackers-1:0] issue_grant;
   logic                    issue_any;
+  // The issue path uses the one-hot grant alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [TrackerWidth-1:0] issue_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                    reads_waiting;
+  logic                    writebacks_waiting;
+  logic                    last_read;
+  logic                    read_turn;
   logic                    booking_open;
 
-  // Find a booking pass that waits to issue
+  // Find booking passes and write-back passes that wait to issue
   always_comb begin
-    reads_waiting = 1'b0;
+    reads_waiting      = 1'b0;
+    writebacks_waiting = 1'b0;
     for (int t = 0; t < Trackers; t++) begin
       if (issue_req[t] && issue_op[t].books_data) reads_waiting = 1'b1;
+      if (issue_req[t] && issue_op[t].kind == PopWriteback) writebacks_waiting = 1'b1;
     end
   end
 
-  assign booking_open = reads_waiting && can_book_i && !booked_last;
+  // Give a cycle that could book to the other passes when the last tracker pass was a read
+  // and a write-back waits. Slot 7 never books, so reads alone would take every first slot of a
+  // frame and leave write-backs three slots in seven. Fills and snoop data keep yielding to
+  // reads, which start the misses.
+  assign read_turn = !last_read || !writebacks_waiting;
+  assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
 
   // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
   // free data credits and no booking in the cycle before, so a cycle spent on another pass
@@ -334,7 +410,7 @@ module rl_home
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
       issue_allowed[t] = issue_req[t] &&
-          (issue_op[t].books_data ? (can_book_i && !booked_last) : !booking_open);
+          (issue_op[t].books_data ? (can_book_i && !booked_last && read_turn) : !booking_open);
     end
   end
 
@@ -350,10 +426,20 @@ module rl_home
       .index_o  (issue_index)
   );
 
+  // Select the granted pass with the one-hot grant, which is shorter than a mux by index
+  pipe_op_t issue_selected;
+
+  always_comb begin
+    issue_selected = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      issue_selected |= issue_grant[t] ? issue_op[t] : '0;
+    end
+  end
+
   // Alternate with the back-invalidation buffer when both wait
   assign binv_selected = binv_op_valid_i && (binv_turn || !issue_any);
   assign op_valid_o = binv_op_valid_i || issue_any;
-  assign op_o = binv_selected ? binv_op_i : issue_op[issue_index];
+  assign op_o = binv_selected ? binv_op_i : issue_selected;
   assign binv_op_ready_o = op_ready_i && binv_selected;
   assign issue_gnt = (op_ready_i && !binv_selected) ? issue_grant : '0;
   assign book_o = op_valid_o && op_ready_i && op_o.books_data;
@@ -362,10 +448,14 @@ module rl_home
     if (!rst_ni) begin
       booked_last <= 1'b0;
       binv_turn   <= 1'b0;
+      last_read   <= 1'b0;
     end else begin
       booked_last <= book_o;
       if (op_ready_i && op_valid_o) begin
         binv_turn <= !binv_selected && binv_op_valid_i;
+      end
+      if (issue_gnt != '0) begin
+        last_read <= op_o.books_data;
       end
     end
   end
@@ -543,10 +633,7 @@ module rl_home
   logic                    hold_to_memory;
   logic [    Trackers-1:0] out_busy;
   logic [    Trackers-1:0] out_eligible;
-  // The line-out engine uses the index of the winner only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [    Trackers-1:0] out_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    out_any;
   logic                    out_taken;
 
@@ -568,6 +655,36 @@ module rl_home
   );
 
   assign out_from_memory_sel = out_from_memory[out_index];
+
+  // Select the winner's fields with its one-hot grant
+  core_id_t   out_core;
+  txn_id_t    out_txn;
+  logic [1:0] out_state_bits;
+  logic       out_poison_sel;
+  logic       out_to_memory_sel;
+  line_addr_t out_addr;
+  domain_id_t out_domain;
+
+  always_comb begin
+    out_core          = '0;
+    out_txn           = '0;
+    out_state_bits    = '0;
+    out_poison_sel    = 1'b0;
+    out_to_memory_sel = 1'b0;
+    out_addr          = '0;
+    out_domain        = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (out_grant[t]) begin
+        out_core          |= issue_op[t].core;
+        out_txn           |= issue_op[t].txn;
+        out_state_bits    |= 2'(out_state[t]);
+        out_poison_sel    |= out_poison[t];
+        out_to_memory_sel |= out_to_memory[t];
+        out_addr          |= tracker_addr[t];
+        out_domain        |= tracker_domain[t];
+      end
+    end
+  end
   assign out_taken = hold_valid && (hold_to_memory ? wr_ready_i : fwd_ready_i);
   assign out_read = out_any && !pipe_read && !read_pending && (!hold_valid || out_taken);
   assign out_done = out_taken ? (Trackers'(1) << hold_index) : '0;
@@ -590,14 +707,14 @@ module rl_home
       read_pending <= out_read;
       if (out_read) begin
         read_index     <= out_index;
-        read_to_memory <= out_to_memory[out_index];
-        fwd_o.core     <= issue_op[out_index].core;
-        fwd_o.txn      <= issue_op[out_index].txn;
-        fwd_o.state    <= out_state[out_index];
+        read_to_memory <= out_to_memory_sel;
+        fwd_o.core     <= out_core;
+        fwd_o.txn      <= out_txn;
+        fwd_o.state    <= mesi_e'(out_state_bits);
         fwd_o.home_id  <= home_id_t'(out_index);
-        fwd_o.poison   <= out_poison[out_index];
-        wr_o.addr      <= tracker_addr[out_index];
-        wr_o.domain    <= tracker_domain[out_index];
+        fwd_o.poison   <= out_poison_sel;
+        wr_o.addr      <= out_addr;
+        wr_o.domain    <= out_domain;
         wr_o.poison    <= 1'b0;
       end
 
@@ -696,6 +813,11 @@ module rl_home
   assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt != '0)
                    |-> op_o.books_data)
   else $error("rl_home: other pass issued while a booking could issue");
+
+  // Allocate only an idle tracker
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick_valid |-> tracker_free && !tracker_active[alloc_index])
+  else $error("rl_home: allocation of an active tracker %0d", alloc_index);
 
   // Address responses and data only to active trackers
   assert property (@(posedge clk_i) disable iff (!rst_ni)
