@@ -415,8 +415,11 @@ Other unit boundaries
        (the four ``owner_entry_t`` of the chunk); ``cam_entries``
    * - home
      - migrate
-     - ``domain_busy`` (a bit a domain with an active tracker),
-       ``commit`` from the pipeline wakes closed passes
+     - ``tracker_active``, ``tracker_domain`` and ``tracker_retire`` (a
+       bit or a domain a tracker, for the flush's snapshot of its domain's
+       trackers), ``domain_busy`` (a bit a domain with an active tracker,
+       checked against the snapshot by an assertion); ``commit`` from the
+       pipeline wakes closed passes
    * - regs
      - home
      - ``reservation`` (a count a domain)
