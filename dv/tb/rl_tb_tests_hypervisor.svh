@@ -1307,6 +1307,7 @@ task automatic test_hv_resize();
   int unsigned windows;
   int unsigned committed;
   int unsigned shortest;
+  int donor;
   int chunk;
   int column;
   bit ok;
@@ -1381,20 +1382,26 @@ task automatic test_hv_resize();
   expect_true(sizes[0] < sizes[2] && sizes[1] < sizes[3],
               "phase B moves blocks back to domains 3 and 4");
 
-  // A donation that would overdraw a budget is rejected and logged
+  // Force a donation that needs a MIGRATE from a domain whose budget is zero
+  donor = -1;
+  for (int index = hv_count - 1; index >= 0; index--)
+  if (hv_donor_cost(index) > 0 && hv_blocks(index) > 1) donor = index;
+  expect_true(donor >= 0, "a domain can donate by MIGRATE");
   err_clear(ErrRegister);
-  write_budget(hv_id[2], 0);
-  hv_budget[2] = 0;
-  hv_spent[2] = 0;
+  write_budget(hv_id[donor], 0);
+  hv_budget[donor] = 0;
+  hv_spent[donor] = 0;
   hv_ignore_budget = 1'b1;
   sizes.delete();
   for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
   hv_moves.delete();
-  hv_donate(2, 0, chunk, column, ok);
+  hv_donate(donor, (donor + 1) % hv_count, chunk, column, ok);
   hv_ignore_budget = 1'b0;
-  expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
-  // The set and way of a budget rejection are checked by cmd_log_fields
-  check_cmd_log(hv_id[2], chunk, column, 1, 1'b1, 1'b0);
+  expect_true(!ok && hv_rejects == 1, $sformatf("donation by domain %0d with budget 0 rejected",
+                                                hv_id[donor]));
+
+  // Leave the set and way of a budget rejection to cmd_log_fields
+  check_cmd_log(hv_id[donor], chunk, column, 1, 1'b1, 1'b0);
   hv_check_tables("after the rejected donation");
   for (int unsigned index = 0; index < hv_count; index++)
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
