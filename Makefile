@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: all lint test elab model mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -20,6 +20,7 @@ help:
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
+	@echo "make formal   proofs at the proof size (outside CI)"
 
 lint: $(BUILDS:%=lint-%)
 
@@ -52,6 +53,19 @@ clean:
 comma := ,
 empty :=
 space := $(empty) $(empty)
+
+# Proofs at the proof size, one folder each, and any result but a pass fails
+FORMAL_SBY = $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=""; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); echo "== formal $$name"; \
+	  TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$$name $$sby > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  grep -E "summary: (Elapsed clock|engine_)|DONE" $(BUILD_DIR)/formal/$$name.log; \
+	  grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log || failed="$$failed $$name"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \

@@ -1,3 +1,5 @@
 +incdir+dv/tb
 dv/tb/rl_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/formal/rl_check_window.sv
+dv/formal/rl_formal_bind.sv
