@@ -347,7 +347,13 @@ module rl_mesh_port
     return flit;
   endfunction
 
-  assign dout_unreserved = dout_credits - dout_reserved;
+  // The booking comes late from the issue arbiter, so it is counted a cycle later. The home
+  // never books in two adjacent cycles, and the forward start adds it back from a register.
+  logic          book_q;
+  credit_count_t reserved_total;
+
+  assign reserved_total = dout_reserved + (book_q ? LineCredits : '0);
+  assign dout_unreserved = dout_credits - reserved_total;
 
   // Start a forwarded line only into two free link cycles with two free credits
   assign fwd_start = fwd_valid_i && !dout_valid_i && !second_beat_pending && !booked[1] &&
@@ -380,23 +386,18 @@ module rl_mesh_port
     end
   end
 
-  // Count held and reserved credits, a line takes both of its credits as it starts. The
-  // booking comes late from the issue arbiter, so it only selects between two sums.
-  credit_count_t reserved_kept;
-  credit_count_t reserved_booked;
-
-  assign reserved_kept = dout_reserved - (unbook_i ? LineCredits : '0) -
-      (dout_valid_i ? LineCredits : '0);
-  assign reserved_booked = reserved_kept + LineCredits;
-
+  // Count held and reserved credits, a line takes both of its credits as it starts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dout_credits  <= '0;
       dout_reserved <= '0;
+      book_q        <= 1'b0;
     end else begin
       dout_credits <= dout_credits + credit_count_t'(dout_credit_i) -
           (line_start ? LineCredits : '0);
-      dout_reserved <= book_i ? reserved_booked : reserved_kept;
+      dout_reserved <= reserved_total - (unbook_i ? LineCredits : '0) -
+          (dout_valid_i ? LineCredits : '0);
+      book_q <= book_i;
     end
   end
 
@@ -520,8 +521,8 @@ module rl_mesh_port
   else $error("rl_mesh_port: booked line missing at P8");
 
   // Credits stay in range and cover every reservation
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dout_reserved <= dout_credits)
-  else $error("rl_mesh_port: %0d credits reserved, %0d held", dout_reserved, dout_credits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_total <= dout_credits)
+  else $error("rl_mesh_port: %0d credits reserved, %0d held", reserved_total, dout_credits);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dout_credit_i |-> int'(dout_credits) < MaxOutCredits || line_start)
   else $error("rl_mesh_port: data-out credits over %0d", MaxOutCredits);
