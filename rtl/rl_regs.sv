@@ -216,7 +216,7 @@ module rl_regs
   err_event_t                                             reg_error_q;
   err_event_t                                             budget_error_q;
   logic                                                   budget_reject;
-  domain_id_t                                             budget_reject_domain;
+  mig_cmd_t                                               budget_reject_cmd;
   logic        [      NumErrKinds-1:0]                    err_clear;
   logic        [      NumErrKinds-1:0][ErrCountWidth-1:0] err_count;
   logic        [      NumErrKinds-1:0]                    err_logged;
@@ -604,7 +604,7 @@ module rl_regs
       .result_tag_o   (result_tag),
       .result_pushed_o(result_pushed),
       .reject_o       (budget_reject),
-      .reject_domain_o(budget_reject_domain),
+      .reject_cmd_o   (budget_reject_cmd),
       .queued_o       (queued),
       .results_o      (results),
       .next_tag_o     (next_tag),
@@ -634,7 +634,10 @@ module rl_regs
       budget_error_q        <= '0;
       budget_error_q.valid  <= budget_reject;
       budget_error_q.kind   <= ErrRegister;
-      budget_error_q.domain <= budget_reject_domain;
+      budget_error_q.domain <= budget_reject_cmd.domain;
+      budget_error_q.set    <= set_idx_t'(budget_reject_cmd.src_chunk) << offset_width(Cfg);
+      budget_error_q.way    <= way_idx_t'(budget_reject_cmd.src_column) *
+          way_idx_t'(Cfg.ColumnWays);
       budget_error_q.addr   <= line_addr_t'(OffCmdCtrl);
     end
   end

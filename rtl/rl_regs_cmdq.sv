@@ -34,7 +34,7 @@ module rl_regs_cmdq
     output logic        [  TagWidth-1:0] result_tag_o,
     output logic                         result_pushed_o,
     output logic                         reject_o,
-    output domain_id_t                   reject_domain_o,
+    output mig_cmd_t                     reject_cmd_o,
     output logic        [CountWidth-1:0] queued_o,
     output logic        [CountWidth-1:0] results_o,
     output logic        [  TagWidth-1:0] next_tag_o,
@@ -191,7 +191,7 @@ module rl_regs_cmdq
   assign result_tag_o    = result_out.tag;
   assign result_pushed_o = result_push;
   assign reject_o        = reject;
-  assign reject_domain_o = head.cmd.domain;
+  assign reject_cmd_o    = head.cmd;
 
   // Charge a unit for each committed MIGRATE. A register write in the same cycle wins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
