@@ -28,26 +28,28 @@ module rl_home_resv
   logic [CountWidth-1:0]                 free;
   logic [TotalWidth-1:0]                 unused_total;
   logic [   Domains-1:0]                 under;
-  logic [   Domains-1:0]                 under_next_one;
   logic [   Domains-1:0]                 not_over;
-  logic                                  pool_open;
-  logic                                  pool_open_next_one;
+  logic [   Domains-1:0]                 under_next;
 
   // The allocation comes late in the cycle, from the request pick, so it is only registered here
-  // and counted a cycle later. The counts and the terms below therefore hold every event but the
-  // last allocation, and the rule adds that one to them from registers.
+  // and counted a cycle later. The counts hold every event but the last allocation, and the rule
+  // adds that one from registers. Only the domain's decode and whether it took a tracker of the
+  // pool are made after the pick.
   logic                  alloc_q;
   logic [DomainBits-1:0] alloc_domain_q;
   logic [   Domains-1:0] alloc_here_q;
+  logic                  alloc_pool_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q        <= 1'b0;
       alloc_domain_q <= '0;
       alloc_here_q   <= '0;
+      alloc_pool_q   <= 1'b0;
     end else begin
       alloc_q        <= alloc_i;
       alloc_domain_q <= alloc_domain_i;
+      alloc_pool_q   <= alloc_i && !under_next[alloc_domain_i];
       for (int d = 0; d < Domains; d++) begin
         alloc_here_q[d] <= alloc_i && (alloc_domain_i == DomainBits'(d));
       end
@@ -60,16 +62,21 @@ module rl_home_resv
 
   // A domain under its reservation may always allocate. Any other domain takes only
   // trackers that no domain's unused reservation holds. The last allocation used a unit of
-  // its domain's reservation if it was under it, and otherwise a tracker of the pool.
-  logic alloc_under;
-  logic pool_after;
-
-  assign alloc_under = |(alloc_here_q & under);
-  assign pool_after = (alloc_q && !alloc_under) ? pool_open_next_one : pool_open;
+  // its domain's reservation if it was under it, and otherwise a tracker of the pool. The rule
+  // is registered for each of the three cases, so that the pick starts one gate from registers.
+  logic [Domains-1:0] rule_kept;
+  logic [Domains-1:0] rule_own;
+  logic [Domains-1:0] rule_pool;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      can_alloc_o[d]   = (alloc_here_q[d] ? under_next_one[d] : under[d]) || pool_after;
+      if (alloc_here_q[d]) begin
+        can_alloc_o[d] = rule_own[d];
+      end else if (alloc_pool_q) begin
+        can_alloc_o[d] = rule_pool[d];
+      end else begin
+        can_alloc_o[d] = rule_kept[d];
+      end
       domain_busy_o[d] = (used[d] != '0) || alloc_here_q[d];
     end
   end
@@ -129,7 +136,7 @@ module rl_home_resv
 
     if (alloc_q && !same_domain) begin
       used_next[alloc_domain_q] = used[alloc_domain_q] + 1'b1;
-      if (alloc_under) begin
+      if (!alloc_pool_q) begin
         unused_next = unused_next - 1'b1;
       end
     end
@@ -152,31 +159,46 @@ module rl_home_resv
     end
   end
 
+  // Prepare the terms of the next cycle's rule
+  logic               open_next;
+  logic               open_tight_next;
+  logic [Domains-1:0] under_one_next;
+
+  assign open_next = TotalWidth'(free_next) > unused_next;
+  assign open_tight_next = TotalWidth'(free_next) > unused_next + 1'b1;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      under_next[d]     = used_next[d] < reserved_next[d];
+      under_one_next[d] = used_next[d] + 1'b1 < reserved_next[d];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used               <= '0;
-      reserved           <= '0;
-      free               <= CountWidth'(Cfg.NumTrackers);
-      unused_total       <= '0;
-      under              <= '0;
-      under_next_one     <= '0;
-      not_over           <= '1;
-      pool_open          <= 1'b1;
-      pool_open_next_one <= 1'b1;
-      pending_valid      <= 1'b0;
-      pending_domain     <= '0;
-      pending_value      <= '0;
+      used           <= '0;
+      reserved       <= '0;
+      free           <= CountWidth'(Cfg.NumTrackers);
+      unused_total   <= '0;
+      under          <= '0;
+      not_over       <= '1;
+      rule_kept      <= '1;
+      rule_own       <= '1;
+      rule_pool      <= '1;
+      pending_valid  <= 1'b0;
+      pending_domain <= '0;
+      pending_value  <= '0;
     end else begin
-      used               <= used_next;
-      reserved           <= reserved_next;
-      free               <= free_next;
-      unused_total       <= unused_next;
-      pool_open          <= TotalWidth'(free_next) > unused_next;
-      pool_open_next_one <= TotalWidth'(free_next) > unused_next + 1'b1;
+      used         <= used_next;
+      reserved     <= reserved_next;
+      free         <= free_next;
+      unused_total <= unused_next;
       for (int d = 0; d < Domains; d++) begin
-        under[d]          <= used_next[d] < reserved_next[d];
-        under_next_one[d] <= used_next[d] + 1'b1 < reserved_next[d];
-        not_over[d]       <= used_next[d] <= reserved_next[d];
+        under[d]     <= under_next[d];
+        not_over[d]  <= used_next[d] <= reserved_next[d];
+        rule_kept[d] <= under_next[d] || open_next;
+        rule_own[d]  <= under_one_next[d] || (under_next[d] ? open_next : open_tight_next);
+        rule_pool[d] <= under_next[d] || open_tight_next;
       end
 
       if (!pending_valid || pending_apply) begin
@@ -206,13 +228,12 @@ module rl_home_resv
   for (genvar d = 0; d < Domains; d++) begin : gen_rule_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d])
-                     && under_next_one[d] == (used[d] + 1'b1 < reserved[d]))
+                     && rule_kept[d] == (under[d] || (TotalWidth'(free) > unused_total)))
     else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pool_open == (TotalWidth'(free) > unused_total) &&
-                   pool_open_next_one == (TotalWidth'(free) > unused_total + 1'b1))
-  else $error("rl_home_resv: pool terms out of date");
+                   alloc_q |-> alloc_pool_q == !under[alloc_domain_q])
+  else $error("rl_home_resv: pool use of the last allocation out of date");
 
   // Keep the free count in range
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free) <= Cfg.NumTrackers)
