@@ -1425,7 +1425,8 @@ always @(posedge clk_i) begin
       domain = int'(obs_o.issue_domain);
       if (resv_sent.exists(key) && !resv_issued.exists(key)) begin
         int unsigned wait_cycles;
-        wait_cycles = int'(tb_cycle - resv_sent[key]);
+        // The observation port is registered, so its issue was in the cycle before
+        wait_cycles = int'(tb_cycle - 1 - resv_sent[key]);
         resv_issued[key] = domain;
         if (!resv_inflight.exists(domain)) begin
           resv_inflight[domain] = 0;

@@ -58,7 +58,7 @@ always @(negedge clk_i) begin
     end
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
         !mig_fill_issue.exists(key))
-      mig_fill_issue[key] = tb_cycle + 1;
+      mig_fill_issue[key] = tb_cycle;
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
