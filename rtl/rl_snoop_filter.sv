@@ -457,12 +457,12 @@ module rl_snoop_filter
     end
   end
 
-  // Log a lookup's error with the entry's line, and a window row read's with none, as the LLC does
+  // Log a lookup's corrected entry with its own line, as the LLC does. An uncorrectable entry's
+  // line is unknown, and a window row read logs none.
   line_addr_t broken_addr;
   line_addr_t fix_addr;
 
-  assign broken_addr = p4_row_read_q ? '0 :
-      {p4_row[broken_way].tag, p4_row[broken_way].lchunk, p4_offset};
+  assign broken_addr = '0;
   assign fix_addr = p4_row_read_q ? '0 : {p4_row[fix_way].tag, p4_row[fix_way].lchunk, p4_offset};
 
   // ---------------------------------------------------------------------------

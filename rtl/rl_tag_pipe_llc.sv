@@ -137,7 +137,10 @@ module rl_tag_pipe_llc
   way_idx_t   p5_hit_way;
   way_idx_t   p5_victim_way;
   domain_id_t p5_domain;
+  // The tag write takes the chunk offset from the set, not from the address
+  /* verilator lint_off UNUSEDSIGNAL */
   line_addr_t p5_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       p6_write;
   set_t       p6_set;
   row_state_t p6_row;
@@ -539,14 +542,26 @@ module rl_tag_pipe_llc
   assign p5_single_watched = watched & p5_single & ~p5_bad;
   assign report = (|p5_bad_watched) ? lowest(p5_bad_watched) : lowest(p5_single_watched);
 
+  // Log a corrected entry of a lookup with its own line. An uncorrectable entry's line is
+  // unknown, and the looking-up request may be after another line, so it logs zero.
+  way_idx_t   report_way;
+  line_addr_t report_addr;
+
+  assign report_way = way_index(report);
+  assign report_addr = line_addr_t'({
+    p5_row[report_way[WayWidth-1:0]].entry.tag,
+    p5_row[report_way[WayWidth-1:0]].entry.lchunk,
+    p5_set[OffsetWidth-1:0]
+  });
+
   always_comb begin
     err_o        = '0;
     err_o.valid  = |p5_bad_watched || |p5_single_watched;
     err_o.kind   = (|p5_bad_watched) ? ErrTagUncorrected : ErrTagCorrected;
     err_o.domain = mark_domain;
     err_o.set    = set_idx_t'(p5_set);
-    err_o.way    = way_index(report);
-    err_o.addr   = p5_lookup ? p5_addr : '0;
+    err_o.way    = report_way;
+    err_o.addr   = (p5_lookup && !(|p5_bad_watched)) ? report_addr : '0;
   end
 
 `ifndef SYNTHESIS
