@@ -1108,8 +1108,8 @@ one is dropped. With release, the other lines of the source block are
 displaced too. Displaced filter entries take reserved back-invalidation
 entries, and their cores get BACK_INV snoops. A moved line is written
 corrected at the destination, and a poisoned line stays poisoned. The
-eviction buffer drains to memory after the window, so the window never waits
-on memory.
+eviction buffer drains to memory while the window runs and after it, and the
+window never waits on memory.
 
 Each row read of a window checks the four ways of its block, and each error
 that it finds is logged with the command's domain, the set and the way, and
@@ -1292,7 +1292,10 @@ the core still owns the line, and the loss is logged with the line address.
 Only FLUSH_DOMAIN clears the mark.
 
 Each error event is counted and logged with its kind, domain, set, way and
-line address where they apply (see `Error logs`_). Events of other kinds are
+line address where they apply (see `Error logs`_). A lookup logs a corrected
+tag or filter entry with that entry's own line, which can differ from the
+line that the request looks for. An uncorrectable entry's line is unknown, so
+its log holds line address zero. Events of other kinds are
 logged the same way:
 
 .. list-table:: Other logged events
