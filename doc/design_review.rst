@@ -126,9 +126,11 @@ Findings
        filter entries, sweeps its LLC blocks, and only then frees the blocks
        and clears the CAM entry. Waiting for the domain to hold no tracker at
        all hung, because its own refused reads kept taking trackers.
-     - ``flush_under_traffic`` (the domain's cores keep reading and writing
-       back during the flush, which must end within its bound) and
-       ``flush_request_storm`` (the same at the full request rate)
+     - ``flush_under_traffic`` and ``flush_request_storm`` (the domain's
+       cores keep reading and writing back during the flush, at 30 and 100
+       percent, and the flush time is checked against the specification's
+       bound), pass. The bound's allowance for work in flight at the close is
+       fixed by the test, not derived.
    * - 9
      - A double-bit error in the filter entry of a modified line makes the
        entry look invalid. Another core gets stale data with grant E, and the

@@ -1429,6 +1429,262 @@ task automatic test_flush_under_traffic(int unsigned percent);
   wait_idle(5000);
 endtask
 
+// Make four dirty LLC lines in each listed set of domain 1 through core 0
+task automatic make_dirty(int unsigned lchunk, int unsigned first_offset, int unsigned offsets,
+                          int unsigned first_tag, int unsigned tags);
+  core_done_t done;
+  for (int unsigned offset = first_offset; offset < first_offset + offsets; offset++) begin
+    for (int unsigned tag = first_tag; tag < first_tag + tags; tag++) begin
+      do_request(0, ReqRdUnique, tb_addr(1, lchunk, offset, tag), done);
+      do_request(0, ReqWriteback, tb_addr(1, lchunk, offset, tag), done);
+    end
+  end
+endtask
+
+// Dirty victims of many misses while write responses are slow, so the write-back buffer fills
+task automatic test_wbb_full();
+  int uids[$];
+  line_addr_t addrs[$];
+  core_done_t done;
+  int unsigned outstanding;
+  int unsigned peak;
+  int unsigned entries;
+  longint unsigned start;
+
+  watchdog_limit = 400000;
+  entries = 16;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fill every owned way of 32 sets with dirty lines
+  for (int unsigned lchunk = 0; lchunk < 2; lchunk++) make_dirty(lchunk, 0, TbCfg.BlockSets, 1, 4);
+  wait_idle(5000);
+  tb_info("32 sets full of dirty lines");
+
+  // Miss in each set at once, so each fill has a dirty victim
+  memory.write_latency = 3000;
+  for (int unsigned lchunk = 0; lchunk < 2; lchunk++) begin
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      int uid;
+      addrs.push_back(tb_addr(1, lchunk, offset, 9));
+      request(1 + (offset % 3), ReqRdShared, addrs[$], uid);
+      uids.push_back(uid);
+    end
+  end
+
+  // Count writes awaiting their response, at most one per write-back buffer entry
+  peak  = 0;
+  start = tb_cycle;
+  while (!(mesh.idle() && memory.idle())) begin
+    bit seen_id[int unsigned];
+    outstanding = memory.wr_jobs.size() + memory.aw_q.size();
+    if (outstanding > peak) peak = outstanding;
+    foreach (memory.wr_jobs[index]) begin
+      if (seen_id.exists(memory.wr_jobs[index].id))
+        fail_now($sformatf("two writes with ID %0d outstanding", memory.wr_jobs[index].id));
+      seen_id[memory.wr_jobs[index].id] = 1'b1;
+    end
+    tick(1);
+    if (tb_cycle - start > 100000) fail_now("traffic did not drain within 100000 cycles");
+  end
+  tb_info($sformatf("at most %0d writes outstanding", peak));
+  expect_true(peak <= entries, $sformatf("at most %0d writes outstanding, seen %0d", entries,
+              peak));
+  expect_true(peak >= entries - 1, $sformatf(
+              "the write-back buffer filled (%0d writes outstanding at most)", peak));
+  foreach (uids[index]) begin
+    wait_done(1 + (index % TbCfg.BlockSets % 3), uids[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("miss of %s completes with data",
+                addr_str(addrs[index])));
+  end
+
+  // Read every line back against the model
+  memory.write_latency = 20;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+endtask
+
+// A MIGRATE pushed while the eviction buffer drains waits for it to empty
+task automatic test_mig_wait_buffers();
+  logic [31:0] result;
+  logic [31:0] hold;
+  bit error;
+  int unsigned writes;
+  int unsigned windows;
+  longint unsigned drained;
+  longint unsigned start;
+  longint unsigned ready;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domain 1 owns columns 0 and 1 of chunk 0
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fill both columns of twelve sets with dirty lines, lowest invalid way first
+  make_dirty(0, 0, 12, 1, 8);
+  wait_idle(5000);
+  writes = memory.writes;
+
+  // Displace the 48 dirty lines of column 0, more than the write-back buffer takes, and hold
+  // their write responses back so the eviction buffer drains slowly
+  memory.write_latency = 3000;
+  push_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "first MIGRATE pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("first MIGRATE status %0d", result[2:0]));
+  tick(16);
+  expect_true(memory.writes < writes + 48, "displaced lines still draining after the first window");
+
+  // Push the second at once and note when the last displaced line reaches memory
+  windows = mesh.llc_windows.size();
+  push_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, error);
+  expect_true(!error, "second MIGRATE pushed");
+  drained = 0;
+  start   = tb_cycle;
+  while (mesh.llc_windows.size() == windows) begin
+    if (drained == 0 && memory.writes >= writes + 48) drained = tb_cycle;
+    tick(1);
+    if (tb_cycle - start > 100000) fail_now("no second window within 100000 cycles");
+  end
+  tb_info($sformatf("displaced lines written by cycle %0d, second window from cycle %0d", drained,
+                    mesh.llc_closed_from));
+  expect_true(drained != 0 && mesh.llc_closed_from > drained,
+              "the second window starts after the eviction buffer has drained");
+  expect_true(mesh.llc_windows[windows] == SpecLlcWindow, $sformatf(
+              "second window of %0d cycles", mesh.llc_windows[windows]));
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("second MIGRATE status %0d", result[2:0]));
+  reg_read(RegHold, hold, error);
+  expect_true(hold[15:0] == SpecLlcWindow, $sformatf("HOLD reads %0d", hold[15:0]));
+
+  memory.write_latency = 20;
+  wait_idle(20000);
+  final_check(1);
+  wait_idle(5000);
+endtask
+
+// One pass of the replacement isolation test: domain 1 evicts one of four dirty lines in
+// each of four sets, domain 2 optionally hits lines in the sets of the complement index
+task automatic isolation_pass(bit with_other, int unsigned tag_base, output int unsigned victims[4]);
+  core_done_t  done;
+  longint unsigned ready;
+  longint unsigned start;
+  int unsigned writes;
+  line_addr_t  addr;
+
+  reset_dut(16);
+  wait_ready(ready);
+  setup_domain(1, 0, 0, 1, 0, '{0});
+  setup_domain(2, 1, LlcChunks - 1, 1, 0, '{0});
+  cores[0].domain = domain_id_t'(1);
+  cores[1].domain = domain_id_t'(2);
+
+  for (int unsigned set = 0; set < 4; set++) begin
+    make_dirty(0, set, 1, tag_base + 1, 4);
+    if (with_other) begin
+      // Fill domain 2's ways of the complement set, then hit one of them
+      for (int unsigned tag = 1; tag <= 4; tag++) begin
+        addr = tb_addr(2, 0, TbCfg.BlockSets - 1 - set, tag_base + tag);
+        do_request(1, ReqRdShared, addr, done);
+        void'(cores[1].drop(addr));
+      end
+      addr = tb_addr(2, 0, TbCfg.BlockSets - 1 - set, tag_base + 1 + set);
+      do_request(1, ReqRdShared, addr, done);
+      void'(cores[1].drop(addr));
+    end
+    wait_idle(5000);
+
+    // Miss in the full set and find which dirty line went to memory
+    writes = memory.writes;
+    addr = tb_addr(1, 0, set, tag_base + 5);
+    do_request(0, ReqRdShared, addr, done);
+    void'(cores[0].drop(addr));
+    start = tb_cycle;
+    while (memory.writes == writes && tb_cycle - start < 2000) tick(1);
+    wait_idle(5000);
+    victims[set] = 0;
+    for (int unsigned tag = 1; tag <= 4; tag++) begin
+      if (memory.mem.exists(tb_addr(1, 0, set, tag_base + tag))) begin
+        expect_true(victims[set] == 0, $sformatf("one victim in set %0d", set));
+        victims[set] = tag;
+      end
+    end
+    expect_true(victims[set] != 0, $sformatf("a dirty victim of set %0d written to memory", set));
+  end
+endtask
+
+// Domain 1's victims are the same with and without domain 2's hits in other sets
+task automatic test_repl_isolation();
+  int unsigned alone[4];
+  int unsigned shared[4];
+
+  isolation_pass(1'b0, 100, alone);
+  isolation_pass(1'b1, 200, shared);
+  foreach (alone[set]) begin
+    tb_info($sformatf("set %0d: victim %0d alone, %0d beside domain 2", set, alone[set],
+                      shared[set]));
+    expect_true(alone[set] == shared[set], $sformatf(
+                "set %0d: domain 1's victim does not depend on domain 2's hits", set));
+  end
+  final_check(2);
+  wait_idle(5000);
+endtask
+
+// Eight cores miss on eight lines of one filter set at once, more than the domain's ways
+task automatic test_sf_set_burst();
+  line_addr_t lines[8];
+  int uids[8];
+  core_done_t done;
+  int unsigned owner;
+
+  watchdog_limit = 400000;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  for (int unsigned round = 0; round < 12; round++) begin
+    // Send the eight misses back to back
+    foreach (lines[index]) begin
+      lines[index] = tb_addr(1, round % 4, 3 + round % 2, 16 * round + index + 1);
+      request(index, ReqRdShared, lines[index], uids[index]);
+    end
+    foreach (lines[index]) begin
+      wait_done(index, uids[index], done);
+      expect_true(!done.error && done.with_data, $sformatf("round %0d: read of line %0d", round,
+                  index));
+    end
+    wait_idle(5000);
+
+    // Take each line unique from the next core; every other copy must be gone
+    foreach (lines[index]) begin
+      owner = (index + 1) % 8;
+      do_request(owner, ReqRdUnique, lines[index], done);
+      expect_true(!done.error && done.state == MesiM, $sformatf(
+                  "round %0d: RD_UNIQUE of line %0d granted M", round, index));
+      foreach (cores[core]) begin
+        if (core != owner)
+          expect_true(cores[core].state_of(lines[index]) == MesiI, $sformatf(
+                      "round %0d: core %0d keeps no copy of line %0d once core %0d owns it",
+                      round, core, index, owner));
+      end
+      do_request(owner, ReqWriteback, lines[index], done);
+    end
+    wait_idle(5000);
+  end
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 // A flush drops an LLC line and a filter entry whose stored codes are uncorrectable. Neither
 // can be written back, so each loss must reach the error log with its set, way and domain.
 task automatic test_flush_uncorrectable_logged();
@@ -1518,6 +1774,10 @@ task automatic run_test();
     "flush_request_storm": test_flush_under_traffic(100);
     "backdoor_access": test_backdoor_access();
     "flush_uncorrectable_logged": test_flush_uncorrectable_logged();
+    "wbb_full": test_wbb_full();
+    "mig_wait_buffers": test_mig_wait_buffers();
+    "repl_isolation": test_repl_isolation();
+    "sf_set_burst": test_sf_set_burst();
     default: begin
       bit found;
       run_protocol_test(test_name, found);

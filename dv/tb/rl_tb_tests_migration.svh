@@ -16,7 +16,6 @@ localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
 // Issues of core requests on the observation port, by core and txn
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
-longint unsigned mig_last_issue[int unsigned];
 longint unsigned mig_fill_issue[int unsigned];
 
 // BACK_INV snoops by core and line, and AXI write addresses by line
@@ -54,11 +53,10 @@ always @(negedge clk_i) begin
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
       if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle;
-      mig_last_issue[key] = tb_cycle;
     end
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
         !mig_fill_issue.exists(key))
-      mig_fill_issue[key] = tb_cycle + 1;
+      mig_fill_issue[key] = tb_cycle;
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
@@ -577,10 +575,11 @@ task automatic test_cmd_nonresident_reject();
   reg_read(RegHold, value, error);
   expect_true(value == snapshot["hold"], $sformatf("HOLD unchanged (%0d)", value));
 
-  // WRITEBACK of the modified line: ERROR, not pulled, logged once
+  // WRITEBACK of the modified line: pulled, then ERROR, and logged once
   pulls = cores[5].pulls;
   do_request(5, ReqWriteback, orphan, done);
-  expect_true(done.error && cores[5].pulls == pulls, "WRITEBACK of a non-resident domain refused unpulled");
+  expect_true(done.error && cores[5].pulls == pulls + 1,
+              "WRITEBACK of a non-resident domain pulled once and refused");
   check_error_log(ErrWbNonResident, 1, orphan, 1);
 
   // Make the domain resident again: every line is still in the LLC
@@ -1735,13 +1734,6 @@ task automatic mig_err_count(err_kind_e kind, output int unsigned count);
   count = value[15:0];
 endtask
 
-// Clear every error log and the interrupt status
-task automatic mig_clear_errors();
-  bit error;
-  for (int kind = 0; kind < NumErrKinds; kind++) reg_write(reg_err(err_kind_e'(kind), 0), 0, error);
-  reg_write(RegIrqStatus, 32'h7, error);
-endtask
-
 // Check the error interrupt, then clear it by writing one to its status bit
 task automatic mig_check_irq(bit expected, string label);
   logic [31:0] value;
@@ -2088,8 +2080,8 @@ task automatic test_ecc_sf_uncorrectable();
   mig_err_count(ErrRequest, count);
   pulls = cores[2].pulls;
   do_request(2, ReqWriteback, addr, done);
-  expect_true(done.error && cores[2].pulls == pulls,
-              "WRITEBACK that misses at a filter-marked offset refused unpulled");
+  expect_true(done.error && cores[2].pulls == pulls + 1,
+              "WRITEBACK that misses at a filter-marked offset pulled once and refused");
   mig_check_log(ErrRequest, count + 1, 1, 0, 0, addr, 1'b1, 1'b0);
 
   // FLUSH_DOMAIN clears the mark
