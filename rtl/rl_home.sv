@@ -85,6 +85,9 @@ module rl_home
     // Register file and migration engine
     input  logic       [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation_i,
     output logic       [Cfg.NumDomains-1:0]                      domain_busy_o,
+    output logic       [      Trackers-1:0]                      tracker_active_o,
+    output domain_id_t [      Trackers-1:0]                      tracker_domain_o,
+    output logic       [      Trackers-1:0]                      tracker_retire_o,
     output err_event_t                                           err_event_o
 );
 
@@ -198,6 +201,11 @@ module rl_home
       resv_retire_domain <= tracker_domain[retire_index][DomainBits-1:0];
     end
   end
+
+  // Show the trackers to the migration engine, which waits for a flushed domain's own
+  assign tracker_active_o = tracker_active;
+  assign tracker_domain_o = tracker_domain;
+  assign tracker_retire_o = retire_gnt;
 
   rl_home_queue #(
       .Cfg(Cfg)
