@@ -576,10 +576,11 @@ task automatic test_cmd_nonresident_reject();
   reg_read(RegHold, value, error);
   expect_true(value == snapshot["hold"], $sformatf("HOLD unchanged (%0d)", value));
 
-  // WRITEBACK of the modified line: ERROR, not pulled, logged once
+  // WRITEBACK of the modified line: pulled once, then ERROR, logged once
   pulls = cores[5].pulls;
   do_request(5, ReqWriteback, orphan, done);
-  expect_true(done.error && cores[5].pulls == pulls, "WRITEBACK of a non-resident domain refused unpulled");
+  expect_true(done.error && cores[5].pulls == pulls + 1,
+              "WRITEBACK of a non-resident domain pulled once, then refused");
   check_error_log(ErrWbNonResident, 1, orphan, 1);
 
   // Make the domain resident again: every line is still in the LLC
@@ -2087,8 +2088,8 @@ task automatic test_ecc_sf_uncorrectable();
   mig_err_count(ErrRequest, count);
   pulls = cores[2].pulls;
   do_request(2, ReqWriteback, addr, done);
-  expect_true(done.error && cores[2].pulls == pulls,
-              "WRITEBACK that misses at a filter-marked offset refused unpulled");
+  expect_true(done.error && cores[2].pulls == pulls + 1,
+              "WRITEBACK that misses at a filter-marked offset pulled once, then refused");
   mig_check_log(ErrRequest, count + 1, 1, 0, 0, addr, 1'b1, 1'b0);
 
   // FLUSH_DOMAIN clears the mark
