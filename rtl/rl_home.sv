@@ -191,6 +191,14 @@ module rl_home
   // Count a retirement in the reservations a cycle late, which only holds a tracker back
   logic                  resv_retire;
   logic [DomainBits-1:0] resv_retire_domain;
+  domain_id_t            retire_domain;
+
+  always_comb begin
+    retire_domain = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      retire_domain |= retire_gnt[t] ? tracker_domain[t] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +206,7 @@ module rl_home
       resv_retire_domain <= '0;
     end else begin
       resv_retire        <= retire_valid;
-      resv_retire_domain <= tracker_domain[retire_index][DomainBits-1:0];
+      resv_retire_domain <= retire_domain[DomainBits-1:0];
     end
   end
 
@@ -484,15 +492,33 @@ module rl_home
   assign snp_load = snp_any && (!snp_valid_o || snp_ready_i);
   assign snp_gnt  = snp_load ? snp_grant : '0;
 
+  // Select the winner's snoop with its one-hot grant
+  logic [1:0] snp_op_bits;
+  line_addr_t snp_addr;
+  core_id_t   snp_core_sel;
+
+  always_comb begin
+    snp_op_bits  = '0;
+    snp_addr     = '0;
+    snp_core_sel = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (snp_grant[t]) begin
+        snp_op_bits  |= 2'(snp_op[t]);
+        snp_addr     |= tracker_addr[t];
+        snp_core_sel |= snp_core[t];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snp_valid_o <= 1'b0;
       snp_o       <= '0;
     end else if (snp_load) begin
       snp_valid_o   <= 1'b1;
-      snp_o.op      <= snp_op[snp_index];
-      snp_o.addr    <= tracker_addr[snp_index];
-      snp_o.core    <= snp_core[snp_index];
+      snp_o.op      <= snp_op_e'(snp_op_bits);
+      snp_o.addr    <= snp_addr;
+      snp_o.core    <= snp_core_sel;
       snp_o.home_id <= home_id_t'(snp_index);
     end else if (snp_ready_i) begin
       snp_valid_o <= 1'b0;
@@ -523,16 +549,37 @@ module rl_home
   assign cmp_load = cmp_any && (!cmp_valid_o || cmp_ready_i);
   assign cmp_gnt  = cmp_load ? cmp_grant : '0;
 
+  // Select the winner's completion with its one-hot grant
+  logic [1:0] cmp_op_bits;
+  logic [1:0] cmp_state_bits;
+  core_id_t   cmp_core;
+  txn_id_t    cmp_txn;
+
+  always_comb begin
+    cmp_op_bits    = '0;
+    cmp_state_bits = '0;
+    cmp_core       = '0;
+    cmp_txn        = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      if (cmp_grant[t]) begin
+        cmp_op_bits    |= 2'(cmp_op[t]);
+        cmp_state_bits |= 2'(cmp_state[t]);
+        cmp_core       |= issue_op[t].core;
+        cmp_txn        |= issue_op[t].txn;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_o <= 1'b0;
       cmp_o       <= '0;
     end else if (cmp_load) begin
       cmp_valid_o   <= 1'b1;
-      cmp_o.op      <= cmp_op[cmp_index];
-      cmp_o.core    <= issue_op[cmp_index].core;
-      cmp_o.txn     <= issue_op[cmp_index].txn;
-      cmp_o.state   <= cmp_state[cmp_index];
+      cmp_o.op      <= cmp_op_e'(cmp_op_bits);
+      cmp_o.core    <= cmp_core;
+      cmp_o.txn     <= cmp_txn;
+      cmp_o.state   <= mesi_e'(cmp_state_bits);
       cmp_o.home_id <= home_id_t'(cmp_index);
     end else if (cmp_ready_i) begin
       cmp_valid_o <= 1'b0;
@@ -545,7 +592,10 @@ module rl_home
 
   logic [    Trackers-1:0] rd_grant;
   logic                    rd_any;
+  // The read port uses the one-hot grant alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [TrackerWidth-1:0] rd_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    rd_load;
 
   rl_home_arbiter #(
@@ -563,13 +613,23 @@ module rl_home
   assign rd_load = rd_any && (!rd_req_valid_o || rd_req_ready_i);
   assign rd_gnt  = rd_load ? rd_grant : '0;
 
+  // Select the winner's line with its one-hot grant
+  line_addr_t rd_addr;
+
+  always_comb begin
+    rd_addr = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      rd_addr |= rd_grant[t] ? tracker_addr[t] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_req_valid_o <= 1'b0;
       rd_req_o       <= '0;
     end else if (rd_load) begin
       rd_req_valid_o   <= 1'b1;
-      rd_req_o.addr    <= tracker_addr[rd_index];
+      rd_req_o.addr    <= rd_addr;
       rd_req_o.tracker <= MaxTrackerWidth'(rd_index);
     end else if (rd_req_ready_i) begin
       rd_req_valid_o <= 1'b0;
@@ -593,10 +653,17 @@ module rl_home
   assign pipe_read = lbuf_rd_en_i && !lbuf_rd_id_i[HomeIdBinvBit];
   assign pipe_index = lbuf_rd_id_i[TrackerWidth-1:0];
 
+  // Select the sources by one-hot masks, which never read past the last tracker
+  logic [Trackers-1:0] pipe_onehot;
+  logic                pipe_from_memory;
+
+  assign pipe_onehot = Trackers'(1) << pipe_index;
+  assign pipe_from_memory = (out_from_memory & pipe_onehot) != '0;
+
   // The pipeline read has a fixed stage, so the line-out read waits for a free cycle
   assign lbuf_read = pipe_read || out_read;
   assign lbuf_index = pipe_read ? pipe_index : out_index;
-  assign lbuf_from_memory = pipe_read ? out_from_memory[pipe_index] : out_from_memory_sel;
+  assign lbuf_from_memory = pipe_read ? pipe_from_memory : out_from_memory_sel;
 
   rl_home_lbuf #(
       .Cfg(Cfg)
@@ -654,7 +721,7 @@ module rl_home
       .index_o  (out_index)
   );
 
-  assign out_from_memory_sel = out_from_memory[out_index];
+  assign out_from_memory_sel = (out_from_memory & out_grant) != '0;
 
   // Select the winner's fields with its one-hot grant
   core_id_t   out_core;
