@@ -19,6 +19,26 @@ task automatic apb_access(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0]
   apb_last_waits = result.waits;
 endtask
 
+// Queue several writes at once, so that a back-to-back requester starts each
+// access in the cycle after the previous one ends
+task automatic reg_write_burst(logic [ApbAddrWidth-1:0] addrs[$], logic [31:0] datas[$],
+                               output bit error);
+  int unsigned first;
+  apb_result_t result;
+  first = apb.next_ticket + 1;
+  foreach (addrs[index]) apb.push(1'b1, addrs[index], datas[index]);
+  error = 1'b0;
+  foreach (addrs[index]) begin
+    while (!apb.finished(first + index)) begin
+      tick(1);
+      if (apb.hung()) fail_now($sformatf("APB write 0x%0h never completed", addrs[index]));
+    end
+    result = apb.take(first + index);
+    error |= result.slverr;
+    apb_last_waits = result.waits;
+  end
+endtask
+
 task automatic reg_write(logic [ApbAddrWidth-1:0] addr, logic [31:0] data, output bit error);
   logic [31:0] unused;
   apb_access(1'b1, addr, data, unused, error);
@@ -183,6 +203,7 @@ int hv_delta[HvMaxDomains];
 int hv_done_delta[HvMaxDomains];
 int unsigned hv_budget[HvMaxDomains];
 int unsigned hv_spent[HvMaxDomains];
+int unsigned hv_committed[HvMaxDomains];
 int unsigned hv_steps;
 int unsigned hv_commands;
 int unsigned hv_owner_writes;
@@ -353,6 +374,7 @@ function automatic void hv_init();
   hv_spares = 0;
   hv_rejects = 0;
   hv_ignore_budget = 1'b0;
+  foreach (hv_committed[index]) hv_committed[index] = 0;
   for (int unsigned chunk = 0; chunk < LlcChunks; chunk++)
   for (int unsigned column = 0; column < NumColumns; column++) hv_owner[chunk][column] = -1;
 endfunction
@@ -364,10 +386,11 @@ task automatic hv_migrate(int unsigned index, int unsigned lchunk, int unsigned 
                           int unsigned new_owner, output cmd_status_e status);
   logic [31:0] result;
   bit error;
-  reg_write(RegCmdSrc, cmd_block_value(src_chunk, src_column, lchunk), error);
-  reg_write(RegCmdDst, cmd_block_value(dst_chunk, dst_column, 0), error);
-  reg_write(RegCmdCtrl, cmd_ctrl_value(release_src ? CmdMigrateRelease : CmdMigrate, 1'b0, 1'b0,
-                                       hv_id[index], new_owner, group), error);
+  reg_write_burst('{RegCmdSrc, RegCmdDst, RegCmdCtrl}, '{
+                  cmd_block_value(src_chunk, src_column, lchunk),
+                  cmd_block_value(dst_chunk, dst_column, 0),
+                  cmd_ctrl_value(release_src ? CmdMigrateRelease : CmdMigrate, 1'b0, 1'b0,
+                                 hv_id[index], new_owner, group)}, error);
   expect_true(!error, "driver: MIGRATE pushed");
   result = '0;
   while (!result[31]) reg_read(RegCmdResult, result, error);
@@ -389,6 +412,7 @@ task automatic hv_migrate(int unsigned index, int unsigned lchunk, int unsigned 
           ));
   if (status == CmdOk) begin
     hv_spent[index]++;
+    hv_committed[index]++;
     hv_chunk[index][lchunk] = dst_chunk;
     hv_group[index][lchunk] = group;
     if (release_src) hv_owner[src_chunk][src_column] = int'(new_owner);

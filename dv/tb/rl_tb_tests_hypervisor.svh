@@ -17,7 +17,7 @@ endtask
 
 // Check the first logged ErrRegister event of a command rejected by a check
 task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
-                             int unsigned count);
+                             int unsigned count, bit budget = 1'b1, bit place = 1'b1);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -33,16 +33,22 @@ task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int un
               "ErrRegister log valid");
   expect_true(reg_field(info, RL_LLC_ERR_INFO_DOMAIN_MASK, RL_LLC_ERR_INFO_DOMAIN_SHIFT) == domain,
               $sformatf("rejected command logged with domain %0d (INFO 0x%0h)", domain, info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
-                  src_chunk * TbCfg.BlockSets,
-              $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
-                        info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
-                  src_column * TbCfg.ColumnWays,
-              $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
-                        info));
-  expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
-              "rejected command logged at offset 0x%0h", {high[9:0], low}));
+  if (place) begin
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
+                    src_chunk * TbCfg.BlockSets,
+                $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
+                          info));
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
+                    src_column * TbCfg.ColumnWays,
+                $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
+                          info));
+  end
+
+  // Only a budget rejection is a refused CMD_CTRL access with an offset
+  if (budget)
+    expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
+                "budget rejection logged at offset 0x%0h", {high[9:0], low}));
+  else tb_info($sformatf("rejected command logged with line address 0x%0h", {high[9:0], low}));
 endtask
 
 // Own one LLC column and one filter column of a chunk each, map logical chunks
@@ -194,9 +200,11 @@ task automatic test_budget_reject();
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after one MIGRATE of 8 lines: %0d", units));
   expect_map(TblLlcMap, 0, 0, map_value(0, 1, 1'b1, 0), "MIGRATE wrote the new group");
+  err_clear(ErrRegister);
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 2, 0, 1, 0, 1'b0, 0, status);
   expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
                                                status));
+  check_cmd_log(1, 0, 2, 1, 1'b0);
   read_budget(1, units);
   expect_true(units == 1, $sformatf("budget after a rejected MIGRATE: %0d", units));
   run_command(CmdMigrate, 1'b0, 1, 0, 0, 1, 0, 0, 2, 1'b0, 0, status);
@@ -285,6 +293,44 @@ task automatic test_budget_reject();
   wait_idle(5000);
   final_check(1);
   wait_idle(5000);
+endtask
+
+// The log of a rejected command names its domain, source set and source way
+task automatic test_cmd_log_fields();
+  longint unsigned ready;
+  cmd_status_e status;
+  bit error;
+
+  watchdog_limit = 200000;
+  reset_dut(16);
+  wait_ready(ready);
+  setup_grouped(2, 0, 5, 5, 1, 1);
+  table_write_ok(TblLlcOwner, 0, 5, 2, owner_value(1'b0, 2), "second LLC column");
+  table_write_ok(TblLlcOwner, 0, 6, 3, owner_value(1'b0, 2), "LLC column of chunk 6");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(2);
+
+  // Budget rejections from columns 1 and 2 of chunk 5
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 1, 5, 2, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 1, 1);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrBudget, $sformatf("MIGRATE with budget 0: status %0d", status));
+  check_cmd_log(2, 5, 2, 1);
+
+  // Rejections by the owner and column checks
+  write_budget(2, 4);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 3, 5, 1, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrOwner, $sformatf("MIGRATE from an unowned block: status %0d",
+                                               status));
+  check_cmd_log(2, 5, 3, 1, 1'b0);
+  err_clear(ErrRegister);
+  run_command(CmdMigrate, 1'b0, 2, 0, 5, 2, 6, 3, 0, 1'b0, 0, status);
+  expect_true(status == CmdErrColumns, $sformatf("MIGRATE out of a two-column chunk: status %0d",
+                                                 status));
+  check_cmd_log(2, 5, 2, 1, 1'b0);
 endtask
 
 // Try an owner write and check whether it was taken
@@ -609,16 +655,19 @@ bit prof_placed[line_addr_t];
 
 function automatic void prof_note(int unsigned domain, int unsigned group, bit miss);
   snap_t counts;
-  if (!prof_expected.exists(domain)) begin
-    foreach (counts[index]) counts[index] = 0;
-    prof_expected[domain] = counts;
-  end
-  prof_expected[domain][RL_LLC_SNAP_ALL_ACCESSES]++;
-  prof_expected[domain][RL_LLC_SNAP_GROUP_ACCESSES(group)]++;
+  int unsigned accesses;
+  int unsigned misses;
+  foreach (counts[index]) counts[index] = 0;
+  if (prof_expected.exists(domain)) counts = prof_expected[domain];
+  accesses = RL_LLC_SNAP_GROUP_ACCESSES(group);
+  misses = RL_LLC_SNAP_GROUP_MISSES(group);
+  counts[RL_LLC_SNAP_ALL_ACCESSES]++;
+  counts[accesses]++;
   if (miss) begin
-    prof_expected[domain][RL_LLC_SNAP_ALL_MISSES]++;
-    prof_expected[domain][RL_LLC_SNAP_GROUP_MISSES(group)]++;
+    counts[RL_LLC_SNAP_ALL_MISSES]++;
+    counts[misses]++;
   end
+  prof_expected[domain] = counts;
 endfunction
 
 // Send one request and count it: a line that the LLC has never held misses
@@ -879,6 +928,47 @@ task automatic test_prof_counts();
               "a re-enabled timer runs a full interval");
   prof_compare(1, "after re-enabling");
   prof_clear();
+
+  // Count a lookup in its LLC map entry's group, whatever the filter entry holds
+  table_write_ok(TblLlcOwner, 0, 8, 0, owner_value(1'b0, 3), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 8, 0, owner_value(1'b0, 3), "filter owner");
+  table_write_ok(TblLlcMap, 2, 0, 0, map_value(8, 1, 1'b1, 3), "LLC map entry in group 1");
+  table_write_ok(TblSfMap, 2, 0, 0, map_value(8, 2, 1'b1, 3), "filter map entry in group 2");
+  table_write_ok(TblCam, 2, 0, 0, cam_value(1'b1, 3), "CAM entry");
+  cores[2].domain = domain_id_t'(3);
+  do_request(2, ReqRdShared, tb_addr(3, 0, 0, 1), done);
+  expect_true(!done.error, "domain 3 read completes");
+  prof_wait(interval, intervals);
+  read_snapshot(3, first);
+  prof_clear();
+  tb_info($sformatf("a lookup with LLC group 1 and filter group 2 counted in group %0s",
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1 ? "1 (LLC map)" :
+                    first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1 ? "2 (filter map)" : "neither"));
+  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1,
+              "the lookup is counted once, in the LLC map entry's group");
+
+  // Random traffic of both domains in one interval, checked by the reference model
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+  traffic_domains = 2;
+  traffic_pool[0].delete();
+  traffic_pool[1].delete();
+  for (int unsigned line = 0; line < 64; line++) begin
+    traffic_pool[0].push_back(tb_addr(1, line % 4, (line / 4) % 8, 20 + line / 32));
+    traffic_pool[1].push_back(tb_addr(2, line % 2, (line / 2) % 8, 20 + line / 16));
+  end
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  profile_start(40000);
+  traffic_mix = MixRandom;
+  traffic_percent = 10;
+  traffic_issued = 0;
+  traffic_limit = 400;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(50);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("random interval: %0d requests sent", traffic_issued));
+  check_profile_counts('{1, 2});
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
   reg_write(RegProfCtrl, 32'h0, error);
   wait_idle(5000);
 endtask
@@ -1081,8 +1171,9 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
         HvMinPartition;
     if (sensitive[index]) rank.push_back(index);
   end
+  // Larger remainders first, equal ones to the lower domain
   rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
-                                                                  root_sum));
+                                                                  root_sum) - real'(item) * 1.0e-9);
   after = 0;
   for (int unsigned index = 0; index < hv_count; index++) after += target[index];
   foreach (rank[position]) if (after < total) begin
@@ -1152,6 +1243,58 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
                     hv_moves.size()));
 endtask
 
+// Read back every line that was written, from both cores of its domain at once;
+// the reference model checks each grant's data
+task automatic hv_readback();
+  line_addr_t lines[HvMaxDomains][$];
+  int unsigned errors;
+  int unsigned grants;
+  int unsigned total;
+  longint unsigned start;
+
+  total = 0;
+  foreach (model.latest[addr]) begin
+    int index;
+    index = hv_index(int'(addr[36+:6]));
+    if (index < 0 || model.lost.exists(addr)) continue;
+    lines[index].push_back(addr);
+    total++;
+  end
+  errors = 0;
+  foreach (cores[core]) errors += cores[core].errors_seen;
+  grants = model.grants_checked;
+  tb_info($sformatf("read-back of %0d written lines", total));
+  start = tb_cycle;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      begin
+        int unsigned index;
+        line_addr_t addr;
+        index = number % HvMaxDomains;
+        foreach (lines[index][position]) begin
+          if (position % 2 != number / HvMaxDomains) continue;
+          while (!cores[number].can_issue(ReqRdShared, lines[index][position])) begin
+            if (cores[number].pick_line(MesiE, addr)) void'(cores[number].drop(addr));
+            if (cores[number].pick_line(MesiS, addr)) void'(cores[number].drop(addr));
+            tick(1);
+          end
+          void'(cores[number].issue(ReqRdShared, lines[index][position]));
+        end
+      end
+    join_none
+  end
+  wait fork;
+  wait_idle(40000);
+  foreach (cores[core]) errors -= cores[core].errors_seen;
+  tb_info($sformatf("read-back: %0d grants checked by the model in %0d cycles",
+                    model.grants_checked - grants, tb_cycle - start));
+  expect_true(errors == 0, "no read-back request answered with ERROR");
+  expect_true(model.grants_checked - grants >= total, $sformatf(
+              "every written line read back (%0d grants for %0d lines)",
+              model.grants_checked - grants, total));
+endtask
+
 // Four domains whose working sets change phase while the driver resizes them
 task automatic test_hv_resize();
   longint unsigned ready;
@@ -1161,6 +1304,10 @@ task automatic test_hv_resize();
   int unsigned interval;
   int unsigned intervals;
   int unsigned logged;
+  int unsigned windows;
+  int unsigned committed;
+  int unsigned shortest;
+  int donor;
   int chunk;
   int column;
   bit ok;
@@ -1168,6 +1315,7 @@ task automatic test_hv_resize();
   watchdog_limit = 3000000;
   reset_dut(16);
   wait_ready(ready);
+  apb.back_to_back = 1'b1;
   hv_init();
   hv_rng = new(seed * 131 + 7);
   interval = 20000;
@@ -1234,23 +1382,46 @@ task automatic test_hv_resize();
   expect_true(sizes[0] < sizes[2] && sizes[1] < sizes[3],
               "phase B moves blocks back to domains 3 and 4");
 
-  // A donation that would overdraw a budget is rejected and logged
+  // Force a donation that needs a MIGRATE from a domain whose budget is zero
+  donor = -1;
+  for (int index = hv_count - 1; index >= 0; index--)
+  if (hv_donor_cost(index) > 0 && hv_blocks(index) > 1) donor = index;
+  expect_true(donor >= 0, "a domain can donate by MIGRATE");
   err_clear(ErrRegister);
-  write_budget(hv_id[2], 0);
-  hv_budget[2] = 0;
-  hv_spent[2] = 0;
+  write_budget(hv_id[donor], 0);
+  hv_budget[donor] = 0;
+  hv_spent[donor] = 0;
   hv_ignore_budget = 1'b1;
   sizes.delete();
   for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
   hv_moves.delete();
-  hv_donate(2, 0, chunk, column, ok);
+  hv_donate(donor, (donor + 1) % hv_count, chunk, column, ok);
   hv_ignore_budget = 1'b0;
-  expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
-  check_cmd_log(hv_id[2], chunk, column, 1);
+  expect_true(!ok && hv_rejects == 1, $sformatf("donation by domain %0d with budget 0 rejected",
+                                                hv_id[donor]));
+
+  // Leave the set and way of a budget rejection to cmd_log_fields
+  check_cmd_log(hv_id[donor], chunk, column, 1, 1'b1, 1'b0);
   hv_check_tables("after the rejected donation");
   for (int unsigned index = 0; index < hv_count; index++)
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
                                                           hv_id[index], sizes[index]));
+
+  // Every committed MIGRATE held its blocks for exactly one window
+  windows = 0;
+  shortest = SpecLlcWindow;
+  foreach (mesh.llc_windows[index]) begin
+    windows++;
+    if (mesh.llc_windows[index] < shortest) shortest = mesh.llc_windows[index];
+    if (mesh.llc_windows[index] != SpecLlcWindow)
+      tb_error($sformatf("window %0d held its blocks %0d cycles, expected %0d", index,
+                         mesh.llc_windows[index], SpecLlcWindow));
+  end
+  committed = 0;
+  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[index];
+  tb_info($sformatf("%0d LLC windows for %0d committed MIGRATEs", windows, committed));
+  expect_true(windows == committed, "one LLC window for each committed MIGRATE");
+  $display("MEASURE hv_resize_window_shortest %0d %0d", shortest, SpecLlcWindow);
 
   // Drain and read every line back
   hv_traffic_on = 1'b0;
@@ -1261,7 +1432,10 @@ task automatic test_hv_resize();
   empty_caches();
   tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
                     hv_steps, hv_commands, hv_owner_writes, hv_spares));
-  final_check(HvMaxDomains);
+  tb_info($sformatf("APB: %0d accesses, %0d started back to back, longest wait %0d cycles",
+                    apb.accesses, apb.chained, apb.max_wait));
+  expect_true(apb.chained > 0, "register accesses ran back to back");
+  hv_readback();
   wait_idle(5000);
 endtask
 
@@ -1502,6 +1676,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "budget_reject": test_budget_reject();
+    "cmd_log_fields": test_cmd_log_fields();
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();

@@ -16,7 +16,6 @@ localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
 // Issues of core requests on the observation port, by core and txn
 bit mig_issue_watch;
 longint unsigned mig_first_issue[int unsigned];
-longint unsigned mig_last_issue[int unsigned];
 longint unsigned mig_fill_issue[int unsigned];
 
 // BACK_INV snoops by core and line, and AXI write addresses by line
@@ -46,18 +45,18 @@ int unsigned mig_window_hit_min;
 int unsigned mig_window_hit_max;
 
 // Sample at the falling edge, so that a value seen here is the one the
-// mesh model takes at the next rising edge (cycle tb_cycle + 1)
+// mesh model takes at the next rising edge (cycle tb_cycle + 1). The
+// observation port is registered and shows cycle tb_cycle here.
 always @(negedge clk_i) begin
   if (env_ready && rst_ni && !finished) begin
     int unsigned key;
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
-      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle + 1;
-      mig_last_issue[key] = tb_cycle + 1;
+      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle;
     end
     if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
         !mig_fill_issue.exists(key))
-      mig_fill_issue[key] = tb_cycle + 1;
+      mig_fill_issue[key] = tb_cycle;
     if (snp_valid_o && snp_flit_o.op == SnpBackInv)
       mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
     if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
@@ -82,11 +81,11 @@ bit mig_sf_seen;
 function automatic void mig_note_windows();
   if (obs_o.llc_blocks_closed != mig_llc_seen) begin
     tb_info($sformatf("LLC window %s", obs_o.llc_blocks_closed ? "opens" : "ends"));
-    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle + 1);
+    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle);
   end
   if (obs_o.sf_blocks_closed != mig_sf_seen) begin
     tb_info($sformatf("filter window %s", obs_o.sf_blocks_closed ? "opens" : "ends"));
-    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle + 1);
+    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle);
   end
   mig_llc_seen = obs_o.llc_blocks_closed;
   mig_sf_seen  = obs_o.sf_blocks_closed;
@@ -116,7 +115,7 @@ function automatic void mig_watch_hits();
   if (obs_o.issue_valid && obs_o.issue_first && obs_o.issue_req != ReqWriteback &&
       obs_o.issue_domain != mig_hit_skip) begin
     key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-    mig_hit_issue[key] = tb_cycle + 1;
+    mig_hit_issue[key] = tb_cycle;
     mig_hit_windowed[key] = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
   end
   if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
@@ -576,11 +575,11 @@ task automatic test_cmd_nonresident_reject();
   reg_read(RegHold, value, error);
   expect_true(value == snapshot["hold"], $sformatf("HOLD unchanged (%0d)", value));
 
-  // WRITEBACK of the modified line: pulled once, then ERROR, logged once
+  // WRITEBACK of the modified line: pulled, then ERROR, and logged once
   pulls = cores[5].pulls;
   do_request(5, ReqWriteback, orphan, done);
   expect_true(done.error && cores[5].pulls == pulls + 1,
-              "WRITEBACK of a non-resident domain pulled once, then refused");
+              "WRITEBACK of a non-resident domain pulled once and refused");
   check_error_log(ErrWbNonResident, 1, orphan, 1);
 
   // Make the domain resident again: every line is still in the LLC
@@ -1735,13 +1734,6 @@ task automatic mig_err_count(err_kind_e kind, output int unsigned count);
   count = value[15:0];
 endtask
 
-// Clear every error log and the interrupt status
-task automatic mig_clear_errors();
-  bit error;
-  for (int kind = 0; kind < NumErrKinds; kind++) reg_write(reg_err(err_kind_e'(kind), 0), 0, error);
-  reg_write(RegIrqStatus, 32'h7, error);
-endtask
-
 // Check the error interrupt, then clear it by writing one to its status bit
 task automatic mig_check_irq(bit expected, string label);
   logic [31:0] value;
@@ -2089,7 +2081,7 @@ task automatic test_ecc_sf_uncorrectable();
   pulls = cores[2].pulls;
   do_request(2, ReqWriteback, addr, done);
   expect_true(done.error && cores[2].pulls == pulls + 1,
-              "WRITEBACK that misses at a filter-marked offset pulled once, then refused");
+              "WRITEBACK that misses at a filter-marked offset pulled once and refused");
   mig_check_log(ErrRequest, count + 1, 1, 0, 0, addr, 1'b1, 1'b0);
 
   // FLUSH_DOMAIN clears the mark
@@ -2138,8 +2130,10 @@ task automatic test_ecc_data_migrated();
   mig_push(CmdMigrate, 1'b0, 1'b0, 1, 0, 0, 0, 0, fixed_way / TbCfg.ColumnWays, 0,
            1 - fixed_way / TbCfg.ColumnWays, error);
   protocol_migrate_done(1'b0, "ecc_data_migrated");
-  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, fixed);
-  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, poisoned_line);
+  // A move read logs the command's domain and the source set and way, with a
+  // zero line address
+  mig_check_log(ErrDataCorrected, 1, 1, fixed_set, fixed_way, '0);
+  mig_check_log(ErrDataUncorrected, 1, 1, poison_set, poison_way, '0);
 
   // The corrected line was written corrected at the destination
   bd_find_llc_way(fixed_set, fixed, moved_way);
@@ -2253,6 +2247,92 @@ task automatic test_corrected_writeback_victim();
   wait_idle(5000);
 endtask
 
+// Push a dirty line out of a one-column set with other lines, until the
+// block writes it to memory. Each filler is written back, which removes its
+// filter entry, so that no filter victim takes a core's copy of the line.
+task automatic mig_evict(line_addr_t addr, int unsigned core, int unsigned first_tag,
+                         output bit evicted);
+  core_done_t done;
+  int unsigned writes;
+  line_addr_t filler;
+  writes = mig_writes_of(addr);
+  evicted = 1'b0;
+  for (int unsigned tag = first_tag; tag < first_tag + 16 && !evicted; tag++) begin
+    filler = tb_addr(1, int'(addr[OffsetBits+:LlcChunkBits]), int'(addr[OffsetBits-1:0]), tag);
+    do_request(core, ReqRdUnique, filler, done);
+    do_request(core, ReqWriteback, filler, done);
+    evicted = mig_writes_of(addr) > writes;
+  end
+endtask
+
+// Memory reads and writes of one line never overlap: a line is written to
+// memory twice in a row, then read again, while the memory holds back its
+// write responses and reorders responses of different IDs. The memory model
+// flags an AR or AW of a line whose earlier write has no response yet, and
+// the reference model a write that takes a line back to an older version.
+task automatic test_axi_same_line_order();
+  core_done_t done;
+  line_addr_t addr;
+  bit evicted;
+  int unsigned raced_reads;
+  int unsigned raced_writes;
+  int unsigned tag_base;
+
+  watchdog_limit = 600000;
+  mig_ecc_partition();
+  memory.write_latency = 400;
+  raced_reads = 0;
+  raced_writes = 0;
+  tag_base = 100;
+
+  for (int unsigned round = 0; round < 8; round++) begin
+    addr = tb_addr(1, 1, round, 1);
+
+    // The LLC holds the line dirty while core 2 holds a newer copy in M
+    do_request(0, ReqRdUnique, addr, done);
+    do_request(0, ReqWriteback, addr, done);
+    do_request(2, ReqRdUnique, addr, done);
+    expect_true(done.state == MesiM, $sformatf("round %0d: core 2 holds the line in M", round));
+
+    // First write: the LLC's dirty copy is pushed out
+    mig_evict(addr, 1, tag_base, evicted);
+    tag_base += 16;
+
+    // Second write: core 2's copy is placed and pushed out at once
+    do_request(2, ReqWriteback, addr, done);
+    if (memory.wr_open.exists(addr) && memory.wr_open[addr] > 0) raced_writes++;
+    mig_evict(addr, 3, tag_base, evicted);
+    tag_base += 16;
+    expect_true(evicted, $sformatf("round %0d: written-back line pushed out to memory", round));
+
+    // A read right behind the last write
+    if (memory.wr_open.exists(addr) && memory.wr_open[addr] > 0) raced_reads++;
+    do_request(4, ReqRdShared, addr, done);
+    expect_true(!done.error && cores[4].cache[addr].version == model.latest_of(addr), $sformatf(
+                "round %0d: the line read back at its latest version %0d", round,
+                model.latest_of(addr)));
+    void'(cores[4].drop(addr));
+  end
+  wait_idle(5000);
+  tick(500);
+
+  // Memory holds the last version of every line
+  for (int unsigned round = 0; round < 8; round++) begin
+    line_addr_t got_addr;
+    int unsigned got_version;
+    addr = tb_addr(1, 1, round, 1);
+    void'(line_decode(memory.read_line(addr), got_addr, got_version));
+    expect_true(got_version == model.latest_of(addr), $sformatf(
+                "round %0d: memory holds version %0d, latest %0d", round, got_version,
+                model.latest_of(addr)));
+  end
+  $display("MEASURE axi_reads_behind_open_write %0d -", raced_reads);
+  $display("MEASURE axi_writes_behind_open_write %0d -", raced_writes);
+  expect_true(raced_reads >= 4 && raced_writes >= 4, $sformatf(
+              "%0d reads and %0d second writes of a line met its open write", raced_reads,
+              raced_writes));
+endtask
+
 task automatic run_migration_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2270,6 +2350,7 @@ task automatic run_migration_test(input string name, output bit found);
     "ecc_sf_uncorrectable": test_ecc_sf_uncorrectable();
     "ecc_data_migrated": test_ecc_data_migrated();
     "corrected_writeback_victim": test_corrected_writeback_victim();
+    "axi_same_line_order": test_axi_same_line_order();
     default: found = 1'b0;
   endcase
 endtask
