@@ -34,9 +34,9 @@ migration, made by the makefile from two constants.
      - Check time
      - Result
    * - ``rl_protocol``
-     - 4,100,332
-     - 18,257,584
-     - 148 s
+     - 4,514,644
+     - 20,341,644
+     - 1,218 s (see below)
      - no error
    * - ``rl_pipeline``
      - 7,663,376
@@ -54,6 +54,16 @@ generation and compilation, and used 19 CPU minutes. A second run took 167 s,
 59 s and 82 s, because check times follow the machine's load. Most of the
 message model's time goes on its liveness proof, which rumur runs on one
 thread. The models were not timed on a machine with fewer cores.
+
+The message model was changed for the one-pass write-back and checked again
+with ``make -C dv/murphi rl_protocol RUN_TIMEOUT=2400`` on a machine with a
+load average above 100 on 8 cores, which is why it took 1,218 s. Its state
+count grew by about a tenth. It was not cut down, because its earlier version
+of nearly the same size took 148 s on a quieter machine, but it has not been
+timed on one since. The pipeline models were not changed. In the same loaded
+run ``rl_pipeline`` again found no error with the state count above (487 s),
+and ``rl_pipeline_three`` reached the 900 s limit with no verdict, so its row
+above is from the earlier run.
 
 Message model
 -------------
