@@ -1985,9 +1985,10 @@ task automatic test_ecc_mark_migration();
   expect_true(done.error, "read of the line behind the uncorrectable tag answered with ERROR");
   expect_true(memory.reads == reads, "no stale memory data read for it");
   // Every lookup of the set by the domain finds the bad way again, a later
-  // pass of core 3's request included, so the count is at least one
+  // pass of core 3's request included, so the count is at least one. An
+  // uncorrectable entry is logged with a zero line address.
   mig_err_count(ErrTagUncorrected, count);
-  mig_check_log(ErrTagUncorrected, count > 0 ? count : 1, 1, set, way, '0, 1'b0);
+  mig_check_log(ErrTagUncorrected, count > 0 ? count : 1, 1, set, way, '0);
   mig_check_irq(1'b1, "uncorrectable tag");
 
   // Hits at the marked offset still work, misses there get ERROR in any chunk
@@ -2071,7 +2072,7 @@ task automatic test_ecc_sf_uncorrectable();
   expect_true(cores[2].snoops_got[SnpShared] == 0 && cores[2].state_of(addr) == MesiM,
               "the owner keeps its modified copy");
   mig_err_count(ErrSfUncorrected, count);
-  mig_check_log(ErrSfUncorrected, count > 0 ? count : 1, 1, sf_set, sf_way, '0, 1'b0);
+  mig_check_log(ErrSfUncorrected, count > 0 ? count : 1, 1, sf_set, sf_way, '0);
   mig_check_irq(1'b1, "uncorrectable filter entry");
   do_request(3, ReqRdShared, neighbour, done);
   expect_true(done.error, "filter miss at the marked offset of another chunk answered with ERROR");
