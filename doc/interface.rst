@@ -630,9 +630,10 @@ count as another holder.
      - as RD_UNIQUE, data with grant M
      - exclusive, *r*
 
-"LLC or memory" means the LLC's copy on a hit. On a miss the block reads the
-line from memory, sends it to the requester and places it in the LLC as a
-clean line (see `Fills and allocation`_). The data of a read grant travels on
+"LLC or memory" means the LLC's copy on a hit. A read hit leaves the LLC line
+as it was, valid and with its dirty bit unchanged, whatever state it grants.
+On a miss the block reads the line from memory, sends it to the requester and
+places it in the LLC as a clean line (see `Fills and allocation`_). The data of a read grant travels on
 the data-out link with the granted state. The requester answers each grant,
 with data or without, by COMP_ACK on the completion-in link with the grant's
 ``home_id``. ERROR, WB_PULL and WB_DONE get no COMP_ACK.
@@ -1502,7 +1503,12 @@ resources:
 * the command queue, the eviction buffer and the back-invalidation reserve,
   which decide when a migration can start (not how long it holds its blocks).
 
-This port and resource contention is a known limit of non-interference.
+This port and resource contention is a known limit of non-interference. One
+of these resources also changes an outcome. A memory fill whose victim is
+dirty is not kept when the write-back buffer or the write queue is full (see
+`Fills and allocation`_), and both are shared, so another domain's traffic can
+decide whether a domain's fill stays in the LLC and whether its next access to
+that line hits.
 
 Performance targets
 -------------------
