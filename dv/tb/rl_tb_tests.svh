@@ -1739,6 +1739,91 @@ task automatic test_flush_uncorrectable_logged();
               "the filter log names its set, way and domain");
 endtask
 
+// Domain 1 owns columns 0 and 1 of chunk 0 in the LLC, column 0 in the filter
+task automatic two_column_domain();
+  longint unsigned ready;
+  bit error;
+  reset_dut(16);
+  wait_ready(ready);
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+endtask
+
+// Move four dirty lines a set into column 1 without a lookup, free column 0, then miss in
+// each set, so the victim comes from replacement state that only the sweep has written
+task automatic sweep_victims(int unsigned tag_base, output int unsigned victims[4]);
+  core_done_t done;
+  logic [31:0] result;
+  bit error;
+  int unsigned writes;
+  longint unsigned start;
+  line_addr_t addr;
+
+  two_column_domain();
+  make_dirty(0, 1, 4, tag_base + 1, 4);
+  wait_idle(5000);
+  push_migrate(1'b0, 1'b1, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "MIGRATE with release pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("MIGRATE with release status %0d", result[2:0]));
+  tick(16);
+  wait_idle(5000);
+
+  for (int unsigned set = 1; set <= 4; set++) begin
+    writes = memory.writes;
+    addr = tb_addr(1, 0, set, tag_base + 5);
+    do_request(0, ReqRdShared, addr, done);
+    void'(cores[0].drop(addr));
+    start = tb_cycle;
+    while (memory.writes == writes && tb_cycle - start < 2000) tick(1);
+    wait_idle(5000);
+    victims[set-1] = 0;
+    for (int unsigned tag = 1; tag <= 4; tag++) begin
+      if (memory.mem.exists(tb_addr(1, 0, set, tag_base + tag))) victims[set-1] = tag;
+    end
+    expect_true(victims[set-1] != 0, $sformatf("a moved dirty line of set %0d evicted", set));
+  end
+endtask
+
+// The sweep after each reset gives the same victims, whatever ran before the reset
+task automatic test_repl_after_reset();
+  core_done_t done;
+  int unsigned first[4];
+  int unsigned again[4];
+
+  watchdog_limit = 400000;
+  sweep_victims(300, first);
+
+  // Fill both columns of the four sets and hit a different way of column 1 last in each
+  two_column_domain();
+  for (int unsigned set = 1; set <= 4; set++) begin
+    for (int unsigned tag = 1; tag <= 8; tag++) begin
+      do_request(0, ReqRdShared, tb_addr(1, 0, set, 400 + tag), done);
+      void'(cores[0].drop(tb_addr(1, 0, set, 400 + tag)));
+    end
+    do_request(0, ReqRdShared, tb_addr(1, 0, set, 400 + 4 + set), done);
+    void'(cores[0].drop(tb_addr(1, 0, set, 400 + 4 + set)));
+  end
+  wait_idle(5000);
+
+  sweep_victims(500, again);
+  foreach (first[index]) begin
+    tb_info($sformatf("set %0d: victim %0d after the first reset, %0d after the second",
+                      index + 1, first[index], again[index]));
+    expect_true(first[index] == again[index], $sformatf(
+                "set %0d: the victim does not depend on traffic before the reset", index + 1));
+  end
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1778,6 +1863,7 @@ task automatic run_test();
     "mig_wait_buffers": test_mig_wait_buffers();
     "repl_isolation": test_repl_isolation();
     "sf_set_burst": test_sf_set_burst();
+    "repl_after_reset": test_repl_after_reset();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
