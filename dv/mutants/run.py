@@ -100,7 +100,7 @@ def run_test(folder, test, args):
 def baseline(test, args, cache):
     if test.startswith("proof/"):
         folder = os.path.join(HERE, "proofs", test.split("/")[1])
-        return "" if os.path.isfile(os.path.join(folder, "proof.sby")) else f"{folder}/proof.sby is missing"
+        return "" if os.path.isfile(os.path.join(folder, "proof.eqy")) else f"{folder}/proof.eqy is missing"
     if test not in cache:
         folder = os.path.join(args.work, "base", test.replace("/", "_"))
         copy_tree(args.source, folder, test)
@@ -113,7 +113,7 @@ def baseline(test, args, cache):
     return cache[test]
 
 
-# Prove the changed file equal to the original with the row's miter; the modules of the
+# Prove the changed file equal to the original with the row's eqy job; the modules of the
 # original get the prefix gold_ and those of the copy gate_
 def run_proof(folder, row, args):
     work = os.path.join(folder, "proof")
@@ -127,13 +127,13 @@ def run_proof(folder, row, args):
         with open(os.path.join(work, f"{prefix}.sv"), "w") as handle:
             handle.write(text)
     try:
-        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=work, capture_output=True, text=True,
-                                timeout=args.timeout)
+        result = subprocess.run(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
         return "timeout", "the proof hit the wall-clock limit"
     with open(os.path.join(folder, "proof.log"), "w") as log:
         log.write(result.stdout + result.stderr)
-    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout + result.stderr:
         return "equivalent", "proved"
     return "unproved", f"the proof did not pass, see {folder}/proof.log"
 
@@ -181,6 +181,7 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mut"))
     parser.add_argument("--record", action="store_true", help="write each status into the table")
     parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     args = parser.parse_args()
     args.sim_cmd = args.sim_cmd if args.sim_cmd is not None else make_variable("SIM_CMD")
     args.sim_flags = args.sim_flags if args.sim_flags is not None else make_variable("SIM_FLAGS")
@@ -210,6 +211,8 @@ def main():
         chosen = [row for row in rows if row["unit"] in ci_units]
     if not chosen:
         sys.exit("run: no rows to run")
+    if any(row["test"].startswith("proof/") for row in chosen) and not shutil.which("eqy"):
+        sys.exit("run: eqy is not on PATH, so the proof rows cannot run")
     print(f"run: {len(chosen)} rows, CI units {', '.join(sorted(ci_units))}", flush=True)
 
     # Take one snapshot of the sources, so that every copy starts from the same tree
