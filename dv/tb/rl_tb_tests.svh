@@ -1824,6 +1824,34 @@ task automatic test_repl_after_reset();
   wait_idle(5000);
 endtask
 
+// Random traffic of every core on two filter sets with slow memory, so filter victims often
+// have an active tracker
+task automatic test_sf_busy_victims();
+  watchdog_limit = 600000;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  memory.latency = 600;
+  traffic_domains = 1;
+  traffic_pool[0].delete();
+  for (int unsigned tag = 1; tag <= 20; tag++) begin
+    traffic_pool[0].push_back(tb_addr(1, 0, 3, tag));
+    traffic_pool[0].push_back(tb_addr(1, 0, 4, tag));
+  end
+  traffic_mix = MixRandom;
+  traffic_percent = 40;
+  traffic_issued = 0;
+  traffic_limit = 4000;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(100000);
+  tb_info($sformatf("%0d requests sent", traffic_issued));
+  memory.latency = 80;
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_test();
   case (test_name)
     "reg_id": test_reg_id();
@@ -1864,6 +1892,7 @@ task automatic run_test();
     "repl_isolation": test_repl_isolation();
     "sf_set_burst": test_sf_set_burst();
     "repl_after_reset": test_repl_after_reset();
+    "sf_busy_victims": test_sf_busy_victims();
     default: begin
       bit found;
       run_protocol_test(test_name, found);
