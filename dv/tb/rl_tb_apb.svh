@@ -23,6 +23,13 @@ class rl_tb_apb;
   // access into a test failure, and 0 turns it off.
   int unsigned wait_limit;
 
+  // Every access of the register map takes at least two wait states
+  int unsigned min_wait;
+
+  // Start the next access in the cycle after PREADY, with no idle cycle
+  bit back_to_back;
+  int unsigned chained;
+
   int unsigned done;
   int unsigned next_ticket;
   apb_result_t results[int unsigned];
@@ -34,6 +41,7 @@ class rl_tb_apb;
 
   function new();
     wait_limit = 200000;
+    min_wait = 2;
     next_ticket = 0;
     reset();
   endfunction
@@ -76,8 +84,9 @@ class rl_tb_apb;
       end
       2: begin
         if (rsp.pready) begin
-          if (wait_cycles == 0)
-            tb_error($sformatf("APB 0x%0h: completed without a wait state", req.paddr));
+          if (wait_cycles < min_wait)
+            tb_error($sformatf("APB 0x%0h: completed after %0d wait states, fewer than %0d",
+                               req.paddr, wait_cycles, min_wait));
           rdata  = rsp.prdata;
           slverr = rsp.pslverr;
           if (tb_model != null)
@@ -92,24 +101,30 @@ class rl_tb_apb;
           done++;
           req   = '0;
           phase = 0;
+          if (back_to_back && ops.size() > 0) begin
+            start_next();
+            chained++;
+          end
         end else begin
           wait_cycles++;
           if (wait_limit != 0 && wait_cycles == wait_limit)
             tb_error($sformatf("APB 0x%0h: PREADY low for %0d cycles", req.paddr, wait_limit));
         end
       end
-      default: begin
-        if (ops.size() > 0) begin
-          req.psel = 1'b1;
-          req.penable = 1'b0;
-          req.pwrite = ops[0].write;
-          req.paddr = ops[0].addr;
-          req.pwdata = ops[0].write ? ops[0].data : '0;
-          req.pstrb = ops[0].write ? 4'hf : 4'h0;
-          req.pprot = 3'b000;
-          phase = 1;
-        end
-      end
+      default: start_next();
     endcase
+  endfunction
+
+  // Drive the setup phase of the next queued access
+  function void start_next();
+    if (ops.size() == 0) return;
+    req.psel = 1'b1;
+    req.penable = 1'b0;
+    req.pwrite = ops[0].write;
+    req.paddr = ops[0].addr;
+    req.pwdata = ops[0].write ? ops[0].data : '0;
+    req.pstrb = ops[0].write ? 4'hf : 4'h0;
+    req.pprot = 3'b000;
+    phase = 1;
   endfunction
 endclass

@@ -17,7 +17,7 @@ endtask
 
 // Check the first logged ErrRegister event of a command rejected by a check
 task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int unsigned src_column,
-                             int unsigned count, bit budget = 1'b1);
+                             int unsigned count, bit budget = 1'b1, bit place = 1'b1);
   logic [31:0] info;
   logic [31:0] low;
   logic [31:0] high;
@@ -33,14 +33,17 @@ task automatic check_cmd_log(int unsigned domain, int unsigned src_chunk, int un
               "ErrRegister log valid");
   expect_true(reg_field(info, RL_LLC_ERR_INFO_DOMAIN_MASK, RL_LLC_ERR_INFO_DOMAIN_SHIFT) == domain,
               $sformatf("rejected command logged with domain %0d (INFO 0x%0h)", domain, info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
-                  src_chunk * TbCfg.BlockSets,
-              $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
-                        info));
-  expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
-                  src_column * TbCfg.ColumnWays,
-              $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
-                        info));
+  if (place) begin
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_SET_MASK, RL_LLC_ERR_INFO_SET_SHIFT) ==
+                    src_chunk * TbCfg.BlockSets,
+                $sformatf("rejected command logged with the source chunk's first set (INFO 0x%0h)",
+                          info));
+    expect_true(reg_field(info, RL_LLC_ERR_INFO_WAY_MASK, RL_LLC_ERR_INFO_WAY_SHIFT) ==
+                    src_column * TbCfg.ColumnWays,
+                $sformatf("rejected command logged with the source column's first way (INFO 0x%0h)",
+                          info));
+  end
+
   // Only a budget rejection is a refused CMD_CTRL access with an offset
   if (budget)
     expect_true({high[9:0], low} == 42'(RL_LLC_CMD_CTRL_OFFSET), $sformatf(
@@ -926,7 +929,7 @@ task automatic test_prof_counts();
   prof_compare(1, "after re-enabling");
   prof_clear();
 
-  // Record which map's group is counted when the LLC and filter entries differ
+  // Count a lookup in its LLC map entry's group, whatever the filter entry holds
   table_write_ok(TblLlcOwner, 0, 8, 0, owner_value(1'b0, 3), "LLC owner");
   table_write_ok(TblSfOwner, 0, 8, 0, owner_value(1'b0, 3), "filter owner");
   table_write_ok(TblLlcMap, 2, 0, 0, map_value(8, 1, 1'b1, 3), "LLC map entry in group 1");
@@ -941,9 +944,31 @@ task automatic test_prof_counts();
   tb_info($sformatf("a lookup with LLC group 1 and filter group 2 counted in group %0s",
                     first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1 ? "1 (LLC map)" :
                     first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1 ? "2 (filter map)" : "neither"));
-  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] +
-                  first[RL_LLC_SNAP_GROUP_ACCESSES(2)] == 1,
-              "the lookup is counted once, in the group of one of its map entries");
+  expect_true(first[RL_LLC_SNAP_ALL_ACCESSES] == 1 && first[RL_LLC_SNAP_GROUP_ACCESSES(1)] == 1,
+              "the lookup is counted once, in the LLC map entry's group");
+
+  // Random traffic of both domains in one interval, checked by the reference model
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+  traffic_domains = 2;
+  traffic_pool[0].delete();
+  traffic_pool[1].delete();
+  for (int unsigned line = 0; line < 64; line++) begin
+    traffic_pool[0].push_back(tb_addr(1, line % 4, (line / 4) % 8, 20 + line / 32));
+    traffic_pool[1].push_back(tb_addr(2, line % 2, (line / 2) % 8, 20 + line / 16));
+  end
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  profile_start(40000);
+  traffic_mix = MixRandom;
+  traffic_percent = 10;
+  traffic_issued = 0;
+  traffic_limit = 400;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(50);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("random interval: %0d requests sent", traffic_issued));
+  check_profile_counts('{1, 2});
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
   reg_write(RegProfCtrl, 32'h0, error);
   wait_idle(5000);
 endtask
@@ -1289,6 +1314,7 @@ task automatic test_hv_resize();
   watchdog_limit = 3000000;
   reset_dut(16);
   wait_ready(ready);
+  apb.back_to_back = 1'b1;
   hv_init();
   hv_rng = new(seed * 131 + 7);
   interval = 20000;
@@ -1367,7 +1393,8 @@ task automatic test_hv_resize();
   hv_donate(2, 0, chunk, column, ok);
   hv_ignore_budget = 1'b0;
   expect_true(!ok && hv_rejects == 1, "donation with budget 0 rejected");
-  check_cmd_log(hv_id[2], chunk, column, 1);
+  // The set and way of a budget rejection are checked by cmd_log_fields
+  check_cmd_log(hv_id[2], chunk, column, 1, 1'b1, 1'b0);
   hv_check_tables("after the rejected donation");
   for (int unsigned index = 0; index < hv_count; index++)
   expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
@@ -1398,6 +1425,9 @@ task automatic test_hv_resize();
   empty_caches();
   tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
                     hv_steps, hv_commands, hv_owner_writes, hv_spares));
+  tb_info($sformatf("APB: %0d accesses, %0d started back to back, longest wait %0d cycles",
+                    apb.accesses, apb.chained, apb.max_wait));
+  expect_true(apb.chained > 0, "register accesses ran back to back");
   hv_readback();
   wait_idle(5000);
 endtask
