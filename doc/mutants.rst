@@ -12,8 +12,11 @@ The table
 ---------
 
 Every fault is one row of ``dv/mutants/mutants.tsv``, a tab-separated file.
-The table is committed before any of its rows is run. Rows are never
-rewritten, and a later draw only adds rows.
+The table is committed before any of its rows is run, and a later draw only
+adds rows. The old and new text of a row never change. Its test column names
+the test that catches the fault, and it is changed when a new or stronger test
+is written for a row that survived. A row proved equivalent names its proof
+instead, as ``proof/ID`` for a folder of ``dv/mutants/proofs/``.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +38,8 @@ rewritten, and a later draw only adds rows.
      - Whole line before and after the fault, indentation included
    * - ``test``
      - Test that must catch the fault, as ``unit/NAME`` for a folder of
-       ``dv/unit/`` or ``top/BUILD/NAME`` for a row of ``dv/tests/tests.txt``
+       ``dv/unit/`` or ``top/BUILD/NAME`` for a row of ``dv/tests/tests.txt``,
+       or the proof ``proof/ID``
    * - ``status``
      - Empty until a run is recorded, then the result below
 
@@ -151,9 +155,16 @@ from the make include in ``tools/``, or given with ``--sim-cmd`` and
 ``--simulators sim,verilator`` to build and run Verilator as well, which takes
 several minutes per row.
 
-Before the first row of each test, the test is run once on an unchanged copy.
-If it does not pass there, its rows are reported as ``baseline-fail``,
-because a failure could not be told apart from the fault.
+Before the rows of a test, the test is run once on an unchanged copy. If it
+does not pass there, its rows are reported as ``baseline-fail``, because a
+failure could not be told apart from the fault. Rows run in parallel,
+``--jobs`` at a time (``make mutants`` passes ``JOBS``, the number of cores).
+
+A proof row runs no test. The script copies the changed file and the original
+into the proof folder, renames the modules of the original with the prefix
+``gold_`` and those of the copy with ``gate_``, and runs the folder's
+``proof.eqy`` with eqy. Only a proof that passes counts. A failed, undecided or
+timed-out proof (``--proof-timeout``, 1,200 s) leaves the row unproved.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +178,10 @@ because a failure could not be told apart from the fault.
      - The test passed with the fault in place
    * - ``waived``
      - Survived, and listed in ``dv/mutants/waivers.txt`` with a reason
+   * - ``equivalent``
+     - The proof showed the changed design equal to the original
+   * - ``unproved``
+     - The proof failed or did not decide
    * - ``no-build``
      - The copy does not elaborate, so the row is retired
    * - ``line-gone``
@@ -181,7 +196,8 @@ because a failure could not be told apart from the fault.
 
 The script prints each row as it finishes and a table at the end, and writes
 the same table to ``build/mut/results.tsv``. It exits with an error if a row
-of a CI unit has any result other than ``killed`` or ``waived``. A row that
+of a CI unit has any result other than ``killed``, ``waived`` or
+``equivalent``. A row that
 was already recorded as retired is shown and skipped. ``--record`` writes the
 results into the status column of the table, which is how a retired row is
 marked before the next draw.
@@ -194,19 +210,111 @@ to the original design with eqy or mcy. At most two rows may be waived in
 Results
 -------
 
-The table was drawn once, after the RTL had been left unchanged for eight
-minutes. The unit tests of the tag pipeline, the home engine and the
-primitives had passed in the simulator and in Verilator shortly before. All
-thirty rows were then run with the simulator only (no Verilator build) at
-the default time-out. The eleven rows of the CI units were run with
-``python3 dv/mutants/run.py``, and the other nineteen with ``--rows`` from a
-second snapshot, in which only ``rl_mesh_port.sv`` had changed, away from the
-drawn line. Every row built, every line was found at its recorded number, and
-the unchanged copy passed every named test.
+The first thirty rows were drawn once, after the RTL had been left unchanged
+for eight minutes, and all of them were run with the simulator only. Of the
+eleven rows of the CI units then, eight were killed and three survived (m02,
+m12 and m16). The home testbench was changed to hold a response until it is
+taken, which kills m02. Of the nineteen rows outside CI, seven were killed and
+twelve survived.
+
+Each of the twelve survivors, m12 and the newly drawn m31 was then handled
+as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 16 10 20 26 6 14
+   :widths: 8 14 78
+
+   * - Row
+     - Unit
+     - Handling
+   * - m05
+     - mem_if
+     - New test ``wbb_full``. It holds write responses back while 32 misses
+       each evict a dirty line, so the write-back buffer fills. The fault
+       reports the full buffer as free.
+   * - m07
+     - repl
+     - New test ``repl_isolation``. It runs the same evictions of one domain
+       twice from reset, once alone and once beside another domain's hits in
+       the sets of the complement index, and compares the victims.
+   * - m11
+     - regs
+     - Test changed to ``reg_id``, which reads ``CFG_SETS``.
+   * - m12
+     - home
+     - New unit testbench ``home_resv``, which checks the allocation rule of
+       every domain each cycle while reservations change. Its waiver was
+       dropped. The line was then rewritten (see below).
+   * - m13
+     - migrate
+     - New test ``mig_wait_buffers``. It pushes a second MIGRATE while 48
+       displaced dirty lines drain slowly and checks that the window starts
+       only after the last of them has reached memory. The line was then
+       rewritten (see below).
+   * - m19
+     - regs
+     - The fault resets the registered error events to all ones. An all-ones
+       event has kind 15, which is no error kind, so it is neither counted,
+       logged nor flagged for the interrupt. See the proof below.
+   * - m20, m26
+     - snoop_filter
+     - Test changed to ``random_multi``, which kills both.
+   * - m22
+     - pipe_decode
+     - Waived. Without the touch on fills and write-backs only the
+       pseudo-LRU state changes, so only which valid way a later miss
+       evicts. The specification leaves that choice free.
+   * - m24
+     - snoop_filter
+     - Test changed to ``window_hold``, whose filter window trips the
+       filter's assertion on a row write beside a pass.
+   * - m25
+     - snoop_filter
+     - New test ``sf_busy_victims``. The fault lets a filter allocation evict
+       an entry whose line has an active tracker. The test runs random
+       traffic of every core on two filter sets with a 600-cycle memory, so
+       that filter victims often have a tracker, and the fault then gives
+       stale data and an E grant beside an M copy. ``sf_set_burst``, eight
+       misses on one filter set at once, was written first and does not
+       kill it.
+   * - m30
+     - xlate
+     - Test changed to ``reg_tables``, which reads an untouched owner entry
+       back as free.
+   * - m31
+     - repl
+     - Drawn in this round, survived ``unit/tag_pipe``. New test
+       ``repl_after_reset``. The fault ends the replacement sweep after its
+       first set. Filling a set's ways in order rewrites its pseudo-LRU state
+       completely, so the test moves dirty lines into a column by a MIGRATE,
+       which looks nothing up, frees the other column and then misses in each
+       set. It compares these victims after two resets with other traffic in
+       between.
+
+Three rows were retired because their lines are gone, and each was replaced
+by the next draw:
+
+* m14 (``OffHold`` decode in ``rl_regs.sv``) was gone before this round,
+  because the decode was moved to the setup phase. It was replaced by m31.
+* m12 (``pending_apply`` in ``rl_home_resv.sv``) went when the reservation
+  counts began to take an allocation a cycle later, and m13 (the buffer check
+  in ``rl_migrate.sv``) went when a command also began to wait for the last
+  window to end. Both were found by ``git merge main`` before the final run,
+  and they were replaced by m32 and m33.
+
+The waiver of m16 was dropped as well, because ``unit/home`` now kills it:
+with the arbiter's index all ones and no grant, an assertion of the line
+buffer fires.
+
+Final run
+~~~~~~~~~
+
+The table below is the result of ``python3 dv/mutants/run.py --rows all``
+on the tree after the last ``git merge main``, with the simulator only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 20 30 6 12
 
    * - Row
      - Unit
@@ -220,7 +328,7 @@ the unchanged copy passed every named test.
      - control
      - ``invert-value``
      - ``top/large/reg_reject``
-     - no
+     - yes
      - killed
    * - m02
      - home
@@ -228,28 +336,28 @@ the unchanged copy passed every named test.
      - ``flip-constant``
      - ``unit/home``
      - yes
-     - killed (second run)
+     - killed
    * - m03
      - migrate
      - control
      - ``negate-condition``
      - ``top/large/reg_reject``
-     - no
+     - yes
      - killed
    * - m04
      - repl
      - control
      - ``swap-add-sub``
      - ``unit/tag_pipe``
-     - no
+     - yes
      - killed
    * - m05
      - mem_if
      - control
      - ``invert-value``
-     - ``top/large/random_multi``
-     - no
-     - survived
+     - ``top/large/wbb_full``
+     - yes
+     - killed
    * - m06
      - tag_pipe
      - data
@@ -261,9 +369,9 @@ the unchanged copy passed every named test.
      - repl
      - data
      - ``invert-value``
-     - ``unit/tag_pipe``
-     - no
-     - survived
+     - ``top/large/repl_isolation``
+     - yes
+     - killed
    * - m08
      - tag_pipe
      - data
@@ -289,30 +397,30 @@ the unchanged copy passed every named test.
      - regs
      - data
      - ``invert-value``
-     - ``top/large/reg_reject``
+     - ``top/large/reg_id``
      - no
-     - survived
+     - killed
    * - m12
      - home
      - data
      - ``swap-and-or``
-     - ``unit/home``
+     - ``unit/home_resv``
      - yes
-     - survived
+     - line-gone
    * - m13
      - migrate
      - control
      - ``negate-condition``
-     - ``top/large/reg_reject``
-     - no
-     - survived
+     - ``top/large/mig_wait_buffers``
+     - yes
+     - line-gone
    * - m14
      - regs
      - control
      - ``next-enum``
      - ``top/large/reg_reject``
      - no
-     - survived
+     - line-gone
    * - m15
      - credit
      - control
@@ -326,13 +434,13 @@ the unchanged copy passed every named test.
      - ``invert-value``
      - ``unit/home``
      - yes
-     - survived
+     - killed
    * - m17
      - pipe_decode
      - control
      - ``swap-mux``
      - ``unit/home``
-     - no
+     - yes
      - killed
    * - m18
      - home
@@ -352,23 +460,23 @@ the unchanged copy passed every named test.
      - snoop_filter
      - data
      - ``invert-select``
-     - ``unit/tag_pipe``
-     - no
-     - survived
+     - ``top/large/random_multi``
+     - yes
+     - killed
    * - m21
      - mesh_port
      - control
      - ``swap-and-or``
      - ``top/large/random_multi``
-     - no
+     - yes
      - killed
    * - m22
      - pipe_decode
      - data
      - ``flip-constant``
      - ``unit/home``
-     - no
-     - survived
+     - yes
+     - waived
    * - m23
      - home
      - data
@@ -380,36 +488,36 @@ the unchanged copy passed every named test.
      - snoop_filter
      - control
      - ``stuck-at-one``
-     - ``unit/tag_pipe``
-     - no
-     - survived
+     - ``top/large/window_hold``
+     - yes
+     - killed
    * - m25
      - snoop_filter
      - data
      - ``swap-and-or``
-     - ``unit/tag_pipe``
-     - no
-     - survived
+     - ``top/large/sf_busy_victims``
+     - yes
+     - killed
    * - m26
      - snoop_filter
      - data
      - ``invert-value``
-     - ``unit/tag_pipe``
-     - no
-     - survived
+     - ``top/large/random_multi``
+     - yes
+     - killed
    * - m27
      - data_array
      - control
      - ``swap-and-or``
      - ``unit/tag_pipe``
-     - no
+     - yes
      - killed
    * - m28
      - xlate
      - data
      - ``invert-select``
      - ``unit/tag_pipe``
-     - no
+     - yes
      - killed
    * - m29
      - tag_pipe
@@ -422,34 +530,39 @@ the unchanged copy passed every named test.
      - xlate
      - data
      - ``invert-value``
+     - ``top/large/reg_tables``
+     - yes
+     - killed
+   * - m31
+     - repl
+     - control
+     - ``negate-condition``
+     - ``top/large/repl_after_reset``
+     - yes
+     - killed
+   * - m32
+     - data_array
+     - data
+     - ``invert-value``
      - ``unit/tag_pipe``
-     - no
-     - survived
+     - yes
+     - killed
+   * - m33
+     - fifo
+     - control
+     - ``flip-constant``
+     - ``unit/rl_fifo``
+     - yes
+     - killed
 
-In the first run, eight of the eleven CI rows were killed and three survived
-(m02, m12 and m16). Of the nineteen rows outside CI, seven were killed and
-twelve survived. Those twelve are reported here, and none of them blocks CI
-until its unit joins ``dv/mutants/ci.txt``.
+Of the thirty live rows, 28 were killed, m22 was waived and m19 survived.
+Every unit whose rows are all killed or waived is in ``dv/mutants/ci.txt``,
+which is every unit with rows except the register file, because m19 has
+neither a kill nor a finished proof (see below). m22 is the only waiver. The
+profiling unit and the back-invalidation buffer have no rows.
 
-The three CI survivors were handled as follows.
-
-* m02 ties the home engine's response ready (``rsp_ready_o``) low. The home
-  testbench drove responses without looking at the ready. It now holds a
-  response until it is taken, and in the second run of the CI rows the
-  fault hangs the test, which its cycle watchdog ends, so m02 is killed.
-* m12 lets the reservation logic apply a pending change when none is
-  pending. With nothing pending, the held change is the value already
-  applied, so applying it again does nothing. The one difference found by
-  reading the code is that a second change to domain 0's reservation that
-  arrives while the first is being applied takes effect one cycle early, and
-  the specification gives no cycle at which a reservation write takes
-  effect. eqy (partition strategy, depth 8) did not decide it. m12 is waived
-  with that reason.
-* m16 gives the round-robin arbiter an all-ones index when nothing is
-  granted. Every use of the arbiters' indexes in the home engine was read,
-  and each is qualified by its arbiter's valid. No proof was run. m16 is
-  waived with that reason.
-
-``dv/mutants/waivers.txt`` holds the two waivers. The second run of the CI
-rows, by ``make mutants``, killed nine and found the two waived rows
-surviving, so the target passes.
+The proof of m19 is in ``dv/mutants/proofs/m19/``. It leaves the changed
+register unmatched, so that eqy compares only the logic that reads it. On the
+loaded machine of this round every partition but the first-event registers
+was proved, and the run of that partition had not finished when this was
+written, so the row counts as survived.
