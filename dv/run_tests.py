@@ -171,20 +171,14 @@ def verilator_build(args, model):
     model.exe = os.path.join(mdir, f"V{model.top}")
     if os.path.exists(model.exe):
         os.remove(model.exe)
-    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-           "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
+    with open(os.path.join(mdir, "big.mk"), "w") as out:
+        out.write(f"BIG_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
+                  f"-size +{BIG_SOURCE >> 10}k))\n$(BIG_OBJECTS): OPT_FAST := -O0\n")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
-           *model.defines, *model.files]
+           "-MAKEFLAGS", "-f big.mk", *model.defines, *model.files]
     code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
-    if code == 0:
-        big = [name[:-4] + ".o" for name in sorted(os.listdir(mdir))
-               if name.endswith(".cpp") and os.path.getsize(os.path.join(mdir, name)) > BIG_SOURCE]
-        with open(os.path.join(mdir, "big.mk"), "w") as out:
-            out.writelines(f"{name}: OPT_FAST := -O0\n" for name in big)
-        cmd = ["make", "-C", mdir, "-f", f"V{model.top}.mk", "-f", "big.mk",
-               f"-j{model.threads}"]
-        code, more, more_secs = run(cmd, ROOT, model.log + ".make", args.build_timeout)
-        text, secs = text + more, secs + more_secs
     model.ok = code == 0 and os.path.exists(model.exe)
     reason = "" if model.ok else ("wall-clock time-out" if code == "timeout"
                                   else f"exit code {code}, see {model.log}")
