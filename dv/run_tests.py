@@ -172,8 +172,11 @@ def verilator_build(args, model):
     if os.path.exists(model.exe):
         os.remove(model.exe)
     with open(os.path.join(mdir, "big.mk"), "w") as out:
+        # The precompiled header fits only -Os, so these files include the plain header
         out.write(f"BIG_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
-                  f"-size +{BIG_SOURCE >> 10}k))\n$(BIG_OBJECTS): OPT_FAST := -O0\n")
+                  f"-size +{BIG_SOURCE >> 10}k))\n"
+                  "$(BIG_OBJECTS): private OPT_FAST := -O0\n"
+                  "$(BIG_OBJECTS): private VK_PCH_I_FAST := -include $(VK_PCH_H)\n")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
