@@ -7,6 +7,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -126,14 +127,18 @@ def run_proof(folder, row, args):
             text = re.sub(r"^module\s+(\w+)", rf"module {prefix}_\1", handle.read(), flags=re.M)
         with open(os.path.join(work, f"{prefix}.sv"), "w") as handle:
             handle.write(text)
+    # End the solvers too on a time-out, by running eqy in a session of its own
+    proc = subprocess.Popen(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=work, capture_output=True,
-                                text=True, timeout=args.proof_timeout)
+        output, _ = proc.communicate(timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "timeout", "the proof hit the wall-clock limit"
     with open(os.path.join(folder, "proof.log"), "w") as log:
-        log.write(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout + result.stderr:
+        log.write(output)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in output:
         return "equivalent", "proved"
     return "unproved", f"the proof did not pass, see {folder}/proof.log"
 
