@@ -562,7 +562,10 @@ neither a kill nor a finished proof (see below). m22 is the only waiver. The
 profiling unit and the back-invalidation buffer have no rows.
 
 The proof of m19 is in ``dv/mutants/proofs/m19/``. It leaves the changed
-register unmatched, so that eqy compares only the logic that reads it. On the
-loaded machine of this round every partition but the first-event registers
-was proved, and the run of that partition had not finished when this was
-written, so the row counts as survived.
+register unmatched, so that eqy compares only the logic that reads it. Two
+runs were made on a heavily loaded machine, one with the ``sby`` strategy
+(depth 3) and one with ``sat`` (depth 3). Each proved every partition except
+the first-event registers (``first_q``), and each was stopped at its
+40-minute limit with that partition undecided. The row therefore counts as
+survived, and the register file stays out of CI. Its test column still names
+``reg_reject``; it changes to ``proof/m19`` once the proof passes.
