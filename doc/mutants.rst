@@ -309,8 +309,10 @@ buffer fires.
 Final run
 ~~~~~~~~~
 
-The table below is the result of ``python3 dv/mutants/run.py --rows all``
-on the tree after the last ``git merge main``, with the simulator only.
+The table below is the result of ``python3 dv/mutants/run.py --rows all``,
+with the simulator only, on the tree after a ``git merge main``. After a
+later merge every live line was still found, and ``make mutants`` ran the
+thirty rows of the CI units again with the same results.
 
 .. list-table::
    :header-rows: 1
