@@ -6,6 +6,7 @@ import os
 import queue
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -51,11 +52,14 @@ def run(cmd, cwd, log, timeout):
     with open(log, "w") as out:
         out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
         out.flush()
+        # Run in a session of its own, so that a time-out also ends the tools it started
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = proc.returncode
+            code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             code = "timeout"
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -171,20 +175,17 @@ def verilator_build(args, model):
     model.exe = os.path.join(mdir, f"V{model.top}")
     if os.path.exists(model.exe):
         os.remove(model.exe)
-    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-           "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
+    with open(os.path.join(mdir, "big.mk"), "w") as out:
+        # The precompiled header fits only -Os, so these files include the plain header
+        out.write(f"BIG_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
+                  f"-size +{BIG_SOURCE >> 10}k))\n"
+                  "$(BIG_OBJECTS): private OPT_FAST := -O0\n"
+                  "$(BIG_OBJECTS): private VK_PCH_I_FAST := -include $(VK_PCH_H)\n")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
-           *model.defines, *model.files]
+           "-MAKEFLAGS", "-f big.mk", *model.defines, *model.files]
     code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
-    if code == 0:
-        big = [name[:-4] + ".o" for name in sorted(os.listdir(mdir))
-               if name.endswith(".cpp") and os.path.getsize(os.path.join(mdir, name)) > BIG_SOURCE]
-        with open(os.path.join(mdir, "big.mk"), "w") as out:
-            out.writelines(f"{name}: OPT_FAST := -O0\n" for name in big)
-        cmd = ["make", "-C", mdir, "-f", f"V{model.top}.mk", "-f", "big.mk",
-               f"-j{model.threads}"]
-        code, more, more_secs = run(cmd, ROOT, model.log + ".make", args.build_timeout)
-        text, secs = text + more, secs + more_secs
     model.ok = code == 0 and os.path.exists(model.exe)
     reason = "" if model.ok else ("wall-clock time-out" if code == "timeout"
                                   else f"exit code {code}, see {model.log}")
