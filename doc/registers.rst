@@ -657,11 +657,10 @@ value to ``ERR_COUNT[k]`` clears the count and the log of kind k.
 
 Fields that do not apply to an event read zero. An ``ErrRegister`` event
 of a refused access holds the access's register offset as its line address.
-A MIGRATE rejected for its budget (check 1) holds the domain and the offset
-of ``CMD_CTRL`` (0x0050) as its line address, with set and way zero. A
-command rejected by any later check (2 to 7) holds the domain, the source
-chunk's first set and the source column's first way, and its line address
-reads zero. A logged event of a kind whose ``ERR_MASK`` bit is set raises
+A rejected command holds the domain, the source chunk's first set and the
+source column's first way. Its line address is the offset of ``CMD_CTRL``
+(0x0050) for a MIGRATE rejected for its budget (check 1), and zero for a
+command rejected by any later check (2 to 7). A logged event of a kind whose ``ERR_MASK`` bit is set raises
 ``IRQ_STATUS.ERROR``.
 
 Wait states
