@@ -216,7 +216,10 @@ module rl_regs
   err_event_t                                             reg_error_q;
   err_event_t                                             budget_error_q;
   logic                                                   budget_reject;
+  // Only the domain and the source block of a rejected command are logged
+  /* verilator lint_off UNUSEDSIGNAL */
   mig_cmd_t                                               budget_reject_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [      NumErrKinds-1:0]                    err_clear;
   logic        [      NumErrKinds-1:0][ErrCountWidth-1:0] err_count;
   logic        [      NumErrKinds-1:0]                    err_logged;
