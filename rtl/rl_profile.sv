@@ -65,9 +65,6 @@ module rl_profile
   counter_row_t                         ram_row          [Banks];
   counter_row_t                         base_row;
   counter_row_t                         next_row;
-  logic                                 bypass_valid_q;
-  logic                                 bypass_bank_q;
-  domain_t                              bypass_domain_q;
   counter_row_t                         bypass_row_q;
 
   // Snapshot read stages
@@ -149,11 +146,30 @@ module rl_profile
 
   // Take the row from the write of the cycle before, because the RAM still returns the old row.
   // A stale interval tag reads as zero, which clears the new bank lazily.
+  // Both choices are made a stage early, so that the wide select waits on no compare. The
+  // stage ahead counts as fresh once its write lands, and the swap clears the bank it leaves.
+  logic stage2_bypass_q;
+  logic stage2_fresh_q;
+  logic stage2_bypass_next_fresh;
+
+  assign stage2_bypass_next_fresh = stage2_q.valid && (stage2_q.bank == stage1_q.bank) &&
+      (stage2_q.domain == stage1_q.domain);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_bypass_q <= 1'b0;
+      stage2_fresh_q  <= 1'b0;
+    end else begin
+      stage2_bypass_q <= stage2_bypass_next_fresh;
+      stage2_fresh_q <= !(swap && (stage1_q.bank == !current_q)) &&
+          (fresh_q[stage1_q.bank][stage1_q.domain] || stage2_bypass_next_fresh);
+    end
+  end
+
   always_comb begin
-    if (bypass_valid_q && (bypass_bank_q == stage2_q.bank) &&
-        (bypass_domain_q == stage2_q.domain)) begin
+    if (stage2_bypass_q) begin
       base_row = bypass_row_q;
-    end else if (fresh_q[stage2_q.bank][stage2_q.domain]) begin
+    end else if (stage2_fresh_q) begin
       base_row = ram_row[stage2_q.bank];
     end else begin
       base_row = '0;
@@ -178,15 +194,9 @@ module rl_profile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_valid_q  <= 1'b0;
-      bypass_bank_q   <= 1'b0;
-      bypass_domain_q <= '0;
-      bypass_row_q    <= '0;
+      bypass_row_q <= '0;
     end else begin
-      bypass_valid_q  <= stage2_q.valid;
-      bypass_bank_q   <= stage2_q.bank;
-      bypass_domain_q <= stage2_q.domain;
-      bypass_row_q    <= next_row;
+      bypass_row_q <= next_row;
     end
   end
 
@@ -284,6 +294,13 @@ module rl_profile
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    prof_event_i.valid |-> int'(prof_event_i.domain) < Domains)
   else $error("rl_profile: event for domain %0d", prof_event_i.domain);
+
+  // The early row choice matches the bypass and the interval tags
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage2_bypass_q == ($past(stage2_q.valid) && ($past(stage2_q.bank) == stage2_q.bank) &&
+      ($past(stage2_q.domain) == stage2_q.domain)) &&
+      (stage2_bypass_q || stage2_fresh_q == fresh_q[stage2_q.bank][stage2_q.domain]))
+  else $error("rl_profile: early row choice differs from the late one");
 
   // verilator lint_on SYNCASYNCNET
 `endif
