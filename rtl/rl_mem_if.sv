@@ -568,6 +568,26 @@ module rl_mem_if
   assign r_id    = ReadIdWidth'(axi_rsp_i.r.id);
   assign r_error = axi_rsp_i.r.resp != AxiRespOkay;
 
+  // Note the address a cycle after the issue, which waits on AR ready and the buffer queries.
+  // The last beat of that read comes two cycles after the issue at the earliest.
+  logic                   note_valid_q;
+  logic [ReadIdWidth-1:0] note_id_q;
+  line_addr_t             note_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      note_valid_q <= 1'b0;
+      note_id_q    <= '0;
+      note_addr_q  <= '0;
+    end else begin
+      note_valid_q <= read_issue;
+      if (read_issue) begin
+        note_id_q   <= ReadIdWidth'(read_head.tracker);
+        note_addr_q <= read_head.addr;
+      end
+    end
+  end
+
   rl_ram_1r1w #(
       .Depth(ReadIds),
       .Width(LineAddrWidth)
@@ -576,9 +596,9 @@ module rl_mem_if
       .re_i   (r_fire && axi_rsp_i.r.last),
       .raddr_i(r_id),
       .rdata_o(r_log_addr),
-      .we_i   (read_issue),
-      .waddr_i(ReadIdWidth'(read_head.tracker)),
-      .wdata_i(read_head.addr),
+      .we_i   (note_valid_q),
+      .waddr_i(note_id_q),
+      .wdata_i(note_addr_q),
       .wmask_i(1'b1)
   );
 
@@ -707,6 +727,12 @@ module rl_mem_if
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    read_issue |-> !read_outstanding[read_head.tracker])
   else $error("rl_mem_if: second read for tracker %0d", read_head.tracker);
+
+  // The noted address of a read is in place when its last beat arrives
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_fire && axi_rsp_i.r.last && int'(axi_rsp_i.r.id) < ReadIds |=>
+                   r_log_addr == $past(read_addr_mirror[r_id]))
+  else $error("rl_mem_if: logged read address out of date");
 
   // AXI requests hold until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
