@@ -729,9 +729,17 @@ module rl_mem_if
   else $error("rl_mem_if: second read for tracker %0d", read_head.tracker);
 
   // The noted address of a read is in place when its last beat arrives
+  line_addr_t last_beat_addr;
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire && axi_rsp_i.r.last && (int'(r_id) < ReadIds)) begin
+      last_beat_addr <= read_addr_mirror[r_id];
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    r_fire && axi_rsp_i.r.last && int'(axi_rsp_i.r.id) < ReadIds |=>
-                   r_log_addr == $past(read_addr_mirror[r_id]))
+                   r_log_addr == last_beat_addr)
   else $error("rl_mem_if: logged read address out of date");
 
   // AXI requests hold until taken
