@@ -3,21 +3,24 @@
 BUILDS    ?= large small
 BUILD_DIR ?= build
 PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
 
 include tools/tools.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: all lint test elab model mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
 help:
-	@echo "make lint   Verilator -Wall and slang on every build"
-	@echo "make test   unit and top-level tests in the simulator and Verilator"
-	@echo "make elab   synthesis elaboration check on every build"
-	@echo "make model  protocol model checks (outside CI)"
+	@echo "make lint     Verilator -Wall and slang on every build"
+	@echo "make test     unit and top-level tests in the simulator and Verilator"
+	@echo "make elab     synthesis elaboration check on every build"
+	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
+	@echo "make model    protocol model checks (outside CI)"
+	@echo "make formal   proofs at the proof size (outside CI)"
 
 lint: $(BUILDS:%=lint-%)
 
@@ -29,7 +32,8 @@ $(BUILDS:%=lint-%): lint-%:
 
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) $(TEST_ARGS)
+	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
+	  --simulators sim,verilator --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
 
 elab: $(BUILDS:%=elab-%)
 
@@ -50,6 +54,19 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
+# Proofs at the proof size, one folder each, and any result but a pass fails
+FORMAL_SBY = $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=""; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); echo "== formal $$name"; \
+	  TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$$name $$sby > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  grep -E "summary: (Elapsed clock|engine_)|DONE" $(BUILD_DIR)/formal/$$name.log; \
+	  grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log || failed="$$failed $$name"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --work $(BUILD_DIR)/mut
+	  --work $(BUILD_DIR)/mut --jobs $(JOBS)
