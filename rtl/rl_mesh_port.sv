@@ -386,7 +386,14 @@ module rl_mesh_port
     end
   end
 
-  // Count held and reserved credits, a line takes both of its credits as it starts
+  // Count held and reserved credits, a line takes both of its credits as it starts. The release
+  // at P4 also comes late, so it only selects between two differences.
+  credit_count_t reserved_kept;
+  credit_count_t reserved_released;
+
+  assign reserved_kept = reserved_total - (dout_valid_i ? LineCredits : '0);
+  assign reserved_released = reserved_kept - LineCredits;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dout_credits  <= '0;
@@ -395,8 +402,7 @@ module rl_mesh_port
     end else begin
       dout_credits <= dout_credits + credit_count_t'(dout_credit_i) -
           (line_start ? LineCredits : '0);
-      dout_reserved <= reserved_total - (unbook_i ? LineCredits : '0) -
-          (dout_valid_i ? LineCredits : '0);
+      dout_reserved <= unbook_i ? reserved_released : reserved_kept;
       book_q <= book_i;
     end
   end
