@@ -15,10 +15,14 @@ Running synthesis
 
 Run both builds with::
 
-   make synth
+   make synth BUILD_DIR=build
 
-or one build with ``make synth-small`` or ``make synth-large``. A build takes
-two to five minutes on a machine with 8 cores and needs about 2 GB of memory.
+or one build with ``make synth-small`` or ``make synth-large``. The step stops
+at the first build that fails, so run ``make -k synth BUILD_DIR=build`` to get
+the reports of both. ``SYNTH_THREADS`` sets the number of threads (all cores
+by default). A build takes two to twelve minutes on a machine with 8 cores,
+depending on its load, and needs about 2 GB of memory.
+
 The results are written to ``build/synth/small`` and ``build/synth/large``:
 
 .. list-table::
@@ -55,14 +59,15 @@ failing paths. The commands and options of the tool are described in
 ``tools/README.rst``.
 
 Set ``SYNTH_KEEP_UNITS`` to a list of module names to keep those modules as
-levels of the netlist. The paths then show the units that they cross, as in
-the table of worst paths below.
+levels of the netlist. The paths then show the units that they cross.
 
 Results
 -------
 
-Both builds were synthesized whole from the RTL as it stood at the time of the
-run. Neither needed to be split into units.
+Both builds were synthesized whole with ``make -k synth BUILD_DIR=build
+SYNTH_THREADS=4``, which goes on to the second build when the first one fails.
+Neither needed to be split into units. The run predates the last changes to
+the snoop filter, the LLC tag pipeline and the data-out credit count.
 
 .. list-table::
    :header-rows: 1
@@ -76,26 +81,25 @@ run. Neither needed to be split into units.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 293,133
-     - 55,820
-     - 299,917
+     - 293,455
+     - 56,492
+     - 300,175
      - 521
-     - -176
-     - -325
-     - 961
+     - 44
+     - -251
+     - 35
    * - large
-     - 395,893
-     - 71,825
-     - 1,031,914
+     - 397,031
+     - 72,521
+     - 1,032,210
      - 841
-     - -15
-     - -325
-     - 1,528
+     - 40
+     - -113
+     - 41
 
 The area includes the macros, which take 256,234 um2 of the small build and
-972,552 um2 of the large one. The standard cells take about 44,000 um2 and
-59,000 um2. Each build took about four minutes and 1.6 GB to 1.9 GB of memory
-on a shared machine with 8 cores.
+972,552 um2 of the large one. Each build took four to twelve minutes and about
+1.6 GB of memory on a shared machine with 8 cores.
 
 .. list-table:: Macros by kind
    :header-rows: 1
@@ -122,81 +126,99 @@ on a shared machine with 8 cores.
      - 26
      - 12
 
-Worst paths
------------
+Paths shortened in the RTL
+--------------------------
 
-The failing endpoints fall into a few groups. The table gives the worst slack
-of each group in the large build by the static report. The units that each
-path crosses were read from a run of the large build with the units kept as
-levels.
+An earlier run of both builds failed by up to 325 ps in the static report.
+The paths below were shortened in the RTL. No timing exception was added, and
+the clock stays at 3.0 ns. The only exception in ``syn/rl_llc.sdc`` is still
+the false path from ``rst_ni``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start and end
+   * - Path
+     - Change
+   * - ``dout_credit_i`` and the issue arbiter to ``obs_o``
+     - ``obs_o`` is registered, so each field shows the cycle before the one
+       in which it is seen (see the interface specification)
+   * - APB inputs to the command queue's budgets, entries and count
+     - the access is registered in its first cycle and answered from the
+       registers, which adds a wait state, and the queue checks the budget
+       of its head a cycle before it offers or rejects the command
+   * - request pick to the reservation counts of ``rl_home_resv``
+     - the allocation is registered and counted a cycle later, and the rule
+       is registered for each of its three outcomes, so that the pick starts
+       one gate from registers
+   * - issue arbiter booking to the data-out credit count
+     - the booking is counted a cycle later and added back from a register
+   * - write-queue oldest-entry search to the data macros
+     - the queue order is kept in an age matrix
+   * - ``rl_binv_buf`` round-robin picks over 80 entries
+     - prefix logic of log depth, and entries read through one-hot selects
+   * - profile counter row select to the counter macros
+     - the bypass and interval-tag choices are made a stage earlier
+   * - read issue to the read-address table of ``rl_mem_if``
+     - the address is noted a cycle after the issue
+   * - elaboration warnings of reads past the end of 80- and 48-entry arrays
+     - the behavioral 1R1W RAM pads its reads to a power of two, and the
+       back-invalidation entries are read through one-hot selects
+
+Remaining paths
+---------------
+
+Both builds still fail in the static report. The layout estimate meets the
+clock in both. The table gives the worst path of each failing group. The
+P4 and P5 paths of the tag pipeline and the home's line-buffer path belong to
+the pipeline and the home engine and are not yet shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Start and end
      - Slack (ps)
-     - Units crossed
-   * - ``rl_tag_pipe`` ``p5_action`` and ``p5_mig`` to the read address and
-       enable of the back-invalidation data buffers (``rl_binv_buf``
-       ``u_beat0``, ``u_beat1``) and of the line buffers (``rl_home_lbuf``)
-     - -325
-     - P5 write bypass into the P4 filter compare (``rl_snoop_filter``), the
-       filter victim pick (``rl_repl``), the active-tracker check of
-       ``p4_victim_addr_o`` in ``rl_home``, the action decode
-       (``rl_pipe_decode``), then ``lbuf_rd_en_o`` and ``lbuf_rd_id_o``
-   * - ``rl_tag_pipe`` ``p5_action`` to ``rl_binv_buf`` ``state_q``,
-       ``rl_home`` ``fwd_o``, ``wr_o``, ``read_to_memory`` and the output
-       arbiter's ``priority_mask``
-     - -207
-     - the same P4 chain
-   * - input ``dout_credit_i`` to output ``obs_o``
-     - -279
-     - ``rl_mesh_port``, then the issue arbiter of ``rl_home``, whose grant
-       drives ``obs_o`` without a register
-   * - input ``apb_req_i`` to ``rl_regs_cmdq`` ``budget_q``, ``entries`` and
-       ``count``
+     - Cells on the path
+   * - large
+     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_allow``
+     - -113
+     - 55
+   * - large
+     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_action``
+     - -89
+     - 54
+   * - small
+     - ``rl_migrate_window`` ``src_row_q`` to ``rl_tag_pipe`` ``p5_allow``
+     - -251
+     - 54
+   * - small
+     - ``rl_migrate_window`` ``src_row_q`` to ``rl_tag_pipe`` ``p5_action``
      - -229
-     - APB decode and the budget check in the access cycle
-   * - tracker ``phase`` to tracker ``phase`` (``rl_home_tracker``)
-     - -210
-     - ``rl_home`` check arbiter, ``rl_binv_buf``, back to the trackers
-   * - tracker ``phase`` to ``rl_home_resv`` ``pool_open``, ``under`` and
-       ``unused_total``
-     - -169
-     - request pick of ``rl_home_queue``, then the reservation counts and
-       their compare in the same cycle
-   * - ``rl_data_array`` ``entry_valid_q`` to the write data of the data
-       macros
-     - -96
-     - oldest-entry search of the write queue, data select, 16 banks
-   * - ``rl_binv_buf`` ``issue_last_q`` and ``serve_last_q`` to ``state_q``
-       and ``serve_index_q``
-     - -88
-     - inside ``rl_binv_buf``
+     - 53
+   * - small
+     - ``rl_home`` ``read_pending`` to the line buffer's ``last_read_row``
+     - -55
+     - 35
+   * - small
+     - ``rl_migrate_window`` ``src_row_q`` to ``rl_mesh_port``
+       ``dout_reserved``
+     - -33
+     - 45
 
-The layout estimate misses the clock on one path only, from
-``dout_credit_i`` to ``obs_o``, by 176 ps in the small build and 15 ps in the
-large one. Its latest register paths (P4 to the line buffers, and the
-reservation state of ``rl_home_resv``) meet the clock by 57 ps to 130 ps.
-
-The design review (``design_review.rst``) lists the depth of P4 as close to the
-clock, and this run confirms it. The P4 group is the worst in both builds.
-It meets 3.0 ns only if the line-buffer and back-invalidation-buffer reads no
-longer wait for the P4 action decode, and if the victim's active-tracker check
-is made for every way in parallel with the pick rather than after it.
+The last path was shortened after this run, by taking the release at P4 as
+the last select of the reserved credit count, and it was not measured again.
 
 What was run
 ------------
 
-Synthesis of both builds at the slow corner was run, at the default effort.
-One earlier run of the small build at the higher effort left the static
-report at -405 ps, so effort alone does not close the clock. Synthesis times
-setup at one corner only. Hold, the fast corner, the layout, and the
-equivalence check of the netlist against the RTL were not run. The small
-build's netlist has about 290,000 cells, and its layout was not attempted.
-The layout settings are in ``syn/config.mk``, which reads the netlist from
-``build/synth/BUILD`` (``RL_BUILD``, small by default). They were checked only
-by printing the flow's variables. Both slack figures are estimates before
-placement. They disagreed by up to 0.85 ns on one netlist, and the static
-figure moved by several hundred picoseconds between RTL revisions made within
-the same hour, so only a routed layout settles whether a path meets the clock.
+Synthesis of both builds at the slow corner was run, at the default effort,
+with ``make -k synth BUILD_DIR=build SYNTH_THREADS=4``. Synthesis times setup
+at one corner only. Hold, the fast corner, the layout, and the equivalence
+check of the netlist against the RTL were not run. The layout settings are in
+``syn/config.mk``, which reads the netlist from ``build/synth/BUILD``
+(``RL_BUILD``, small by default). They were checked only by printing the
+flow's variables. Both slack figures are estimates before placement. The
+worst tracker-to-tracker path of the large build moved from -137 ps to
+-381 ps between two runs whose RTL differed only in the reservation counts,
+the register file and the data-out credit count, so only a routed layout
+settles whether a path meets the clock.
