@@ -66,8 +66,8 @@ Results
 
 Both builds were synthesized whole with ``make -k synth BUILD_DIR=build
 SYNTH_THREADS=4``, which goes on to the second build when the first one fails.
-Neither needed to be split into units. The run predates the last changes to
-the snoop filter, the LLC tag pipeline and the data-out credit count.
+Neither needed to be split into units. The run predates the last change to
+the data-out credit count.
 
 .. list-table::
    :header-rows: 1
@@ -81,21 +81,21 @@ the snoop filter, the LLC tag pipeline and the data-out credit count.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 293,455
-     - 56,492
-     - 300,175
+     - 292,737
+     - 56,368
+     - 300,135
      - 521
-     - 44
-     - -251
-     - 35
+     - 61
+     - -89
+     - 12
    * - large
-     - 397,031
-     - 72,521
-     - 1,032,210
+     - 396,353
+     - 72,511
+     - 1,032,144
      - 841
-     - 40
-     - -113
-     - 41
+     - 42
+     - -156
+     - 45
 
 The area includes the macros, which take 256,234 um2 of the small build and
 972,552 um2 of the large one. Each build took four to twelve minutes and about
@@ -169,8 +169,8 @@ Remaining paths
 
 Both builds still fail in the static report. The layout estimate meets the
 clock in both. The table gives the worst path of each failing group. The
-P4 and P5 paths of the tag pipeline and the home's line-buffer path belong to
-the pipeline and the home engine and are not yet shortened.
+remaining paths all end in the P5 action and allow registers of the tag
+pipeline, which these changes did not touch.
 
 .. list-table::
    :header-rows: 1
@@ -180,33 +180,21 @@ the pipeline and the home engine and are not yet shortened.
      - Slack (ps)
      - Cells on the path
    * - large
-     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_allow``
-     - -113
-     - 55
-   * - large
      - ``rl_tag_pipe`` ``p5_mig`` to ``p5_action``
+     - -156
+     - 59
+   * - large
+     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_allow``
+     - -122
+     - 59
+   * - small
+     - filter ``rl_repl`` ``init_active`` to ``rl_tag_pipe`` ``p5_action``
      - -89
-     - 54
+     - 49
    * - small
-     - ``rl_migrate_window`` ``src_row_q`` to ``rl_tag_pipe`` ``p5_allow``
-     - -251
-     - 54
-   * - small
-     - ``rl_migrate_window`` ``src_row_q`` to ``rl_tag_pipe`` ``p5_action``
-     - -229
-     - 53
-   * - small
-     - ``rl_home`` ``read_pending`` to the line buffer's ``last_read_row``
-     - -55
-     - 35
-   * - small
-     - ``rl_migrate_window`` ``src_row_q`` to ``rl_mesh_port``
-       ``dout_reserved``
-     - -33
-     - 45
-
-The last path was shortened after this run, by taking the release at P4 as
-the last select of the reserved credit count, and it was not measured again.
+     - filter ``rl_repl`` ``init_active`` to ``rl_tag_pipe`` ``p5_allow``
+     - -70
+     - 48
 
 What was run
 ------------
