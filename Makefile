@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: all lint test elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint-regs all lint test elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -22,7 +22,11 @@ help:
 	@echo "make model    protocol model checks (outside CI)"
 	@echo "make formal   proofs at the proof size (outside CI)"
 
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) lint-regs
+
+# Check that the testbench's register mirror matches the C header
+lint-regs:
+	$(PYTHON) dv/tb/gen_regs_map.py --check
 
 $(BUILDS:%=lint-%): lint-%:
 	@echo "== lint $* (Verilator)"
