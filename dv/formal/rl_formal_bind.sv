@@ -8,3 +8,42 @@ bind rl_migrate rl_check_window #(
     .frame_count_i(frame_count_i),
     .op_i         (mig_op_o)
 );
+
+bind rl_llc_top rl_check_own #(
+    .Cfg(Cfg)
+) u_check_own (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .llc_owner_i (u_tag_pipe.u_xlate.g_array[0].owner_q),
+    .sf_owner_i  (u_tag_pipe.u_xlate.g_array[1].owner_q),
+    .cmd_taken_i (cmd_valid && cmd_ready),
+    .cmd_i       (cmd),
+    .cmd_done_i  (cmd_done),
+    .cmd_status_i(cmd_status)
+);
+
+bind rl_migrate rl_check_moves #(
+    .Cfg(Cfg)
+) u_check_moves (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (window_start),
+    .slot_taken_i(window_slot_taken),
+    .done_i      (window_done),
+    .sf_i        (window_sf_q),
+    .sweep_i     (window_sweep_q),
+    .release_i   (window_release_q),
+    .lchunk_i    (cmd_q.lchunk),
+    .src_chunk_i (window_src_chunk_q),
+    .src_column_i(window_src_column_q),
+    .dst_chunk_i (window_dst_chunk_q),
+    .dst_column_i(window_dst_column_q),
+    .op_i        (window_op),
+    .row_valid_i (mig_row_valid_i),
+    .row_i       (mig_row_i),
+    .line_valid_i(mig_line_valid_i),
+    .line_i      (mig_line_i),
+    .write_line_i(mig_line_o),
+    .evb_push_i  (evb_push),
+    .evb_addr_i  (evb_push_addr)
+);
