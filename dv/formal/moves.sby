@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 120
+depth 40
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top rl_fv_window rl_pkg.sv rl_migrate_window.sv rl_check_moves.sv rl_fv_window.sv

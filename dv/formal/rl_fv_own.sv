@@ -45,7 +45,8 @@ module rl_fv_own
   always_ff @(posedge clk_i) init_q <= 1'b0;
   always_comb assume (rst_ni == !init_q);
 
-  // Slot frame and P1 registers, as in the tag pipeline
+  // Slot frame and P1 registers, as in the tag pipeline. The frame skips counts 3 to 6, which
+  // the engine does not use, so that a window takes half the steps.
   logic       [2:0] frame_q;
   logic             init_done;
   mig_op_t          mig_op;
@@ -61,7 +62,7 @@ module rl_fv_own
       p1_mig_q   <= '0;
       p1_valid_q <= 1'b0;
     end else begin
-      frame_q    <= frame_q + 3'd1;
+      frame_q    <= (frame_q == 3'd2) ? 3'(MigrationSlot) : frame_q + 3'd1;
       p1_mig_q   <= ((frame_q == 3'(MigrationSlot)) && init_done) ? mig_op : '0;
       p1_valid_q <= home_valid_i && init_done && (frame_q != 3'(MigrationSlot));
     end

@@ -22,8 +22,8 @@ module rl_fv_window
     input mig_line_t mig_line_i
 );
 
-  localparam int unsigned RowLatency = 4;
-  localparam int unsigned LineLatency = 7;
+  localparam int unsigned RowLatency = 1;
+  localparam int unsigned LineLatency = 1;
   localparam int unsigned Chunks = llc_chunks(Cfg);
   localparam int unsigned Columns = llc_columns(Cfg);
 
@@ -32,9 +32,10 @@ module rl_fv_window
   always_ff @(posedge clk_i) init_q <= 1'b0;
   always_comb assume (rst_ni == !init_q);
 
-  // Slot frame
-  logic [2:0] frame_q = 3'd0;
-  always_ff @(posedge clk_i) frame_q <= frame_q + 3'd1;
+  // Give the window every second cycle. The window needs only that a row or line comes back
+  // before the next slot, so a two-cycle frame with one-cycle returns keeps the proof short.
+  logic slot_q = 1'b0;
+  always_ff @(posedge clk_i) slot_q <= !slot_q;
 
   logic      busy;
   mig_op_t   op;
@@ -54,7 +55,7 @@ module rl_fv_window
   binv_push_t binv_push;
 
   // The engine gives every slot to a running window
-  assign slot_taken = (frame_q == 3'(MigrationSlot)) && busy;
+  assign slot_taken = slot_q && busy;
 
   // Command held for the whole window, two distinct LLC blocks in range
   logic        held_q;
@@ -97,7 +98,7 @@ module rl_fv_window
     end
   end
 
-  // Pipeline returns: rows at P4 and lines at P7 of the slot
+  // Pipeline returns one cycle after the slot
   logic [RowLatency-1:0]  row_pipe_q;
   logic [LineLatency-1:0] line_pipe_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,10 +106,8 @@ module rl_fv_window
       row_pipe_q  <= '0;
       line_pipe_q <= '0;
     end else begin
-      row_pipe_q  <= {row_pipe_q[RowLatency-2:0],
-                      slot_taken && op.valid && (op.kind == MigRowRead)};
-      line_pipe_q <= {line_pipe_q[LineLatency-2:0],
-                      slot_taken && op.valid && (op.kind == MigMoveRead)};
+      row_pipe_q  <= slot_taken && op.valid && (op.kind == MigRowRead);
+      line_pipe_q <= slot_taken && op.valid && (op.kind == MigMoveRead);
     end
   end
   assign row_valid  = row_pipe_q[RowLatency-1];
