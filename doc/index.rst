@@ -20,3 +20,5 @@ interface specification if you integrate or verify the block.
   and what the hypervisor tests check.
 * `Mutation check <mutants.rst>`_ lists the one-line RTL faults and the tests
   that catch them.
+* `Formal proofs <formal.rst>`_ lists the proofs at the proof size, what each
+  one covers and leaves out, and how to run them.
