@@ -53,6 +53,12 @@ Proofs
      - abc bmc3
      - bounded to 40 steps
      - 2 min 35 s
+   * - ``repl_ni.sby``
+     - non-interference of victim picks
+     - ``rl_fv_repl_ni``, ``rl_check_repl``
+     - abc pdr
+     - proved unbounded
+     - 2 min 5 s
 
 Run times are wall-clock times of single runs on a loaded machine. A step is
 one clock cycle from reset. The two bounded proofs use the bit-level bounded
@@ -160,11 +166,30 @@ data and command.
 The proof leaves out filter windows (their row writes and back-invalidation
 pushes), the eviction buffer's drain to memory, and the tag pipeline itself.
 
-Non-interference
-----------------
+Non-interference of victim picks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No proof of non-interference exists yet. It needs two copies of the tag
-pipeline's lookup path (``rl_tag_pipe`` with ``rl_xlate``, ``rl_repl`` and
-the tag array) in one harness, fed the same operations of domain A and free
-operations of domain B, with an assertion that A's hits, misses, victims and
-data are equal.
+The harness holds two copies of ``rl_repl`` of the proof build and a model
+of the pipeline stages that drive it (row read at P2, pick at P4, touch and
+LFSR step at P5). Each cycle either an operation of domain 0 enters both
+copies, the same in each, or each copy takes its own free operation of
+domain 1, or nothing. Column owners are free but fixed for the run, and
+every operation's eligible ways, free ways and touched way lie in its own
+domain's columns. The proof asserts that every pick of domain 0 gives the
+same result in both copies: whether there is a victim and, if there is, its
+way.
+
+The way is not compared when there is no victim, because ``victim_way_o``
+then follows the tree of a column that the picking domain may not own. The
+tag pipeline must not use the way, or anything read through it, in that
+case, and no proof covers that.
+
+The proof covers only the replacement unit. A full lookup-path proof needs
+two copies of ``rl_tag_pipe`` with ``rl_xlate`` and the tag array, fed the
+same operations of one domain, with hits, misses, victims and data compared,
+and it does not exist yet.
+
+In simulation, ``rl_check_repl`` is bound into every ``rl_repl`` and checks
+the single-copy property that the two-copy proof rests on: a row write
+changes only the touched column against a mirror of the row RAM, and a pick
+reads the latest row.

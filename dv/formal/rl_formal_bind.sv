@@ -47,3 +47,21 @@ bind rl_migrate rl_check_moves #(
     .evb_push_i  (evb_push),
     .evb_addr_i  (evb_push_addr)
 );
+
+bind rl_repl rl_check_repl #(
+    .Sets    (Sets),
+    .Columns (Columns),
+    .PlruBits(PlruBits)
+) u_check_repl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .init_active_i (init_active),
+    .init_set_i    (init_set),
+    .write_valid_i (write_valid),
+    .write_set_i   (p5_set),
+    .touch_column_i(touch_column),
+    .write_row_i   (write_row),
+    .pick_valid_i  (p4_valid),
+    .pick_set_i    (p4_set),
+    .pick_row_i    (p4_row_bypassed)
+);
