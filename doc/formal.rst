@@ -40,27 +40,29 @@ Proofs
      - ``rl_fv_migrate``, ``rl_check_window``
      - abc pdr
      - proved unbounded
-     - 45 s
+     - 45 s, 52 s
    * - ``own.sby``
      - block ownership
      - ``rl_fv_own``, ``rl_check_own``
      - abc bmc3
      - bounded to 80 steps
-     - 2 min 50 s
+     - 2 min 50 s, 4 min 31 s
    * - ``moves.sby``
      - line conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
      - bounded to 40 steps
-     - 2 min 35 s
+     - 2 min 35 s, 6 min 12 s
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
      - abc pdr
      - proved unbounded
-     - 2 min 5 s
+     - 2 min 5 s, 29 s
 
-Run times are wall-clock times of single runs on a loaded machine. A step is
+Run times are wall-clock times of two runs each on a shared machine, the
+second by ``make formal`` at a load average of about 150, which took 12
+minutes for all four jobs. A step is
 one clock cycle from reset. The two bounded proofs use the bit-level bounded
 engine of abc, because the SMT engines had not passed 70 steps (ownership)
 and 33 steps (conservation) after five minutes, and abc pdr had not
