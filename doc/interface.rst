@@ -884,14 +884,14 @@ state, LFSR, entries or counters that another domain uses.
      - set when a line is placed in the block
      - clear
 
-You read and write these tables through ``TBL_INDEX`` and ``TBL_DATA`` (see
-`Table access`_). A change to them takes effect in one cycle, so a lookup sees
+You read and write these tables through ``TBL_INDEX`` and ``TBL_DATA`` (see Table access in the
+register map). A change to them takes effect in one cycle, so a lookup sees
 a table wholly before or wholly after a change.
 
 Rules for table writes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-`Table access`_ gives the conditions under which a table write is refused.
+Table access in the register map gives the conditions under which a table write is refused.
 They rest on these rules:
 
 * A live domain's map changes only through migration commits. You restore a
