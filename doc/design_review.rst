@@ -42,8 +42,8 @@ Findings
        map changes only at a commit, because register-port map writes need
        the slot's CAM entry to be invalid.
      - ``mig_columns_rule`` (the rejected command changes nothing, and after
-       gathering every line stays readable), passes. Formal
-       conservation proof, not yet written.
+       gathering every line stays readable), passes. Formal conservation
+       proof of the LLC window (``moves.sby``), bounded to 40 steps.
    * - 2
      - Domain B's filter misses keep the shared back-invalidation entries
        busy, or B's earlier migration left 64 dirty lines draining. A's
@@ -163,7 +163,8 @@ Findings
        dirty and destination-full blocks and under another domain's
        saturating traffic), passes. ``window_hold_inflight`` (a read miss of
        the migrating domain in flight while another domain streams misses)
-       passes. Formal constant-window proof, not yet written.
+       passes. Formal constant-window proof (``window.sby``), proved
+       unbounded.
    * - 11
      - Reads wait for filter ways and write-backs wait for LLC ways. When the
        LLC ways of a set all hold lines with active read trackers and the
@@ -189,7 +190,8 @@ Findings
        write of the allocating pass.
      - ``owner_write_race`` (owner writes placed in every cycle around a
        fill into the block: each is refused or leaves the block empty),
-       passes. Formal exclusive-ownership proof, not yet written.
+       passes. Formal ownership proof (``own.sby``), bounded to 80 steps,
+       which no complete migration reaches.
    * - 13
      - A migration moves the lines of a block that holds an uncorrectable tag,
        and the mark kept in that way is lost with the way. A later read of the
@@ -300,8 +302,9 @@ These were also fixed in the plan. Each is covered as shown.
        port in the first cycle it may be made after reset)
    * - The scope of the non-interference proof is stated, and port and
        resource contention is listed as a known limit.
-     - formal two-copy non-interference proof, not yet written. The limit is
-       listed in the interface specification.
+     - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
+       proved unbounded. The proof of the whole lookup path is not yet
+       written. The limit is listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
@@ -347,7 +350,9 @@ its RTL was written, and these cases broke the first version of it.
        pipeline without being turned back, and only then does an entry wait
        for it. A write-back reaches that point only with its one pass, after
        which it waits for nothing but its completion.
-     - ``wb_pulled_binv`` (protocol model case 13), not yet written.
+     - ``wb_pulled_binv`` (protocol model case 13, a BACK_INV that meets a
+       pulled write-back), passes on both builds. A pulled write-back turned
+       back by a filter window is not tested on its own.
        ``closed_pass_after_commit`` and ``window_hold_inflight`` rerun.
    * - W3
      - The write-back pass results had no row for a pass that meets a
@@ -388,7 +393,9 @@ its RTL was written, and these cases broke the first version of it.
      - ERROR, logged as a possible loss. The block cannot tell this case
        from a filter entry lost to an uncorrectable error, in which the
        core's data may be the only current copy. Both sections say so.
-     - ``ecc_mark_migration``, not yet written
+     - ``ecc_sf_uncorrectable`` (a pulled write-back that misses at a
+       filter-marked offset gets ERROR and a log entry), passes. The variant
+       that first waited behind a back-invalidation is not tested on its own.
    * - W7
      - A pass turned back by an owner write was said to sleep on a commit,
        which an owner write does not make, so it would never wake.
