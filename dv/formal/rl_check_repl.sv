@@ -57,7 +57,9 @@ module rl_check_repl #(
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_ok)
   else $error("rl_check_repl: row write changed a column it did not touch");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_ok)
+  // Skip a pick whose set is unknown. A refused request's set comes from an unwritten map entry,
+  // which a four-state simulator shows as X, and its pick is discarded.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $isunknown(pick_set_i) || pick_ok)
   else $error("rl_check_repl: victim pick on a stale row");
   // verilator lint_on SYNCASYNCNET
 `endif
