@@ -269,7 +269,9 @@ def main():
                         help="cores shared by every build and run")
     parser.add_argument("--top-build-jobs", type=int, default=0,
                         help="make jobs of each top-level Verilator build (default: a share of --jobs)")
-    parser.add_argument("--unit-build-jobs", type=int, default=1)
+    # Verilator makes one unity translation unit of the whole model at one job, which takes the
+    # C++ compiler tens of minutes on the tag-pipeline testbench, so use at least two
+    parser.add_argument("--unit-build-jobs", type=int, default=2)
     args = parser.parse_args()
     args.sim_cmd = shlex.split(args.sim_cmd)
     args.sim_flags = shlex.split(args.sim_flags)

@@ -114,14 +114,15 @@ make lint elab mutants test
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
 the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
-multiply driven nets. `make test` runs the unit testbenches and the top-level
-tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
-builds unless its row says why not) in the simulator and in Verilator, and
-prints the measurements. `make mutants` runs the mutant rows of the units
+multiply driven nets. `make test` runs the unit testbenches in the simulator
+and in Verilator and the top-level tests (`dv/tests/tests.txt` and
+`dv/tests/protocol.txt`, every test on both builds unless its row says why
+not) in the simulator, and prints the measurements. `make mutants` runs the mutant rows of the units
 listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it
 needs where they are missing and ends with one `N passed, M failed` line.
 
-Outside CI, `make formal` runs the proofs, `make synth` synthesizes both
+Outside CI, `make test-verilator` runs the top-level tests in Verilator,
+`make formal` runs the proofs, `make synth` synthesizes both
 builds at the slow corner and `make model` runs the protocol models (it
 installs `rumur`). The commands of the team's tools are in `tools/`.
 
@@ -152,6 +153,7 @@ listed there today.
 | Issue | Reason |
 |---|---|
 | Synthesis misses 3.0 ns at the slow corner | After two rounds of RTL fixes, the last run of `make synth` (on the merged tree before one equivalent change to the data-out credit count) gives -156 ps on the large build and -89 ps on the small one in the static report. An earlier run gave -113 ps on the large build. Every failing path left ends in the tag pipeline's P5 action and allow registers, from the migration slot's stage register (large) and the filter replacement's sweep state (small). The filter victim's active-tracker check still follows the pick instead of running beside it. |
+| Top-level tests not run in Verilator | `make test` runs the top-level tests in the simulator only. The Verilator build of the top-level testbench, in which every test is inlined into one coroutine, had not finished after 30 CPU-minutes of verilation, so its runs are kept out of CI and `make test-verilator` runs them. No top-level test has been run in Verilator on the current tree. |
 | Layout and coverage not built | `make pnr` and the line and branch coverage target do not exist yet. |
 | Formal proofs partly bounded | Block ownership is proved to 80 steps and line conservation in the window to 40 steps, not unbounded. Non-interference is proved for the replacement unit only, not for the whole lookup path. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models slower than five minutes under load | `make model` ran the message model clean in 148 s on a quiet machine. On a loaded machine it took 1,218 s, and the three-line pipeline model stopped at its 900 s limit without a verdict. They have not been cut down. |
