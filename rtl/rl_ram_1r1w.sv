@@ -79,20 +79,10 @@ module rl_ram_1r1w #(
   if (!UseMacros) begin : g_behavioral
     localparam int unsigned Words = 2 ** AddrWidth;
 
-    logic [Width-1:0] memory  [ Depth];
-    logic [Width-1:0] readable[ Words];
+    logic [Width-1:0] memory[Depth];
     logic [Width-1:0] rdata;
 
-    // Pad the read to every address with zero words, so that no read indexes past the array
-    for (genvar word = 0; word < Words; word++) begin : g_readable
-      if (word < Depth) begin : g_word
-        assign readable[word] = memory[word];
-      end else begin : g_past_end
-        assign readable[word] = '0;
-      end
-    end
-
-    // Write the enabled granules, read the old word
+    // Write the enabled granules
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         for (int granule = 0; granule < MaskWidth; granule++) begin
@@ -102,8 +92,32 @@ module rl_ram_1r1w #(
           end
         end
       end
-      if (re_i) begin
-        rdata <= readable[raddr_i];
+    end
+
+    // Read the old word. An array whose depth is not a power of two is padded with zero words,
+    // so that no read indexes past it; a full array is read directly, because a padded copy of
+    // a deep array costs the simulators a copy of every word in every cycle.
+    if (Depth == Words) begin : g_read_full
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rdata <= memory[raddr_i];
+        end
+      end
+    end else begin : g_read_padded
+      logic [Width-1:0] readable[Words];
+
+      for (genvar word = 0; word < Words; word++) begin : g_readable
+        if (word < Depth) begin : g_word
+          assign readable[word] = memory[word];
+        end else begin : g_past_end
+          assign readable[word] = '0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rdata <= readable[raddr_i];
+        end
       end
     end
 
