@@ -153,7 +153,7 @@ listed there today.
 | Issue | Reason |
 |---|---|
 | Synthesis misses 3.0 ns at the slow corner | After two rounds of RTL fixes, the last run of `make synth` (on the merged tree before one equivalent change to the data-out credit count) gives -156 ps on the large build and -89 ps on the small one in the static report. An earlier run gave -113 ps on the large build. Every failing path left ends in the tag pipeline's P5 action and allow registers, from the migration slot's stage register (large) and the filter replacement's sweep state (small). The filter victim's active-tracker check still follows the pick instead of running beside it. |
-| Top-level tests not run in Verilator | `make test` runs the top-level tests in the simulator only, and `make test-verilator` runs them in Verilator outside CI. The Verilator build of the top-level testbench had not finished after 30 CPU-minutes of verilation. A padded read in the behavioural RAM model, now removed, made the tag-pipeline unit's Verilator code five times larger and is the likely cause, but the top-level build has not been timed since. No top-level test has been run in Verilator on the current tree. |
+| Top-level tests not run in Verilator | `make test` runs the top-level tests in the simulator only, and `make test-verilator` runs them in Verilator outside CI. The Verilator build of the top-level testbench had not finished after 30 CPU-minutes of verilation. A padded read in the behavioural RAM model made the tag-pipeline unit's Verilator code five times larger and was removed, but the top-level verilation still ran past 14 CPU-minutes afterwards, so most of the time goes to the testbench, whose tests are inlined into one coroutine. No top-level test has been run in Verilator on the current tree. |
 | Layout and coverage not built | `make pnr` and the line and branch coverage target do not exist yet. |
 | Formal proofs partly bounded | Block ownership is proved to 80 steps and line conservation in the window to 40 steps, not unbounded. Non-interference is proved for the replacement unit only, not for the whole lookup path. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models slower than five minutes under load | `make model` ran the message model clean in 148 s on a quiet machine. On a loaded machine it took 1,218 s, and the three-line pipeline model stopped at its 900 s limit without a verdict. They have not been cut down. |
