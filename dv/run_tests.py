@@ -123,6 +123,8 @@ def unit_jobs(args, models):
             continue
         top = f"tb_{name}"
         test = f"unit/{name}"
+        if args.only and not re.search(args.only, test):
+            continue
         if "sim" in args.simulators:
             jobs.append(Job(f"{test}/sim", "run", test=test, simulator="sim",
                             cmd=[*args.sim_cmd, "-f", flist, "--top", top, *args.sim_flags]))
