@@ -352,6 +352,13 @@ module rl_regs
           column: column_idx_t'(wdata[17:16])
       };
 
+  // Check that an owner write names a domain of the build
+  owner_entry_t owner_write;
+  logic         owner_out_of_range;
+  assign owner_write = owner_entry_t'(wdata[$bits(owner_entry_t)-1:0]);
+  assign owner_out_of_range = ((tbl_index_q.sel == TblLlcOwner) || (tbl_index_q.sel == TblSfOwner))
+      && !owner_write.free && (int'(owner_write.domain) >= Cfg.NumDomains);
+
   logic needs_init;
   assign needs_init = (decoded == RegTblIndex && write) || (decoded == RegTblData && write)
                    || (decoded == RegCmdCtrl && write) || (decoded == RegSnap && !write);
@@ -423,10 +430,10 @@ module rl_regs
     // Refuse writes that break a rule and accesses to no register
     if (write) begin
       unique case (decoded)
-        RegIrqStatus, RegIrqEnable, RegTblData, RegCmdSrc, RegCmdDst, RegProfCtrl, RegErrMask,
-        RegBudget:
+        RegIrqStatus, RegIrqEnable, RegCmdSrc, RegCmdDst, RegProfCtrl, RegErrMask, RegBudget:
         respond_error = 1'b0;
         RegTblIndex: respond_error = (int'(wdata[2:0]) > int'(TblSfOwner));
+        RegTblData: respond_error = owner_out_of_range;
         RegCmdCtrl: respond_error = cmd_full || (wdata[1:0] == 2'd3);
         RegProfInterval: respond_error = (wdata < MinInterval);
         RegErr: respond_error = (reg_word != 2'd0);
@@ -438,7 +445,7 @@ module rl_regs
     end
 
     // Table accesses and snapshot reads answer later
-    if ((decoded == RegTblIndex && write && !respond_error) || (decoded == RegTblData && write) ||
+    if (((decoded == RegTblIndex || decoded == RegTblData) && write && !respond_error) ||
         (decoded == RegSnap && !write)) begin
       respond = 1'b0;
     end
@@ -499,7 +506,7 @@ module rl_regs
             tbl_write_q <= 1'b0;
             tbl_sent_q  <= 1'b0;
             state_q     <= ApbTable;
-          end else if (access && !waiting && write && (decoded == RegTblData)) begin
+          end else if (access && !waiting && write && (decoded == RegTblData) && !owner_out_of_range) begin
             tbl_data_q  <= wdata[15:0];
             tbl_write_q <= 1'b1;
             tbl_sent_q  <= 1'b0;
@@ -729,6 +736,15 @@ module rl_regs
       tbl_req_o
   ))
   else $error("rl_regs: table request withdrawn");
+
+  // Owner writes that reach the tables name a domain of the build
+  owner_entry_t tbl_owner;
+  assign tbl_owner = owner_entry_t'(tbl_req_o.wdata[$bits(owner_entry_t)-1:0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tbl_req_o.valid && tbl_req_o.write &&
+                   ((tbl_req_o.sel == TblLlcOwner) || (tbl_req_o.sel == TblSfOwner)) |->
+                   tbl_owner.free || (int'(tbl_owner.domain) < Cfg.NumDomains))
+  else $error("rl_regs: owner write of domain %0d sent to the tables", tbl_owner.domain);
 
   // verilator lint_on SYNCASYNCNET
 `endif
