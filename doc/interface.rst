@@ -898,6 +898,8 @@ They rest on these rules:
   map on a context switch while the slot's CAM entry is invalid, and you give
   the domain that you are restoring, so that the block can check that the
   domain owns a column of each mapped chunk.
+* An owner entry that is not free names a domain of the build. The CAM takes
+  no other domain, so a block given to one could never be used.
 * An owner write needs an empty block. The occupancy bit is set when a line
   is placed in the block, and it is cleared only by a migration that releases
   the block or by FLUSH_DOMAIN. A block that once held a line therefore stays

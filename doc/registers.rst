@@ -345,8 +345,9 @@ table, slot, chunk and column to ``TBL_INDEX``. The write completes once the
 entry has been read, and ``TBL_DATA`` then holds it. To write an entry, set
 ``TBL_INDEX`` as for a read (which also reads the old entry), then write the
 new entry to ``TBL_DATA``. The write completes once the table has taken or
-refused it, and a refusal completes with PSLVERR. After a write, ``TBL_DATA``
-reads back the data you wrote.
+refused it, and a refusal completes with PSLVERR. After a write that reached
+the table, whether taken or refused, ``TBL_DATA`` reads back the data you
+wrote.
 
 .. list-table:: ``TBL_INDEX``
    :header-rows: 1
@@ -386,13 +387,22 @@ reads back the data you wrote.
        physical chunk in that array.
    * - LLC owner, filter owner
      - bit 6 free, bits 5:0 domain
-     - as read. Refused if the block holds a line (its occupancy bit is set).
+     - as read. Refused if bit 6 is clear and the domain is at or above the
+       build's domain count (``CFG_DOMAINS.DOMAINS``), or if the block holds
+       a line (its occupancy bit is set).
 
 A map entry can be written only while its slot is not resident. You restore a
 domain by writing its map entries first and its CAM entry last. An owner write
 takes two migration slots: the first closes the block to allocation, and one
 frame later the second writes the owner if the block is still empty and
 reopens it. An owner write waits while a command runs.
+
+The register port checks the domain of an owner write before the write
+reaches the table. A free entry (bit 6 set) is never refused for its domain
+bits, which are stored as written. After the initialization sweep, an owner
+write refused for its domain completes after two wait states, whatever the
+migration engine is doing. It takes no migration slot, leaves the block open
+and leaves ``TBL_DATA`` unchanged.
 
 Migration commands
 ------------------
@@ -675,7 +685,8 @@ PREADY stays low while an access waits for one of these:
   runs, an access to the migrating domain's CAM entry, to its chunk map or to
   one of the two blocks waits until the commit. During FLUSH_DOMAIN every
   owner table access waits until the command completes. Other table accesses
-  are served during a window.
+  are served during a window. An owner write refused for its domain never
+  waits for the slot (see `Table access`_).
 * The counter RAM, for a ``SNAP`` read (a few cycles, longer in the cycles
   right after an interval ends).
 
@@ -698,7 +709,7 @@ Refused accesses
    * - write ``TBL_INDEX``
      - ``SEL`` is 5 to 7, or the table refuses the read (slot out of range)
    * - write ``TBL_DATA``
-     - the table refuses the write (see `Table access`_)
+     - the register port or the table refuses the write (see `Table access`_)
    * - write ``CMD_CTRL``
      - the command queue is full, or ``KIND`` is 3
    * - write ``PROF_INTERVAL``
@@ -707,5 +718,6 @@ Refused accesses
      - the reservations would add up to more than the tracker count
 
 A refused write changes no register, except that ``TBL_INDEX`` keeps the new
-index after its read was refused. Each refusal is logged as an
-``ErrRegister`` event with the offset of the access.
+index after its read was refused and ``TBL_DATA`` keeps the data of a write
+that the table refused. Each refusal is logged as an ``ErrRegister`` event
+with the offset of the access.
