@@ -7,6 +7,10 @@ SIM_FLAGS ?= --check on
 # Elaboration check: latches, combinational loops, undriven and multiply driven nets
 ELAB_CMD  ?= gatesyn lint --rules chip --no-latches
 
+# Equivalence of a mutant with the original design (dv/mutants/run.py)
+EQUIV_CMD  ?= tools/equiv_proof.sh
+EQUIV_LIBS ?= $(SYNTH_CELL_LIBS)
+
 # Version report
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
