@@ -101,7 +101,7 @@ def run_test(folder, test, args):
 def baseline(test, args, cache):
     if test.startswith("proof/"):
         folder = os.path.join(HERE, "proofs", test.split("/")[1])
-        return "" if os.path.isfile(os.path.join(folder, "proof.eqy")) else f"{folder}/proof.eqy is missing"
+        return "" if os.path.isfile(os.path.join(folder, "proof.cfg")) else f"{folder}/proof.cfg is missing"
     if test not in cache:
         folder = os.path.join(args.work, "base", test.replace("/", "_"))
         copy_tree(args.source, folder, test)
@@ -114,8 +114,8 @@ def baseline(test, args, cache):
     return cache[test]
 
 
-# Prove the changed file equal to the original with the row's eqy job; the modules of the
-# original get the prefix gold_ and those of the copy gate_
+# Prove the changed file equal to the original with the equivalence command and the row's
+# settings; the modules of the original get the prefix gold_ and those of the copy gate_
 def run_proof(folder, row, args):
     work = os.path.join(folder, "proof")
     shutil.copytree(os.path.join(HERE, "proofs", row["test"].split("/")[1]), work)
@@ -127,18 +127,21 @@ def run_proof(folder, row, args):
             text = re.sub(r"^module\s+(\w+)", rf"module {prefix}_\1", handle.read(), flags=re.M)
         with open(os.path.join(work, f"{prefix}.sv"), "w") as handle:
             handle.write(text)
-    # End the solvers too on a time-out, by running eqy in a session of its own
-    proc = subprocess.Popen(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    # End the solvers too on a time-out, by running the proof in a session of its own
+    env = dict(os.environ, EQUIV_LIBS=args.equiv_libs, PROOF_WALL=str(args.proof_timeout))
+    proc = subprocess.Popen([*shlex.split(args.equiv_cmd), work], cwd=ROOT, env=env,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        output, _ = proc.communicate(timeout=args.proof_timeout)
+        # Give the checker a minute past its own budget to write its verdict
+        output, _ = proc.communicate(timeout=args.proof_timeout + 60)
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.communicate()
         return "timeout", "the proof hit the wall-clock limit"
     with open(os.path.join(folder, "proof.log"), "w") as log:
         log.write(output)
-    if proc.returncode == 0 and "Successfully proved designs equivalent" in output:
+    if proc.returncode == 0:
         return "equivalent", "proved"
     return "unproved", f"the proof did not pass, see {folder}/proof.log"
 
@@ -216,8 +219,12 @@ def main():
         chosen = [row for row in rows if row["unit"] in ci_units]
     if not chosen:
         sys.exit("run: no rows to run")
-    if any(row["test"].startswith("proof/") for row in chosen) and not shutil.which("eqy"):
-        sys.exit("run: eqy is not on PATH, so the proof rows cannot run")
+    if any(row["test"].startswith("proof/") for row in chosen):
+        args.equiv_cmd = make_variable("EQUIV_CMD")
+        args.equiv_libs = make_variable("EQUIV_LIBS")
+        program = shlex.split(args.equiv_cmd)[0] if args.equiv_cmd else ""
+        if not program or not (shutil.which(program) or os.path.isfile(os.path.join(ROOT, program))):
+            sys.exit("run: the equivalence command is not set or not found, so the proof rows cannot run")
     print(f"run: {len(chosen)} rows, CI units {', '.join(sorted(ci_units))}", flush=True)
 
     # Take one snapshot of the sources, so that every copy starts from the same tree
