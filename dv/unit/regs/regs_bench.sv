@@ -1,0 +1,282 @@
+// Register file bench of one build
+
+module regs_bench
+  import rl_pkg::*;
+#(
+    parameter rl_cfg_t Cfg  = RlCfgSmall,
+    parameter string   Name = "small"
+) (
+    input  logic clk_i,
+    output logic done_o
+);
+
+  `include "rl_tb_regs_map.svh"
+
+  localparam int unsigned NumErrSources = 9;
+  localparam int unsigned ExpectedWaits = 2;
+  localparam int unsigned MaxWaits = 200;
+  localparam int unsigned TableLatency = 3;
+
+  logic                                                 rst_n;
+  logic                                                 init_done;
+  apb_req_t                                             apb_req;
+  apb_rsp_t                                             apb_rsp;
+  logic                                                 irq;
+  logic                                                 cmd_valid;
+  mig_cmd_t                                             cmd;
+  tbl_req_t                                             tbl_req;
+  logic                                                 tbl_ready;
+  tbl_rsp_t                                             tbl_rsp;
+  logic       [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation;
+  logic                                                 prof_enable;
+  logic       [              31:0]                      prof_interval;
+  logic                                                 snap_valid;
+  domain_id_t                                           snap_domain;
+  logic       [               3:0]                      snap_counter;
+  err_event_t [ NumErrSources-1:0]                      err_events;
+
+  rl_regs #(
+      .Cfg          (Cfg),
+      .apb_req_t    (apb_req_t),
+      .apb_rsp_t    (apb_rsp_t),
+      .NumErrSources(NumErrSources)
+  ) u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .init_done_i        (init_done),
+      .apb_req_i          (apb_req),
+      .apb_rsp_o          (apb_rsp),
+      .irq_o              (irq),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_ready_i        (1'b0),
+      .cmd_o              (cmd),
+      .cmd_done_i         (1'b0),
+      .cmd_status_i       (CmdOk),
+      .tbl_req_o          (tbl_req),
+      .tbl_ready_i        (tbl_ready),
+      .tbl_rsp_i          (tbl_rsp),
+      .mig_busy_i         (1'b0),
+      .window_active_i    (1'b0),
+      .hold_cycles_i      ('0),
+      .reservation_o      (reservation),
+      .prof_enable_o      (prof_enable),
+      .prof_interval_o    (prof_interval),
+      .snap_rd_valid_o    (snap_valid),
+      .snap_rd_domain_o   (snap_domain),
+      .snap_rd_counter_o  (snap_counter),
+      .snap_rd_ready_i    (1'b1),
+      .snap_rd_rsp_valid_i(snap_valid),
+      .snap_rd_data_i     ('0),
+      .interval_end_i     (1'b0),
+      .err_events_i       (err_events)
+  );
+
+  // Table side: every entry reads back what was last written to it, and a free entry otherwise
+  logic        [15:0] table_entries [int unsigned];
+  tbl_req_t           table_writes  [$];
+  logic               table_open;
+  int unsigned        table_delay;
+  logic        [15:0] response_data;
+
+  function automatic int unsigned table_key(tbl_req_t request);
+    return {request.sel, request.slot, request.index, request.column};
+  endfunction
+
+  assign tbl_ready = table_open && (table_delay == 0);
+
+  always @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp     <= '0;
+      table_delay <= 0;
+    end else begin
+      tbl_rsp.valid <= 1'b0;
+      if (table_delay > 1) begin
+        table_delay <= table_delay - 1;
+      end else if (table_delay == 1) begin
+        table_delay <= 0;
+        tbl_rsp     <= '{valid: 1'b1, error: 1'b0, rdata: response_data};
+      end
+
+      if (tbl_req.valid && tbl_ready) begin
+        if (tbl_req.write) begin
+          table_entries[table_key(tbl_req)] = tbl_req.wdata;
+          table_writes.push_back(tbl_req);
+        end
+        response_data <= table_entries.exists(
+            table_key(tbl_req)
+        ) ? table_entries[table_key(
+            tbl_req
+        )] : 16'h0040;
+        table_delay <= TableLatency;
+      end
+    end
+  end
+
+  int unsigned errors;
+
+  function automatic void expect_true(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("regs %s: %s", Name, what);
+    end
+  endfunction
+
+  // Run one APB access and count its wait states, driving and sampling at falling edges
+  task automatic apb_access(input bit write, input logic [31:0] offset, input logic [31:0] data,
+                            output logic [31:0] rdata, output bit slverr,
+                            output int unsigned waits);
+    apb_req = '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: write,
+        paddr: ApbAddrWidth'(offset),
+        pwdata: data,
+        pstrb: 4'hF,
+        pprot: 3'd0
+    };
+    @(negedge clk_i);
+    apb_req.penable = 1'b1;
+    waits = 0;
+    while (!apb_rsp.pready) begin
+      waits++;
+      if (waits > MaxWaits) begin
+        $fatal(1, "regs %s: access to 0x%04h never completed", Name, offset);
+      end
+      @(negedge clk_i);
+    end
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    @(negedge clk_i);
+    apb_req = '0;
+  endtask
+
+  task automatic reg_write(input logic [31:0] offset, input logic [31:0] data, output bit slverr,
+                           output int unsigned waits);
+    logic [31:0] unused;
+    apb_access(1'b1, offset, data, unused, slverr, waits);
+  endtask
+
+  task automatic reg_read(input logic [31:0] offset, output logic [31:0] data);
+    bit          slverr;
+    int unsigned waits;
+    apb_access(1'b0, offset, '0, data, slverr, waits);
+    expect_true(!slverr, $sformatf("read of 0x%04h refused", offset));
+  endtask
+
+  function automatic logic [31:0] index_value(int unsigned sel, int unsigned chunk,
+                                              int unsigned column);
+    return ((sel << RL_LLC_TBL_INDEX_SEL_SHIFT) & RL_LLC_TBL_INDEX_SEL_MASK) |
+        ((chunk << RL_LLC_TBL_INDEX_INDEX_SHIFT) & RL_LLC_TBL_INDEX_INDEX_MASK) |
+        ((column << RL_LLC_TBL_INDEX_COLUMN_SHIFT) & RL_LLC_TBL_INDEX_COLUMN_MASK);
+  endfunction
+
+  function automatic logic [31:0] owner_value(bit free, int unsigned domain);
+    return ((32'(free) << RL_LLC_TBL_OWNER_FREE_SHIFT) & RL_LLC_TBL_OWNER_FREE_MASK) |
+        ((domain << RL_LLC_TBL_OWNER_DOMAIN_SHIFT) & RL_LLC_TBL_OWNER_DOMAIN_MASK);
+  endfunction
+
+  // Write one owner entry and check whether the register port refused it
+  task automatic owner_write(input int unsigned sel, input bit free, input int unsigned domain,
+                             input bit refused, input string what);
+    bit                 slverr;
+    int unsigned        waits;
+    int unsigned        writes_before;
+    logic        [31:0] count_before;
+    logic        [31:0] count_after;
+    logic        [31:0] address;
+    logic        [31:0] data_before;
+    logic        [31:0] data_after;
+
+    reg_read(RL_LLC_ERR_COUNT_OFFSET(ErrRegister), count_before);
+    reg_read(RL_LLC_TBL_DATA_OFFSET, data_before);
+    writes_before = table_writes.size();
+
+    // A refused write must not wait for the table, so close it for that write
+    table_open = !refused;
+    reg_write(RL_LLC_TBL_DATA_OFFSET, owner_value(free, domain), slverr, waits);
+    table_open = 1'b1;
+    expect_true(slverr == refused, $sformatf("%s: PSLVERR %0b", what, slverr));
+
+    reg_read(RL_LLC_ERR_COUNT_OFFSET(ErrRegister), count_after);
+    reg_read(RL_LLC_TBL_DATA_OFFSET, data_after);
+    if (refused) begin
+      expect_true(waits == ExpectedWaits, $sformatf("%s: %0d wait states", what, waits));
+      expect_true(table_writes.size() == writes_before, $sformatf("%s: reached the table", what));
+      expect_true(count_after == count_before + 1, $sformatf(
+                  "%s: ErrRegister count %0d after %0d", what, count_after, count_before));
+      reg_read(RL_LLC_ERR_ADDR_LO_OFFSET(ErrRegister), address);
+      expect_true(count_before != 0 || address == RL_LLC_TBL_DATA_OFFSET, $sformatf(
+                  "%s: logged at 0x%0h", what, address));
+      expect_true(data_after == data_before, $sformatf(
+                  "%s: TBL_DATA changed from 0x%0h to 0x%0h", what, data_before, data_after));
+    end else begin
+      expect_true(table_writes.size() == writes_before + 1, $sformatf(
+                  "%s: %0d table writes", what, table_writes.size() - writes_before));
+      if (table_writes.size() == writes_before + 1) begin
+        expect_true(table_writes[$].wdata == 16'(owner_value(free, domain
+                    )) && int'(table_writes[$].sel) == sel, $sformatf(
+                    "%s: table got 0x%0h", what, table_writes[$].wdata));
+      end
+      expect_true(count_after == count_before, $sformatf("%s: logged as an error", what));
+      expect_true(data_after == owner_value(free, domain), $sformatf(
+                  "%s: TBL_DATA reads 0x%0h", what, data_after));
+    end
+    $display("regs %s: %s, %s after %0d wait states", Name, what, slverr ? "refused" : "taken",
+             waits);
+  endtask
+
+  initial begin
+    bit                 slverr;
+    int unsigned        waits;
+    int unsigned        domains;
+    logic        [31:0] value;
+
+    done_o     = 1'b0;
+    errors     = 0;
+    rst_n      = 1'b0;
+    init_done  = 1'b0;
+    apb_req    = '0;
+    err_events = '0;
+    table_open = 1'b1;
+    repeat (4) @(negedge clk_i);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk_i);
+    init_done = 1'b1;
+    @(negedge clk_i);
+
+    // Read the build's domain count
+    reg_read(RL_LLC_CFG_DOMAINS_OFFSET, value);
+    domains = (value & RL_LLC_CFG_DOMAINS_DOMAINS_MASK) >> RL_LLC_CFG_DOMAINS_DOMAINS_SHIFT;
+    expect_true(domains == Cfg.NumDomains, $sformatf("CFG_DOMAINS gives %0d domains", domains));
+    $display("regs %s: %0d domains", Name, domains);
+
+    for (int unsigned sel = RL_LLC_TBL_SEL_LLC_OWNER; sel <= RL_LLC_TBL_SEL_SF_OWNER; sel++) begin
+      string table_name;
+      table_name = (sel == RL_LLC_TBL_SEL_LLC_OWNER) ? "LLC owner" : "filter owner";
+      reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(sel, 5, 1), slverr, waits);
+      expect_true(!slverr, $sformatf("%s index refused", table_name));
+
+      // Domains inside the build, and any free entry, are passed on
+      owner_write(sel, 1'b0, 0, 1'b0, $sformatf("%s to domain 0", table_name));
+      owner_write(sel, 1'b0, domains - 1, 1'b0, $sformatf("%s to the last domain", table_name));
+      owner_write(sel, 1'b1, 63, 1'b0, $sformatf("%s freed with domain bits 63", table_name));
+      owner_write(sel, 1'b0, domains - 1, 1'b0, $sformatf("%s to the last domain", table_name));
+
+      // Domains past the build are refused
+      if (domains < 64) begin
+        owner_write(sel, 1'b0, domains, 1'b1, $sformatf("%s to domain %0d", table_name, domains));
+        owner_write(sel, 1'b0, 63, 1'b1, $sformatf("%s to domain 63", table_name));
+      end
+    end
+
+    // Other tables are not checked for the domain here
+    reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(RL_LLC_TBL_SEL_CAM, 0, 0), slverr, waits);
+    reg_write(RL_LLC_TBL_DATA_OFFSET, 32'h3F, slverr, waits);
+    expect_true(!slverr && table_writes[$].sel == TblCam && table_writes[$].wdata == 16'h3F,
+                "CAM write with bits 5:0 at 63 passed to the table");
+
+    $display("regs %s: %0d table writes, %0d errors", Name, table_writes.size(), errors);
+    done_o = 1'b1;
+  end
+
+endmodule
