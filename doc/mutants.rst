@@ -161,10 +161,16 @@ failure could not be told apart from the fault. Rows run in parallel,
 ``--jobs`` at a time (``make mutants`` passes ``JOBS``, the number of cores).
 
 A proof row runs no test. The script copies the changed file and the original
-into the proof folder, renames the modules of the original with the prefix
-``gold_`` and those of the copy with ``gate_``, and runs the folder's
-``proof.eqy`` with eqy. Only a proof that passes counts. A failed, undecided or
-timed-out proof (``--proof-timeout``, 1,200 s) leaves the row unproved.
+into a work folder beside the proof folder's ``proof.cfg``, which names the
+module, its parameters, its packages, its clock and its reset. The modules of
+the original get the prefix ``gold_`` and those of the copy ``gate_``. The
+script then runs the equivalence command of the make include in ``tools/``
+(``EQUIV_CMD``) on that folder. It synthesizes the copy and proves the netlist
+equal to the original from reset, with registers free to differ, so that a
+changed reset value counts only where an output shows it. ``tools/README.rst``
+describes the settings and the steps. Only a proof that passes counts. A
+failed, undecided or timed-out proof (``--proof-timeout``, 1,200 s) leaves the
+row unproved.
 
 .. list-table::
    :header-rows: 1
@@ -197,15 +203,16 @@ timed-out proof (``--proof-timeout``, 1,200 s) leaves the row unproved.
 The script prints each row as it finishes and a table at the end, and writes
 the same table to ``build/mut/results.tsv``. It exits with an error if a row
 of a CI unit has any result other than ``killed``, ``waived`` or
-``equivalent``. A row that
-was already recorded as retired is shown and skipped. ``--record`` writes the
+``equivalent``. A row that was already recorded as retired is shown and
+skipped. ``--record`` writes the
 results into the status column of the table, which is how a retired row is
 marked before the next draw.
 
 A unit joins ``dv/mutants/ci.txt`` in the change where its own tests first
 pass. A surviving row gets a new or stronger test, or it is proved equivalent
-to the original design with eqy or mcy. At most two rows may be waived in
-``dv/mutants/waivers.txt``, one line each with the row id and the reason.
+to the original design by an equivalence run that finishes. At most two rows
+may be waived in ``dv/mutants/waivers.txt``, one line each with the row id and
+the reason.
 
 Results
 -------
@@ -558,16 +565,56 @@ thirty rows of the CI units again with the same results.
      - killed
 
 Of the thirty live rows, 28 were killed, m22 was waived and m19 survived.
-Every unit whose rows are all killed or waived is in ``dv/mutants/ci.txt``,
-which is every unit with rows except the register file, because m19 has
-neither a kill nor a finished proof (see below). m22 is the only waiver. The
-profiling unit and the back-invalidation buffer have no rows.
+Every unit whose rows were all killed or waived was then in
+``dv/mutants/ci.txt``, which was every unit with rows except the register
+file. The profiling unit and the back-invalidation buffer have no rows.
 
-The proof of m19 is in ``dv/mutants/proofs/m19/``. It leaves the changed
-register unmatched, so that eqy compares only the logic that reads it. Two
-runs were made on a heavily loaded machine, one with the ``sby`` strategy
-(depth 3) and one with ``sat`` (depth 3). Each proved every partition except
-the first-event registers (``first_q``), and each was stopped at its
-40-minute limit with that partition undecided. The row therefore counts as
-survived, and the register file stays out of CI. Its test column still names
-``reg_reject``; it changes to ``proof/m19`` once the proof passes.
+Register file
+~~~~~~~~~~~~~
+
+m19 resets the registered error events of ``rl_regs_errlog`` to all ones
+instead of zero. Two earlier proofs of it with eqy, one with the ``sby``
+strategy and one with ``sat`` (each at depth 3), left the first-event
+registers undecided at their 40-minute limit, so the row counted as survived.
+
+The row is now proved equivalent by the equivalence command
+(``proof/m19``, settings in ``dv/mutants/proofs/m19/proof.cfg``) at the size
+that the register file uses (11 event sources). The copy is compared with the
+original from one cycle of ``rst_ni`` low. Each of three runs finished with
+a pass, in 138 to 189 s on two threads. The reason is that an all-ones event has kind
+15, which is no error kind (there are 11), so it is neither counted, logged
+nor flagged for the interrupt, and the register is overwritten by the next
+clock. As a check that the proof can fail, the same run on a copy that resets
+every event to a valid event of kind 0 ended in a difference on
+``irq_event_o``.
+
+.. list-table:: Register file rows, ``python3 dv/mutants/run.py --rows m11,m14,m19``
+   :header-rows: 1
+   :widths: 8 16 20 30 26
+
+   * - Row
+     - Class
+     - Operator
+     - Test
+     - Result
+   * - m11
+     - data
+     - ``invert-value``
+     - ``top/large/reg_id``
+     - killed
+   * - m14
+     - control
+     - ``next-enum``
+     - ``top/large/reg_reject``
+     - line-gone (retired)
+   * - m19
+     - data
+     - ``invert-value``
+     - ``proof/m19``
+     - equivalent
+
+Every register file row is killed, retired or proved equivalent, and m22
+remains the only waiver, so the register file was added to
+``dv/mutants/ci.txt``. ``make mutants`` then ran the 33 rows of the CI units
+with an empty ``HOME`` and passed: 28 killed, m22 waived, m19 equivalent and
+the three retired rows skipped.
