@@ -135,3 +135,15 @@ function automatic string snp_str(snp_op_e op);
     default: return "SNP_?";
   endcase
 endfunction
+
+// Line address of a domain: tag above both index widths, then chunk and offset
+function automatic line_addr_t tb_addr(int unsigned domain, int unsigned lchunk,
+                                       int unsigned offset, int unsigned tag);
+  line_addr_t addr;
+  addr = '0;
+  addr[OffsetBits-1:0] = OffsetBits'(offset);
+  addr[OffsetBits+:LlcChunkBits] = LlcChunkBits'(lchunk);
+  addr[12+:16] = 16'(tag);
+  addr[36+:6] = 6'(domain);
+  return addr;
+endfunction

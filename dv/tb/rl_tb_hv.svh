@@ -99,29 +99,9 @@ task automatic setup_domain(int unsigned domain, int unsigned slot, int unsigned
   table_write_ok(TblCam, slot, 0, 0, cam_value(1'b1, domain), "CAM entry");
 endtask
 
-// Line address of a domain: tag above both index widths, then chunk and offset
-function automatic line_addr_t tb_addr(int unsigned domain, int unsigned lchunk,
-                                       int unsigned offset, int unsigned tag);
-  line_addr_t addr;
-  addr = '0;
-  addr[OffsetBits-1:0] = OffsetBits'(offset);
-  addr[OffsetBits+:LlcChunkBits] = LlcChunkBits'(lchunk);
-  addr[12+:16] = 16'(tag);
-  addr[36+:6] = 6'(domain);
-  return addr;
-endfunction
-
 // Profiling: interval interrupts and snapshots
 
 typedef int unsigned snap_t[RL_LLC_SNAP_COUNTERS];
-
-longint unsigned irq_rises[$];
-bit irq_seen;
-
-always @(posedge clk_i) begin
-  if (irq_o && !irq_seen) irq_rises.push_back(tb_cycle);
-  irq_seen <= irq_o;
-end
 
 task automatic read_snapshot(int unsigned domain, output snap_t counts);
   logic [31:0] value;

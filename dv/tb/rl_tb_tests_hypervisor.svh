@@ -1439,56 +1439,6 @@ task automatic test_hv_resize();
   wait_idle(5000);
 endtask
 
-// Tracker use by domain, seen at the ports: a request holds a tracker at least
-// from its first issue until its grant, so these counts never exceed the truth
-bit resv_watch;
-longint unsigned resv_sent[int unsigned];
-int unsigned resv_issued[int unsigned];
-int unsigned resv_inflight[int unsigned];
-int unsigned resv_peak[int unsigned];
-int unsigned resv_wait_max[int unsigned];
-longint unsigned resv_wait_sum[int unsigned];
-int unsigned resv_wait_count[int unsigned];
-
-always @(posedge clk_i) begin
-  if (resv_watch) begin
-    int unsigned key;
-    int unsigned domain;
-    int unsigned done[$];
-    done.delete();
-    if (req_valid_i) resv_sent[int'(req_flit_i.core)*256+int'(req_flit_i.txn)] = tb_cycle;
-    if (obs_o.issue_valid && obs_o.issue_first) begin
-      key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-      domain = int'(obs_o.issue_domain);
-      if (resv_sent.exists(key) && !resv_issued.exists(key)) begin
-        int unsigned wait_cycles;
-        // The observation port is registered, so its issue was in the cycle before
-        wait_cycles = int'(tb_cycle - 1 - resv_sent[key]);
-        resv_issued[key] = domain;
-        if (!resv_inflight.exists(domain)) begin
-          resv_inflight[domain] = 0;
-          resv_peak[domain] = 0;
-          resv_wait_max[domain] = 0;
-          resv_wait_sum[domain] = 0;
-          resv_wait_count[domain] = 0;
-        end
-        resv_inflight[domain]++;
-        if (resv_inflight[domain] > resv_peak[domain]) resv_peak[domain] = resv_inflight[domain];
-        if (wait_cycles > resv_wait_max[domain]) resv_wait_max[domain] = wait_cycles;
-        resv_wait_sum[domain] += wait_cycles;
-        resv_wait_count[domain]++;
-      end
-    end
-    foreach (resv_issued[number])
-    if (!cores[number/256].txns.exists(number % 256)) done.push_back(number);
-    foreach (done[index]) begin
-      resv_inflight[resv_issued[done[index]]]--;
-      resv_issued.delete(done[index]);
-      resv_sent.delete(done[index]);
-    end
-  end
-end
-
 function automatic void resv_clear();
   resv_sent.delete();
   resv_issued.delete();

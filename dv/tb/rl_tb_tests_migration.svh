@@ -13,140 +13,6 @@ localparam int unsigned MigSfHold = MigFrameCycles * MigSfSlots;
 localparam int unsigned MigLlcEntryBits = llc_entry_width(TbCfg);
 localparam int unsigned MigSfEntryBits = sf_entry_width(TbCfg);
 
-// Issues of core requests on the observation port, by core and txn
-bit mig_issue_watch;
-longint unsigned mig_first_issue[int unsigned];
-longint unsigned mig_fill_issue[int unsigned];
-
-// BACK_INV snoops by core and line, and AXI write addresses by line
-int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
-int unsigned mig_mem_writes[line_addr_t];
-longint unsigned mig_write_cycle[line_addr_t];
-
-// AXI writes paired with their data, in address order: writes that carry a
-// newer version than the line's previous write, and writes that repeat it
-line_addr_t mig_aw_q[$];
-line_t mig_w_q[$];
-beat_t mig_w_beat0;
-bit mig_w_half;
-int unsigned mig_newer_writes[line_addr_t];
-int unsigned mig_repeat_writes[line_addr_t];
-int unsigned mig_written_version[line_addr_t];
-longint unsigned mig_llc_opens[$];
-longint unsigned mig_sf_opens[$];
-
-// Read hits of domains other than the migrating one, issued during a window
-bit mig_hit_watch;
-domain_id_t mig_hit_skip;
-longint unsigned mig_hit_issue[int unsigned];
-bit mig_hit_windowed[int unsigned];
-int unsigned mig_window_hits;
-int unsigned mig_window_hit_min;
-int unsigned mig_window_hit_max;
-
-// Sample at the falling edge, so that a value seen here is the one the
-// mesh model takes at the next rising edge (cycle tb_cycle + 1). The
-// observation port is registered and shows cycle tb_cycle here.
-always @(negedge clk_i) begin
-  if (env_ready && rst_ni && !finished) begin
-    int unsigned key;
-    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
-      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle;
-    end
-    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
-        !mig_fill_issue.exists(key))
-      mig_fill_issue[key] = tb_cycle;
-    if (snp_valid_o && snp_flit_o.op == SnpBackInv)
-      mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
-    if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
-      mig_mem_writes[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]]++;
-      mig_write_cycle[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]] = tb_cycle + 1;
-      mig_aw_q.push_back(axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]);
-    end
-    if (axi_req_o.w_valid && axi_rsp_i.w_ready) begin
-      if (!mig_w_half) mig_w_beat0 = axi_req_o.w.data;
-      else mig_w_q.push_back({axi_req_o.w.data, mig_w_beat0});
-      mig_w_half = !mig_w_half;
-    end
-    mig_pair_writes();
-    if (mig_hit_watch) mig_watch_hits();
-    mig_note_windows();
-  end
-end
-
-// Report each window edge as it happens
-bit mig_llc_seen;
-bit mig_sf_seen;
-function automatic void mig_note_windows();
-  if (obs_o.llc_blocks_closed != mig_llc_seen) begin
-    tb_info($sformatf("LLC window %s", obs_o.llc_blocks_closed ? "opens" : "ends"));
-    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle);
-  end
-  if (obs_o.sf_blocks_closed != mig_sf_seen) begin
-    tb_info($sformatf("filter window %s", obs_o.sf_blocks_closed ? "opens" : "ends"));
-    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle);
-  end
-  mig_llc_seen = obs_o.llc_blocks_closed;
-  mig_sf_seen  = obs_o.sf_blocks_closed;
-endfunction
-
-function automatic void mig_pair_writes();
-  line_addr_t addr;
-  line_addr_t got_addr;
-  int unsigned got_version;
-  int unsigned previous;
-  while (mig_aw_q.size() > 0 && mig_w_q.size() > 0) begin
-    addr = mig_aw_q.pop_front();
-    void'(line_decode(mig_w_q.pop_front(), got_addr, got_version));
-    previous = mig_written_version.exists(addr) ? mig_written_version[addr] : 0;
-    if (got_version > previous) mig_newer_writes[addr]++;
-    else mig_repeat_writes[addr]++;
-    mig_written_version[addr] = got_version;
-  end
-endfunction
-
-function automatic void mig_watch_hits();
-  int unsigned key;
-  int unsigned latency;
-  longint unsigned issued;
-  line_addr_t addr;
-
-  if (obs_o.issue_valid && obs_o.issue_first && obs_o.issue_req != ReqWriteback &&
-      obs_o.issue_domain != mig_hit_skip) begin
-    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-    mig_hit_issue[key] = tb_cycle;
-    mig_hit_windowed[key] = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
-  end
-  if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
-  key = int'(dout_flit_o.core) * 256 + int'(dout_flit_o.txn);
-  if (!mig_hit_issue.exists(key)) return;
-  issued = mig_hit_issue[key];
-  mig_hit_issue.delete(key);
-  if (!mig_hit_windowed[key]) return;
-  if (int'(dout_flit_o.core) >= cores.size()) return;
-  if (!cores[dout_flit_o.core].txns.exists(int'(dout_flit_o.txn))) return;
-  addr = cores[dout_flit_o.core].txns[int'(dout_flit_o.txn)].addr;
-
-  // A read that no snoop and no memory read touched since its issue is a hit
-  if (model.last_snoop.exists(addr) && model.last_snoop[addr] >= issued) return;
-  if (model.last_mem_read.exists(addr) && model.last_mem_read[addr] >= issued) return;
-  latency = int'(tb_cycle + 1 - issued);
-  if (mig_window_hits == 0 || latency < mig_window_hit_min) mig_window_hit_min = latency;
-  if (latency > mig_window_hit_max) mig_window_hit_max = latency;
-  mig_window_hits++;
-  if (latency != SpecHitLatency)
-    tb_error($sformatf(
-             "core %0d txn %0d %s: read hit during a window returned its first beat after %0d cycles",
-             dout_flit_o.core,
-             dout_flit_o.txn,
-             addr_str(
-                 addr
-             ),
-             latency
-             ));
-endfunction
-
 function automatic int unsigned mig_key(int unsigned core, int uid);
   return core * 256 + protocol_txn(core, uid);
 endfunction
@@ -2354,4 +2220,82 @@ task automatic run_migration_test(input string name, output bit found);
     "axi_same_line_order": test_axi_same_line_order();
     default: found = 1'b0;
   endcase
+endtask
+
+// Find a written-back line by its stored bits, flip and restore a bit of each array, and read
+// the line through the block afterwards
+task automatic test_backdoor_access();
+  core_done_t done;
+  line_addr_t addr;
+  line_t expected;
+  int unsigned set;
+  int llc_way;
+  int sf_way;
+  bd_llc_code_t tag_before;
+  bd_llc_code_t tag_after;
+  bd_sf_code_t entry_before;
+  bd_sf_code_t entry_after;
+  bd_data_code_t word_before;
+  bd_data_code_t word_after;
+
+  // Domain 1 maps logical chunk 1 onto physical chunk 1, column 0, in both arrays
+  addr = tb_addr(1, 1, 7, 9);
+  set  = bd_llc_set(1, addr);
+  start_block(1);
+
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE is granted M");
+  bd_find_sf_way(bd_sf_set(1, addr), addr, sf_way);
+  expect_true(sf_way >= 0 && sf_way < TbCfg.ColumnWays, $sformatf(
+              "filter entry found in the owned column (way %0d)", sf_way));
+  if (sf_way >= 0) begin
+    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_before);
+    expect_true(entry_before[BdSfEntryBits-2] && entry_before[SfChunkBits+BdSfTagBits],
+                "filter entry is exclusive with core 0 as its sharer");
+    bd_flip_sf_entry(bd_sf_set(1, addr), sf_way, bd_mask_t'(1) << (BdSfEntryBits + 1));
+    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_after);
+    expect_true(entry_after == (entry_before ^ (bd_sf_code_t'(1) << (BdSfEntryBits + 1))),
+                "filter check bit flipped");
+    bd_flip_sf_entry(bd_sf_set(1, addr), sf_way, bd_mask_t'(1) << (BdSfEntryBits + 1));
+    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_after);
+    expect_true(entry_after == entry_before, "filter entry restored");
+  end
+
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(!done.error, "the write-back completes");
+  wait_idle(2000);
+  expected = line_value(addr, model.latest_of(addr));
+
+  bd_find_llc_way(set, addr, llc_way);
+  expect_true(llc_way >= 0 && llc_way < TbCfg.ColumnWays, $sformatf(
+              "LLC line found in the owned column (way %0d)", llc_way));
+  if (llc_way >= 0) begin
+    bd_read_llc_tag(set, llc_way, tag_before);
+    expect_true(tag_before[BdLlcEntryBits-2], "the written-back line is dirty");
+    bd_flip_llc_tag(set, llc_way, bd_mask_t'(1) << 2);
+    bd_read_llc_tag(set, llc_way, tag_after);
+    expect_true(tag_after == (tag_before ^ bd_llc_code_t'(4)), "tag bit 2 flipped");
+    bd_flip_llc_tag(set, llc_way, bd_mask_t'(1) << 2);
+    bd_read_llc_tag(set, llc_way, tag_after);
+    expect_true(tag_after == tag_before, "tag restored");
+
+    for (int unsigned word = 0; word < WordsPerLine; word++) begin
+      bd_read_data_word(set, llc_way, word, word_before);
+      expect_true(word_before[WordWidth-1:0] == expected[word*WordWidth+:WordWidth], $sformatf(
+                  "stored data word %0d holds the written-back value", word));
+    end
+    bd_read_data_word(set, llc_way, 3, word_before);
+    bd_flip_data_word(set, llc_way, 3, bd_mask_t'(1) << 70);
+    bd_read_data_word(set, llc_way, 3, word_after);
+    expect_true(word_after == (word_before ^ (bd_data_code_t'(1) << 70)),
+                "check bit 6 of data word 3 flipped");
+    bd_flip_data_word(set, llc_way, 3, bd_mask_t'(1) << 70);
+    bd_read_data_word(set, llc_way, 3, word_after);
+    expect_true(word_after == word_before, "data word 3 restored");
+  end
+
+  // The block still returns the written-back line
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(!done.error, "the read after the backdoor accesses completes");
+  wait_idle(2000);
 endtask

@@ -242,14 +242,22 @@ module tb_top;
     end
   endtask
 
-  `include "rl_tb_hv.svh"
   `include "rl_tb_traffic.svh"
-  `include "rl_tb_tests.svh"
-  `include "rl_tb_protocol.svh"
-  `include "rl_tb_tests_migration.svh"
-  `include "rl_tb_tests_domain.svh"
-  `include "rl_tb_tests_hypervisor.svh"
+  `include "rl_tb_monitors.svh"
   `include "rl_tb_backdoor.svh"
+
+  // Keep the tests and the driver in a class, because Verilator compiles each method on its
+  // own, while module tasks are inlined into their callers and would make one vast coroutine
+  class rl_tb_suite;
+    `include "rl_tb_hv.svh"
+    `include "rl_tb_tests.svh"
+    `include "rl_tb_protocol.svh"
+    `include "rl_tb_tests_migration.svh"
+    `include "rl_tb_tests_domain.svh"
+    `include "rl_tb_tests_hypervisor.svh"
+  endclass
+
+  rl_tb_suite suite;
 
   // Reset starts high, so that its first fall resets the block asynchronously
   initial begin
@@ -288,7 +296,8 @@ module tb_top;
     reset_seen = 1'b1;
 
     tb_info($sformatf("test %s, %s build, seed %0d", test_name, BuildName, seed));
-    run_test();
+    suite = new();
+    suite.run_test();
     finish_test();
   end
 endmodule

@@ -1,0 +1,194 @@
+// Testbench monitors
+
+// Interval interrupts
+longint unsigned irq_rises[$];
+bit irq_seen;
+
+always @(posedge clk_i) begin
+  if (irq_o && !irq_seen) irq_rises.push_back(tb_cycle);
+  irq_seen <= irq_o;
+end
+
+// Issues of core requests on the observation port, by core and txn
+bit mig_issue_watch;
+longint unsigned mig_first_issue[int unsigned];
+longint unsigned mig_fill_issue[int unsigned];
+
+// BACK_INV snoops by core and line, and AXI write addresses by line
+int unsigned mig_binv_seen[logic [LineAddrWidth+MaxCoreWidth-1:0]];
+int unsigned mig_mem_writes[line_addr_t];
+longint unsigned mig_write_cycle[line_addr_t];
+
+// AXI writes paired with their data, in address order: writes that carry a
+// newer version than the line's previous write, and writes that repeat it
+line_addr_t mig_aw_q[$];
+line_t mig_w_q[$];
+beat_t mig_w_beat0;
+bit mig_w_half;
+int unsigned mig_newer_writes[line_addr_t];
+int unsigned mig_repeat_writes[line_addr_t];
+int unsigned mig_written_version[line_addr_t];
+longint unsigned mig_llc_opens[$];
+longint unsigned mig_sf_opens[$];
+
+// Read hits of domains other than the migrating one, issued during a window
+bit mig_hit_watch;
+domain_id_t mig_hit_skip;
+longint unsigned mig_hit_issue[int unsigned];
+bit mig_hit_windowed[int unsigned];
+int unsigned mig_window_hits;
+int unsigned mig_window_hit_min;
+int unsigned mig_window_hit_max;
+
+// Sample at the falling edge, so that a value seen here is the one the
+// mesh model takes at the next rising edge (cycle tb_cycle + 1). The
+// observation port is registered and shows cycle tb_cycle here.
+always @(negedge clk_i) begin
+  if (env_ready && rst_ni && !finished) begin
+    int unsigned key;
+    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_first) begin
+      if (!mig_first_issue.exists(key)) mig_first_issue[key] = tb_cycle;
+    end
+    if (mig_issue_watch && obs_o.issue_valid && obs_o.issue_kind == PopFill &&
+        !mig_fill_issue.exists(key))
+      mig_fill_issue[key] = tb_cycle;
+    if (snp_valid_o && snp_flit_o.op == SnpBackInv)
+      mig_binv_seen[{snp_flit_o.core, snp_flit_o.addr}]++;
+    if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
+      mig_mem_writes[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]]++;
+      mig_write_cycle[axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]] = tb_cycle + 1;
+      mig_aw_q.push_back(axi_req_o.aw.addr[PaWidth-1:LineOffsetWidth]);
+    end
+    if (axi_req_o.w_valid && axi_rsp_i.w_ready) begin
+      if (!mig_w_half) mig_w_beat0 = axi_req_o.w.data;
+      else mig_w_q.push_back({axi_req_o.w.data, mig_w_beat0});
+      mig_w_half = !mig_w_half;
+    end
+    mig_pair_writes();
+    if (mig_hit_watch) mig_watch_hits();
+    mig_note_windows();
+  end
+end
+
+// Report each window edge as it happens
+bit mig_llc_seen;
+bit mig_sf_seen;
+function automatic void mig_note_windows();
+  if (obs_o.llc_blocks_closed != mig_llc_seen) begin
+    tb_info($sformatf("LLC window %s", obs_o.llc_blocks_closed ? "opens" : "ends"));
+    if (obs_o.llc_blocks_closed) mig_llc_opens.push_back(tb_cycle);
+  end
+  if (obs_o.sf_blocks_closed != mig_sf_seen) begin
+    tb_info($sformatf("filter window %s", obs_o.sf_blocks_closed ? "opens" : "ends"));
+    if (obs_o.sf_blocks_closed) mig_sf_opens.push_back(tb_cycle);
+  end
+  mig_llc_seen = obs_o.llc_blocks_closed;
+  mig_sf_seen  = obs_o.sf_blocks_closed;
+endfunction
+
+function automatic void mig_pair_writes();
+  line_addr_t addr;
+  line_addr_t got_addr;
+  int unsigned got_version;
+  int unsigned previous;
+  while (mig_aw_q.size() > 0 && mig_w_q.size() > 0) begin
+    addr = mig_aw_q.pop_front();
+    void'(line_decode(mig_w_q.pop_front(), got_addr, got_version));
+    previous = mig_written_version.exists(addr) ? mig_written_version[addr] : 0;
+    if (got_version > previous) mig_newer_writes[addr]++;
+    else mig_repeat_writes[addr]++;
+    mig_written_version[addr] = got_version;
+  end
+endfunction
+
+function automatic void mig_watch_hits();
+  int unsigned key;
+  int unsigned latency;
+  longint unsigned issued;
+  line_addr_t addr;
+
+  if (obs_o.issue_valid && obs_o.issue_first && obs_o.issue_req != ReqWriteback &&
+      obs_o.issue_domain != mig_hit_skip) begin
+    key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+    mig_hit_issue[key] = tb_cycle;
+    mig_hit_windowed[key] = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
+  end
+  if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
+  key = int'(dout_flit_o.core) * 256 + int'(dout_flit_o.txn);
+  if (!mig_hit_issue.exists(key)) return;
+  issued = mig_hit_issue[key];
+  mig_hit_issue.delete(key);
+  if (!mig_hit_windowed[key]) return;
+  if (int'(dout_flit_o.core) >= cores.size()) return;
+  if (!cores[dout_flit_o.core].txns.exists(int'(dout_flit_o.txn))) return;
+  addr = cores[dout_flit_o.core].txns[int'(dout_flit_o.txn)].addr;
+
+  // A read that no snoop and no memory read touched since its issue is a hit
+  if (model.last_snoop.exists(addr) && model.last_snoop[addr] >= issued) return;
+  if (model.last_mem_read.exists(addr) && model.last_mem_read[addr] >= issued) return;
+  latency = int'(tb_cycle + 1 - issued);
+  if (mig_window_hits == 0 || latency < mig_window_hit_min) mig_window_hit_min = latency;
+  if (latency > mig_window_hit_max) mig_window_hit_max = latency;
+  mig_window_hits++;
+  if (latency != SpecHitLatency)
+    tb_error($sformatf(
+             "core %0d txn %0d %s: read hit during a window returned its first beat after %0d cycles",
+             dout_flit_o.core,
+             dout_flit_o.txn,
+             addr_str(
+                 addr
+             ),
+             latency
+             ));
+endfunction
+
+// Tracker use by domain, seen at the ports: a request holds a tracker at least
+// from its first issue until its grant, so these counts never exceed the truth
+bit resv_watch;
+longint unsigned resv_sent[int unsigned];
+int unsigned resv_issued[int unsigned];
+int unsigned resv_inflight[int unsigned];
+int unsigned resv_peak[int unsigned];
+int unsigned resv_wait_max[int unsigned];
+longint unsigned resv_wait_sum[int unsigned];
+int unsigned resv_wait_count[int unsigned];
+
+always @(posedge clk_i) begin
+  if (resv_watch) begin
+    int unsigned key;
+    int unsigned domain;
+    int unsigned done[$];
+    done.delete();
+    if (req_valid_i) resv_sent[int'(req_flit_i.core)*256+int'(req_flit_i.txn)] = tb_cycle;
+    if (obs_o.issue_valid && obs_o.issue_first) begin
+      key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
+      domain = int'(obs_o.issue_domain);
+      if (resv_sent.exists(key) && !resv_issued.exists(key)) begin
+        int unsigned wait_cycles;
+        // The observation port is registered, so its issue was in the cycle before
+        wait_cycles = int'(tb_cycle - 1 - resv_sent[key]);
+        resv_issued[key] = domain;
+        if (!resv_inflight.exists(domain)) begin
+          resv_inflight[domain] = 0;
+          resv_peak[domain] = 0;
+          resv_wait_max[domain] = 0;
+          resv_wait_sum[domain] = 0;
+          resv_wait_count[domain] = 0;
+        end
+        resv_inflight[domain]++;
+        if (resv_inflight[domain] > resv_peak[domain]) resv_peak[domain] = resv_inflight[domain];
+        if (wait_cycles > resv_wait_max[domain]) resv_wait_max[domain] = wait_cycles;
+        resv_wait_sum[domain] += wait_cycles;
+        resv_wait_count[domain]++;
+      end
+    end
+    foreach (resv_issued[number])
+    if (!cores[number/256].txns.exists(number % 256)) done.push_back(number);
+    foreach (done[index]) begin
+      resv_inflight[resv_issued[done[index]]]--;
+      resv_issued.delete(done[index]);
+      resv_sent.delete(done[index]);
+    end
+  end
+end
