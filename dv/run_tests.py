@@ -165,11 +165,6 @@ def top_jobs(args, models):
     return jobs
 
 
-# Compile files of over 4 MB without optimization. The testbench's tests are inlined into one
-# coroutine that no split can divide, and the C++ compiler takes many minutes on it at -Os.
-BIG_SOURCE = 4 << 20
-
-
 def verilator_build(args, model):
     mdir = os.path.join(args.build_dir, "verilator", model.key)
     os.makedirs(mdir, exist_ok=True)
@@ -177,16 +172,10 @@ def verilator_build(args, model):
     model.exe = os.path.join(mdir, f"V{model.top}")
     if os.path.exists(model.exe):
         os.remove(model.exe)
-    with open(os.path.join(mdir, "big.mk"), "w") as out:
-        # The precompiled header fits only -Os, so these files include the plain header
-        out.write(f"BIG_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
-                  f"-size +{BIG_SOURCE >> 10}k))\n"
-                  "$(BIG_OBJECTS): private OPT_FAST := -O0\n"
-                  "$(BIG_OBJECTS): private VK_PCH_I_FAST := -include $(VK_PCH_H)\n")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
-           "-MAKEFLAGS", "-f big.mk", *model.defines, *model.files]
+           *model.defines, *model.files]
     code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
     model.ok = code == 0 and os.path.exists(model.exe)
     reason = "" if model.ok else ("wall-clock time-out" if code == "timeout"

@@ -118,18 +118,37 @@ task automatic bd_read_data_word(int unsigned set, int unsigned way, int unsigne
   code = line_code[word*BdDataCodeBits+:BdDataCodeBits];
 endtask
 
-// Flip or read one line of a data bank. Each way is its own RAM instance, so the way picks a
-// constant path.
-`define RL_TB_BANK(index) \
-  index: \
-  if (flip) \
-    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(set), line); \
-  else \
-    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(set), line);
+// Flip or read one line of a data bank through the bank server below
+logic bd_bank_flip;
+int unsigned bd_bank_set;
+int unsigned bd_bank_way;
+logic [WordsPerLine*BdDataCodeBits-1:0] bd_bank_line;
+event bd_bank_request;
+event bd_bank_served;
 
 task automatic bd_data_bank(bit flip, int unsigned set, int unsigned way,
                             inout logic [WordsPerLine*BdDataCodeBits-1:0] line);
-  case (way)
+  bd_bank_flip = flip;
+  bd_bank_set  = set;
+  bd_bank_way  = way;
+  bd_bank_line = line;
+  ->bd_bank_request;
+  @(bd_bank_served);
+  line = bd_bank_line;
+endtask
+
+// Each way is its own RAM instance, so the way picks a constant path. One process serves every
+// access, so the sixteen paths are compiled once instead of into every caller.
+`define RL_TB_BANK(index) \
+  index: \
+  if (bd_bank_flip) \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(bd_bank_set), bd_bank_line); \
+  else \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(bd_bank_set), bd_bank_line);
+
+always begin
+  @(bd_bank_request);
+  case (bd_bank_way)
     `RL_TB_BANK(0)
     `RL_TB_BANK(1)
     `RL_TB_BANK(2)
@@ -146,9 +165,10 @@ task automatic bd_data_bank(bit flip, int unsigned set, int unsigned way,
     `RL_TB_BANK(13)
     `RL_TB_BANK(14)
     `RL_TB_BANK(15)
-    default: fail_now($sformatf("backdoor: no LLC way %0d", way));
+    default: fail_now($sformatf("backdoor: no LLC way %0d", bd_bank_way));
   endcase
-endtask
+  ->bd_bank_served;
+end
 
 `undef RL_TB_BANK
 `undef RL_TB_STORE
