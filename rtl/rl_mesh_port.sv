@@ -306,14 +306,15 @@ module rl_mesh_port
   assign din_valid_o = din_valid;
   assign din_o       = din;
 
-  // Return a credit as each beat is stored
+  // Return a credit as each beat arrives. The beat register is free again a cycle later,
+  // because its owner always stores it then, so the credit leaves 2 cycles after the beat.
   rl_credit_rx #(
       .Credits(DinCredits)
   ) u_din_credits (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ready_i (init_done_i),
-      .free_i  (din_valid),
+      .free_i  (din_valid_i),
       .credit_o(din_credit_o)
   );
 
