@@ -338,8 +338,9 @@ its RTL was written, and these cases broke the first version of it.
        R W R W R W R and W R W R W R W then alternate. Fills and other
        continuation passes still yield to reads, which keeps the miss rate.
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
-       passes by kind), both builds. A home unit check with both backlogs,
-       not yet written.
+       passes by kind), both builds. ``unit/home`` holds both backlogs
+       over two frames and checks 14 passes in 16 cycles, 7 of each kind,
+       in the order of the rule.
    * - W2
      - A pulled write-back is turned back by a filter window that displaces
        its line's entry. If its tracker counted as holding the line, the

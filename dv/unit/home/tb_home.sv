@@ -15,6 +15,9 @@ module tb_home;
   localparam int unsigned MemoryLatency = 20;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned BinvSlots = 4;
+  localparam int unsigned BacklogDepth = 10;
+  localparam int unsigned ReadBase = 41;
+  localparam int unsigned WritebackBase = ReadBase + BacklogDepth;
 
   // Line index of the test addresses
   function automatic int line_index(line_addr_t addr);
@@ -212,6 +215,7 @@ module tb_home;
   int       txn_ack        [  Cores] [  256];
   home_id_t txn_home       [  Cores] [  256];
   bit       txn_ack_owed   [  Cores] [  256];
+  bit       txn_pulled     [  Cores] [  256];
 
   int       snoops_to      [  Cores];
   core_id_t requester_of   [    256];
@@ -416,11 +420,14 @@ module tb_home;
   pipe_op_t stage_3;
   pipe_op_t stage_4;
 
-  assign op_ready = rst_n && (frame != 3'd7);
+  bit hold_issue;
+  bit credit_open;
+
+  assign op_ready = rst_n && (frame != 3'd7) && !hold_issue;
 
   // Withhold data-out credits and stall the outbound links now and then
   always @(posedge clk) begin
-    can_book     <= ($urandom_range(0, 3) != 0);
+    can_book     <= credit_open || ($urandom_range(0, 3) != 0);
     snp_ready    <= ($urandom_range(0, 3) != 0);
     cmp_ready    <= ($urandom_range(0, 3) != 0);
     fwd_ready    <= ($urandom_range(0, 3) != 0);
@@ -493,6 +500,55 @@ module tb_home;
                decoded.grant.name(), expected.grant.name());
     end
   endtask
+
+  // Issue order with both backlogs, from the arbiter rule
+  bit last_issue_read;
+  bit backlog_check;
+  int backlog_cycle;
+  int backlog_passes;
+  int backlog_reads;
+  int backlog_writebacks;
+  int backlog_mismatches;
+  string backlog_order;
+
+  always @(posedge clk) begin
+    if (rst_n && backlog_check && backlog_cycle < 16 && (backlog_cycle >= 0 || frame == 3'd0)) begin
+      bit issued;
+      bit read;
+      bit expect_read;
+
+      // Expect a write-back after a read, and a read after anything else
+      issued = op_valid && op_ready;
+      read = op.kind inside {PopRead, PopUpgrade};
+      expect_read = !last_issue_read;
+      if (backlog_cycle < 0) backlog_cycle = 0;
+      if (frame == 3'd7) begin
+        if (issued) begin
+          backlog_mismatches++;
+          $display("Error: pass issued in the migration slot at cycle %0d", cycle);
+        end
+      end else if (!issued) begin
+        backlog_mismatches++;
+        $display("Error: no pass issued at cycle %0d (slot %0d) with both backlogs", cycle, frame);
+      end else if (read != expect_read || !(op.kind inside {PopRead, PopUpgrade, PopWriteback})) begin
+        backlog_mismatches++;
+        $display("Error: %s issued at cycle %0d (slot %0d), expected a %s", op.kind.name(), cycle,
+                 frame, expect_read ? "read" : "write-back");
+      end
+      backlog_order = {backlog_order, !issued ? "-" : read ? "R" : "W"};
+      if (issued) begin
+        backlog_passes++;
+        if (read) backlog_reads++;
+        if (op.kind == PopWriteback) backlog_writebacks++;
+        check(op.books_data == read, $sformatf(
+              "%s issued with books_data %0d", op.kind.name(), op.books_data));
+      end
+      backlog_cycle++;
+    end
+    if (rst_n && op_valid && op_ready) begin
+      last_issue_read = op.kind inside {PopRead, PopUpgrade};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -695,6 +751,7 @@ module tb_home;
             end
           end
           CmpWbPull: begin
+            txn_pulled[cmp.core][cmp.txn] = 1'b1;
             send_line(cmp.core, cmp.home_id, core_wb_data[cmp.core][index]);
           end
           CmpWbDone: begin
@@ -799,12 +856,13 @@ module tb_home;
                               input int domain, output txn_id_t txn);
     txn = next_txn[core];
     next_txn[core]++;
-    txn_done[core][txn]  = 1'b0;
+    txn_done[core][txn] = 1'b0;
     txn_error[core][txn] = 1'b0;
-    txn_data[core][txn]  = 1'b0;
+    txn_data[core][txn] = 1'b0;
     txn_issue[core][txn] = -1;
-    txn_ack[core][txn]   = -1;
-    txn_addr[core][txn]  = line_addr(index);
+    txn_ack[core][txn] = -1;
+    txn_pulled[core][txn] = 1'b0;
+    txn_addr[core][txn] = line_addr(index);
     request_queue.push_back('{op: request_op, addr: line_addr(index),
                             domain: domain_id_t'(domain), core: core_id_t'(core), txn: txn});
     @(posedge clk);
@@ -852,21 +910,28 @@ module tb_home;
     txn_id_t txn;
     txn_id_t second;
     txn_id_t late;
-    txn_id_t held   [12];
+    txn_id_t held              [          12];
+    txn_id_t backlog_read      [BacklogDepth];
+    txn_id_t backlog_writeback [BacklogDepth];
+    int      issued_reads;
+    int      issued_writebacks;
     int      count;
     int      issued;
 
-    rst_n        = 1'b0;
-    commit       = 1'b0;
-    binv_freed   = 1'b0;
-    reservation  = '0;
-    credits      = Cfg.ReqQueueDepth;
-    sf_pressure  = 1'b0;
-    llc_pressure = 1'b0;
-    last_wq_done = -1;
-    binv_avail   = 1'b1;
-    errors       = 0;
-    cycle        = 0;
+    rst_n         = 1'b0;
+    commit        = 1'b0;
+    binv_freed    = 1'b0;
+    reservation   = '0;
+    credits       = Cfg.ReqQueueDepth;
+    sf_pressure   = 1'b0;
+    llc_pressure  = 1'b0;
+    last_wq_done  = -1;
+    binv_avail    = 1'b1;
+    hold_issue    = 1'b0;
+    credit_open   = 1'b0;
+    backlog_check = 1'b0;
+    errors        = 0;
+    cycle         = 0;
     for (int index = 0; index < Lines; index++) begin
       memory[index] = initial_line(index);
       golden[index] = memory[index];
@@ -1225,6 +1290,92 @@ module tb_home;
           "queue order: younger issued before the older's CompAck");
     repeat (20) @(posedge clk);
     check(domain_busy == '0, "pool: a domain still busy at the end");
+
+    $display("[%0d] Read and write-back backlogs: 14 passes in 16 cycles, in turn", cycle);
+    reservation = '0;
+    for (int k = 0; k < BacklogDepth; k++) begin
+      int read_line;
+      int writeback_line;
+      int owner;
+
+      // Give each read an LLC hit with no other holder, so that its one pass finishes it
+      read_line = ReadBase + k;
+      llc_valid[read_line] = 1'b1;
+      llc_dirty[read_line] = 1'b0;
+      llc_data[read_line] = golden[read_line];
+
+      // Make each write-back come from the exclusive owner with new data
+      writeback_line = WritebackBase + k;
+      owner = k % Cores;
+      golden[writeback_line] = {16{32'hB0B0_0000 | writeback_line}};
+      sf_valid[writeback_line] = 1'b1;
+      sf_excl[writeback_line] = 1'b1;
+      sf_sharers[writeback_line] = sharers_t'(1) << owner;
+      core_wb[owner][writeback_line] = 1'b1;
+      core_wb_data[owner][writeback_line] = golden[writeback_line];
+    end
+
+    // Hold the issue port until every write-back has been pulled
+    hold_issue = 1'b1;
+    credit_open = 1'b1;
+    issued_reads = issues_of_kind[PopRead];
+    issued_writebacks = issues_of_kind[PopWriteback];
+    for (int k = 0; k < BacklogDepth; k++) begin
+      send_request((k + 1) % Cores, ReqRdShared, ReadBase + k, 1, backlog_read[k]);
+      send_request(k % Cores, ReqWriteback, WritebackBase + k, 1, backlog_writeback[k]);
+    end
+    count = 0;
+    while (count < BacklogDepth && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      count = 0;
+      for (int k = 0; k < BacklogDepth; k++) begin
+        if (txn_pulled[k%Cores][backlog_writeback[k]]) count++;
+      end
+    end
+    check(count == BacklogDepth, $sformatf("backlog: %0d write-backs pulled", count));
+    while (din_queue.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(
+        issues_of_kind[PopRead] == issued_reads && issues_of_kind[PopWriteback] == issued_writebacks,
+        "backlog: pass issued while the port was held");
+
+    // Release the port before slot 0 and watch one 16-cycle window
+    backlog_cycle = -1;
+    backlog_passes = 0;
+    backlog_reads = 0;
+    backlog_writebacks = 0;
+    backlog_mismatches = 0;
+    backlog_order = "";
+    @(negedge clk);
+    while (frame != 3'd7) @(negedge clk);
+    hold_issue = 1'b0;
+    backlog_check = 1'b1;
+    while (backlog_cycle < 16) @(posedge clk);
+    backlog_check = 1'b0;
+    credit_open   = 1'b0;
+    $display("[%0d] backlog window %s: %0d passes, %0d reads, %0d write-backs", cycle,
+             backlog_order, backlog_passes, backlog_reads, backlog_writebacks);
+    check(backlog_passes == 14 && backlog_reads == 7 && backlog_writebacks == 7, $sformatf(
+          "backlog: %0d passes (%0d reads, %0d write-backs) in 16 cycles, expected 14 (7 and 7)",
+          backlog_passes,
+          backlog_reads,
+          backlog_writebacks
+          ));
+    check(backlog_mismatches == 0, $sformatf(
+          "backlog: %0d cycles differ from the arbiter rule", backlog_mismatches));
+
+    // Check that every request of the backlog completed with the right data
+    for (int k = 0; k < BacklogDepth; k++) begin
+      wait_done((k + 1) % Cores, backlog_read[k], "backlog read");
+      check(txn_state[(k+1)%Cores][backlog_read[k]] == MesiE, "backlog read: grant is not E");
+      wait_done(k % Cores, backlog_writeback[k], "backlog writeback");
+      check(!txn_error[k%Cores][backlog_writeback[k]], "backlog writeback: error completion");
+      check(
+          llc_valid[WritebackBase+k] && llc_dirty[WritebackBase+k] &&
+            llc_data[WritebackBase+k] == golden[WritebackBase+k],
+          "backlog writeback: data not in the LLC");
+      expect_filter(WritebackBase + k, 0, 0, '0, "backlog writeback");
+    end
 
     issued = 0;
     for (int kind = 0; kind < 16; kind++) begin
