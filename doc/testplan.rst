@@ -167,3 +167,99 @@ Hypervisor tests
        another domain floods the pool. A request holds a tracker at least
        from its first issue to its grant, so the flood is seen to hold at
        most 40 trackers only if the block keeps the reservation.
+
+Flush time bound
+----------------
+
+The interface specification bounds the time of FLUSH_DOMAIN by
+T = 64 + 4 x (F + L) + 547 x n\ :sub:`f` + 1,315 x n\ :sub:`l` + W, where W
+is the time spent waiting on work that was in flight when the domain was
+closed. The tests that measure a flush compute W from the latencies of the
+testbench's models (``flush_bound`` in ``dv/tb/rl_tb_tests.svh``), so a
+flush that waits longer than the models can explain fails. The allowance
+holds only for these conditions, which every flush test keeps:
+
+* no command ran before the flush, so the eviction buffer and the migration
+  reserve are empty when it starts,
+* the mesh links and the memory apply no backpressure,
+* the memory model answers a read after 80 cycles and a write after 20
+  cycles, and a core answers a snoop within 3 cycles.
+
+A noted tracker needs at most two passes (its first pass and one after its
+snoops), one snoop round, one memory read behind a write of the same line,
+one write-back buffer entry for a dirty victim, and its completion and
+CompAck. By the specification, each grant that it needs waits behind at most
+one grant of each of the other 47 trackers. The memory model returns due
+reads in random order, and the allowance lets a read wait for every other
+outstanding read once. In the table, C is the number of cores of the flushed
+domain and P the number of its lines that can hold filter entries.
+
+.. list-table:: Terms of the in-flight allowance W
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Reason
+   * - pass issue
+     - 4 x 47 + 8 = 196, twice
+     - one pass of every other tracker with a back-invalidation pass between
+       each, at most one booked pass in two cycles, and one frame
+   * - snoop round
+     - (48 + 16) x C + 3 + 4
+     - one round of every tracker and shared back-invalidation entry ahead
+       on the snoop link at one snoop a cycle, the core's answer delay, the
+       answer and two data beats
+   * - write-back buffer entry
+     - 2 x 47 + 20 + 16 = 130
+     - one write of every other tracker at two W beats each, the write
+       latency, and the responses of the 16 entries
+   * - memory read
+     - 130 + 47 + 80 + 2 x 48 = 353
+     - the write of the same line, one AR of every other tracker, the read
+       latency, and two read beats of every tracker
+   * - completion
+     - 47 + C + 10
+     - one completion of every other tracker, the CompAck behind the
+       domain's other cores, and the data beats
+   * - back-invalidation answers
+     - P x (C + 2) + (n\ :sub:`f` + 1) x 7
+     - every entry of the domain listing all C cores with one dirty answer
+       of two beats, and the answer delay and flit at each of the
+       n\ :sub:`f` + 1 waits
+   * - eviction buffer
+     - n\ :sub:`l` x (2 x (4 + 16) + 20 + 16)
+     - before each LLC block, the previous block's last four lines behind
+       the 16 write-back buffer writes, then the write response
+   * - result
+     - 16
+     - the register read that sees the posted result
+
+A tracker's chain is the sum of two issues, the snoop round, the memory read,
+the write-back buffer entry and the completion. For ``flush_under_traffic``
+and ``flush_request_storm`` the flushed domain owns two blocks of each array
+and has a pool of 64 lines, which gives these figures:
+
+.. list-table:: Flush bound of the traffic tests
+   :header-rows: 1
+
+   * - Build
+     - C
+     - Trackers
+     - Answers
+     - Evictions and result
+     - W
+     - T
+   * - large
+     - 16
+     - 1,979
+     - 1,173
+     - 168
+     - 3,320
+     - 8,132
+   * - small
+     - 4
+     - 1,199
+     - 405
+     - 168
+     - 1,772
+     - 5,944

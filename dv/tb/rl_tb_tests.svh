@@ -1354,21 +1354,52 @@ task automatic test_mig_columns_rule();
   wait_idle(5000);
 endtask
 
-// FLUSH_DOMAIN while the domain's cores keep reading and writing back
-// Bound on the flush time of a domain that owns sf_blocks filter blocks and llc_blocks LLC
-// blocks (interface specification, FLUSH_DOMAIN). The waits on work in flight at the close are
-// budgeted for the testbench's models: 2,000 cycles for the domain's trackers, 1,000 for the
-// BACK_INV answers of each filter block and for the drain after the filter sweep, 1,000 for
-// the eviction buffer before each LLC block, and 16 cycles for polling the result.
-function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned llc_blocks);
+// Cycles between the result's posting and the end of the register read that sees it
+localparam int unsigned FlushPollCycles = 16;
+
+// Flush time allowed by the interface specification for a domain that owns sf_blocks filter
+// blocks and llc_blocks LLC blocks. The term W for work in flight at the close is taken from
+// the testbench models for a domain of the given cores whose filter holds at most the given
+// lines, as the test plan derives it.
+function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned llc_blocks,
+                                            int unsigned domain_cores, int unsigned domain_lines);
+  int unsigned trackers;
+  int unsigned snoop_delay;
+  int unsigned issue_wait;
+  int unsigned snoop_round;
+  int unsigned buffer_wait;
+  int unsigned memory_read;
+  int unsigned completion;
+  int unsigned tracker_life;
+  int unsigned answers;
+  int unsigned evictions;
   int unsigned fixed;
-  int unsigned waits;
+
+  trackers = TbCfg.NumTrackers;
+  snoop_delay = cores[0].snoop_delay_max;
+
+  // Per-grant waits of one tracker behind one grant of every other tracker
+  issue_wait = 4 * (trackers - 1) + 8;
+  snoop_round = (trackers + TbCfg.BinvShared) * domain_cores + snoop_delay + 4;
+  buffer_wait = 2 * (trackers - 1) + memory.write_latency + TbCfg.WbEntries;
+  memory_read = buffer_wait + (trackers - 1) + memory.latency + 2 * trackers;
+  completion = (trackers - 1) + domain_cores + 10;
+  tracker_life = 2 * issue_wait + snoop_round + memory_read + buffer_wait + completion;
+
+  // Back-invalidation answers of the domain's entries, and the eviction buffer before each block
+  answers = domain_lines * (domain_cores + 2) + (sf_blocks + 1) * (snoop_delay + 4);
+  evictions = llc_blocks * (2 * (TbCfg.ColumnWays + TbCfg.WbEntries) + memory.write_latency +
+                            TbCfg.WbEntries);
+
   fixed = 64 + 4 * (SfChunks + LlcChunks) + (SpecSfWindow + 19) * sf_blocks
         + (SpecLlcWindow + 19) * llc_blocks;
-  waits = 2000 + 1000 * (sf_blocks + 1) + 1000 * llc_blocks + 16;
-  return fixed + waits;
+  tb_info($sformatf(
+          "flush bound: %0d fixed, in flight %0d for trackers, %0d for answers, %0d for evictions",
+          fixed, tracker_life, answers, evictions));
+  return fixed + tracker_life + answers + evictions + FlushPollCycles;
 endfunction
 
+// FLUSH_DOMAIN while the domain's cores keep reading and writing back
 task automatic test_flush_under_traffic(int unsigned percent);
   logic [31:0] result;
   logic [31:0] value;
@@ -1400,8 +1431,8 @@ task automatic test_flush_under_traffic(int unsigned percent);
   expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
 
   // Check the flush time against the specification's bound, with the domain's traffic running
-  // throughout. Domain 1 owns two blocks of each array.
-  bound = flush_bound(2, 2);
+  // throughout. Domain 1 owns two blocks of each array, and its pool has 64 lines.
+  bound = flush_bound(2, 2, NumCores / 2, 64);
   $display("MEASURE flush_cycles %0d %0d", flush_cycles, bound);
   expect_true(flush_cycles <= bound, $sformatf(
               "flush took %0d cycles under the domain's traffic, bound %0d", flush_cycles, bound));
