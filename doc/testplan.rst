@@ -263,3 +263,53 @@ and has a pool of 64 lines, which gives these figures:
      - 168
      - 1,772
      - 5,944
+
+Flush, credit loop and owner range tests
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``flush_under_traffic``, ``flush_request_storm``
+     - FLUSH_DOMAIN of a domain whose cores keep sending (30 % and 100 % of
+       cycles), against the bound above. Afterwards the domain has no slot
+       or blocks, and every line reads back with its latest data.
+   * - ``flush_deferred_filter_update``
+     - a read hit of domain 1 whose filter set is full while every shared
+       back-invalidation entry is held by domain 2's victims, whose cores
+       hold their BACK_INV answers. The read must return its data at the
+       fixed latency. FLUSH_DOMAIN of domain 1 starts at once and must still
+       be running when the answers are released 2,000 cycles later, because
+       the deferred update has to be made before the tracker retires. Domain
+       2 then competes for the entries with a stream of filter victims, and
+       domain 3 runs the all-hit mix throughout. The flush must end within
+       the hold plus the bound above (C of domain 1, P = 5). Afterwards no
+       core of domain 1 holds a line of it, the target is in memory with its
+       latest data, domains 2 and 3 keep their slots and blocks and got no
+       error, and every line reads back.
+   * - ``all_hit_mix_din_loop``
+     - ``all_hit_mix`` with the mesh stop sending each data-in beat 2 cycles
+       after the credit that it uses, the latest that the interface allows.
+       The test checks that the block returns each credit 2 cycles after its
+       beat, that the shortest loop seen at the ports is 4 cycles, and the
+       target of 0.875 lookups a cycle.
+   * - ``all_hit_mix_din_loop_long``
+     - the same with the credit used 4 cycles after it arrives (a loop of 6
+       cycles), longer than the interface allows. This is a characterization
+       run. It reports the lookup rate without checking the target, and it
+       still checks data, coherence, the read-hit latency and the credit
+       return.
+   * - ``owner_write_range``
+     - owner writes of both tables. The lowest and highest domains of the
+       build and FREE are taken. On the small build, domains 16, 17 and 63
+       are refused with PSLVERR at the wait of a plain register write, leave
+       the entry, ``TBL_DATA`` and ``TBL_INDEX`` as they were, and log one
+       ``ErrRegister`` event each at the offset of ``TBL_DATA`` with
+       ``IRQ_STATUS.ERROR`` set. FREE is taken whatever the domain bits
+       hold. A refusal completes at once inside a migration window and
+       during FLUSH_DOMAIN, and the owning domain still places and hits
+       lines in a block whose write was refused. The large build's field
+       names no domain past its 64, so there only the accepted writes are
+       checked.

@@ -40,6 +40,19 @@ class rl_tb_mesh;
   logic cmp_credit;
   logic dout_credit;
 
+  // Data-in credit loop: a returned credit is used no sooner than din_credit_delay cycles
+  // after the cycle in which the mesh stop sees it
+  int unsigned din_credit_delay;
+  longint unsigned din_credit_from[$];
+  longint unsigned din_credit_beat[$];
+  longint unsigned din_beats_open[$];
+  int unsigned din_return_min;
+  int unsigned din_return_max;
+  int unsigned din_returns;
+  int unsigned din_loop_min;
+  int unsigned din_loop_max;
+  int unsigned din_loops;
+
   int din_core;
   bit din_first_sent;
   int unsigned rr_req;
@@ -114,6 +127,9 @@ class rl_tb_mesh;
     din_flit = '0;
     din_core = -1;
     din_first_sent = 1'b0;
+    din_credit_from.delete();
+    din_credit_beat.delete();
+    din_beats_open.delete();
     issue_at.delete();
     beat1_due.delete();
     llc_closed_prev = 1'b0;
@@ -163,6 +179,7 @@ class rl_tb_mesh;
         tb_error($sformatf("completion-in credits held by the mesh rose to %0d", rsp_credits));
     end
     if (din_credit) begin
+      note_din_credit();
       din_credits++;
       credit_pulses[2]++;
       if (din_credits > SpecDinCredits)
@@ -210,6 +227,51 @@ class rl_tb_mesh;
       watch_beat(dout);
     end
     watch_obs(obs);
+  endfunction
+
+  // Pair each data-in credit with the oldest beat still owed one; the first credits after
+  // reset pair with none
+  function void note_din_credit();
+    longint unsigned beat;
+    int unsigned latency;
+    beat = 0;
+    if (din_beats_open.size() > 0) begin
+      beat = din_beats_open.pop_front();
+      latency = int'(tb_cycle - 1 - beat);
+      if (din_returns == 0 || latency < din_return_min) din_return_min = latency;
+      if (latency > din_return_max) din_return_max = latency;
+      din_returns++;
+    end
+    din_credit_from.push_back(tb_cycle + din_credit_delay);
+    din_credit_beat.push_back(beat);
+  endfunction
+
+  function bit din_credit_ready();
+    return din_credit_from.size() > 0 && din_credit_from[0] <= tb_cycle;
+  endfunction
+
+  // A beat driven now is on the link in this cycle
+  function void use_din_credit();
+    longint unsigned freed_by;
+    int unsigned loop_cycles;
+    void'(din_credit_from.pop_front());
+    freed_by = din_credit_beat.pop_front();
+    if (freed_by != 0) begin
+      loop_cycles = int'(tb_cycle - freed_by);
+      if (din_loops == 0 || loop_cycles < din_loop_min) din_loop_min = loop_cycles;
+      if (loop_cycles > din_loop_max) din_loop_max = loop_cycles;
+      din_loops++;
+    end
+    din_beats_open.push_back(tb_cycle);
+  endfunction
+
+  function void clear_din_loop();
+    din_return_min = 0;
+    din_return_max = 0;
+    din_returns = 0;
+    din_loop_min = 0;
+    din_loop_max = 0;
+    din_loops = 0;
   endfunction
 
   function void take_credit(int unsigned link, string name);
@@ -406,13 +468,14 @@ class rl_tb_mesh;
         end
       end
     end
-    if (din_core >= 0 && din_credits > 0 && rng.chance(send_percent)) begin
+    if (din_core >= 0 && din_credit_ready() && rng.chance(send_percent)) begin
       core_din_t line;
       line = cores[din_core].din_q[0];
       din_flit.home_id = line.home_id;
       din_flit.core = core_id_t'(din_core);
       din_valid = 1'b1;
       din_credits--;
+      use_din_credit();
       if (!din_first_sent) begin
         din_flit.beat  = 1'b0;
         din_flit.data  = line.data[BeatWidth-1:0];

@@ -569,6 +569,9 @@ task automatic test_reset_first_access();
   wait_idle(2000);
 endtask
 
+// Cleared by a characterization run, which reports the lookup rate without the target
+bit all_hit_target_checked = 1'b1;
+
 // Each core reads lines of its own that stay in the LLC and writes them back
 task automatic test_all_hit_mix();
   int unsigned domains;
@@ -638,15 +641,17 @@ task automatic test_all_hit_mix();
   traffic_on = 1'b1;
   while (traffic_issued < traffic_limit || !mesh.idle()) tick(1);
   traffic_on = 1'b0;
-  $display("MEASURE all_hit_lookups_per_cycle %0.3f 0.875", first_rate);
+  $display("MEASURE all_hit_lookups_per_cycle %0.3f %s", first_rate,
+           all_hit_target_checked ? "0.875" : "-");
   $display("MEASURE all_hit_passes_per_cycle %0.3f -", rate);
   $display("MEASURE all_hit_read_passes_per_cycle %0.3f -", real'(read_passes) / real'(cycles));
   $display("MEASURE all_hit_writeback_passes_per_cycle %0.3f -",
            real'(writeback_passes) / real'(cycles));
   $display("MEASURE read_only_hits_per_cycle %0.3f 0.5",
            real'(mesh.grants_done) / real'(tb_cycle - mesh.measure_start));
-  expect_true(first_rate >= 0.875, $sformatf(
-              "all-hit lookups per cycle %0.3f reach 0.875", first_rate));
+  if (all_hit_target_checked)
+    expect_true(first_rate >= 0.875, $sformatf(
+                "all-hit lookups per cycle %0.3f reach 0.875", first_rate));
   wait_idle(5000);
   report_hit_latency();
 endtask
@@ -1930,6 +1935,7 @@ task automatic run_test();
       if (!found) run_migration_test(test_name, found);
       if (!found) run_domain_test(test_name, found);
       if (!found) run_hypervisor_test(test_name, found);
+      if (!found) run_limits_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -250,6 +250,7 @@ module tb_top;
   `include "rl_tb_tests_domain.svh"
   `include "rl_tb_tests_hypervisor.svh"
   `include "rl_tb_backdoor.svh"
+  `include "rl_tb_tests_limits.svh"
 
   // Reset starts high, so that its first fall resets the block asynchronously
   initial begin
