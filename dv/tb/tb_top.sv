@@ -245,7 +245,6 @@ module tb_top;
   `include "rl_tb_traffic.svh"
   `include "rl_tb_monitors.svh"
   `include "rl_tb_backdoor.svh"
-  `include "rl_tb_tests_limits.svh"
 
   // Keep the tests and the driver in a class, because Verilator compiles each method on its
   // own, while module tasks are inlined into their callers and would make one vast coroutine
@@ -256,6 +255,7 @@ module tb_top;
     `include "rl_tb_tests_migration.svh"
     `include "rl_tb_tests_domain.svh"
     `include "rl_tb_tests_hypervisor.svh"
+    `include "rl_tb_tests_limits.svh"
   endclass
 
   rl_tb_suite suite;
