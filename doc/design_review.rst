@@ -130,7 +130,7 @@ Findings
        cores keep reading and writing back during the flush, at 30 and 100
        percent, and the flush time is checked against the specification's
        bound), pass. The bound's allowance for work in flight at the close is
-       fixed by the test, not derived.
+       derived from the testbench models in the test plan.
    * - 9
      - A double-bit error in the filter entry of a modified line makes the
        entry look invalid. Another core gets stale data with grant E, and the
@@ -213,8 +213,8 @@ Findings
        trackers, so each grant that a noted tracker needs waits behind at
        most one grant of each other tracker. The specification states the
        policy and the bound.
-     - ``flush_request_storm``. The testbench's allowance for the waits is
-       not derived from the models' latencies (a known issue).
+     - ``flush_request_storm``, with the allowance for the waits derived
+       from the models' latencies in the test plan.
    * - 15
      - A noted read hit whose filter update was deferred waits for a shared
        back-invalidation entry, and another domain's filter victims can keep
@@ -224,7 +224,10 @@ Findings
        take a migration-reserve entry, which is free during the wait. The
        specification states that the update is made before the tracker
        retires.
-     - ``flush_deferred_filter_update``, not yet written
+     - ``flush_deferred_filter_update`` (the other domain holds its BACK_INV
+       answers for 2,000 cycles after the flush starts and then competes for
+       the entries). The flush waits for the hold, which the test adds to
+       the bound.
    * - 16
      - A noted tracker that retires and is given to a new request in the next
        cycle could keep its bit set if the bit were cleared only on an idle
@@ -373,8 +376,9 @@ its RTL was written, and these cases broke the first version of it.
        most 4 cycles, of which the block takes 2. The credit count is
        unchanged.
      - ``all_hit_mix`` with the testbench's mesh stop, which uses a credit in
-       the cycle after it arrives. A run with a slower mesh stop, not yet
-       written.
+       the cycle after it arrives. ``all_hit_mix_din_loop`` uses it 2 cycles
+       after, the latest allowed, and ``all_hit_mix_din_loop_long`` 4 cycles
+       after, as a characterization.
    * - W5
      - The message model pulled a write-back while a back-invalidation entry
        of its line was active, which the specification forbids. It also has
