@@ -1222,10 +1222,14 @@ cycle in which its result is posted, is at most
        last one, and the eviction buffer's writes to memory before each LLC
        block
 
-Each wait in W ends when work that existed at the close is done, so it
-depends only on the answers of memory and of the domain's cores. Requests that
-arrive after the close can only compete with the noted trackers for shared
-resources. The issue slots, the outbound completion link, the memory read
+Each wait in W ends when work that existed at the close is done. It depends on
+the answers of memory and of the domain's cores, and on one shared resource: a
+noted tracker whose filter update was deferred (see `Read-hit latency`_) waits
+for a free entry among the 16 shared back-invalidation entries, which other
+domains' filter victims hold until their own cores answer. A flush of a domain
+whose read hit deferred its filter update can therefore last as long as other
+domains' cores take to answer their BACK_INV snoops. Requests that arrive after
+the close can only compete with the noted trackers for shared resources. The issue slots, the outbound completion link, the memory read
 requests and the write-back buffer are granted round-robin among the
 trackers, so each grant that a noted tracker needs waits behind at most one
 grant of each other tracker, however many requests the domain sends.
@@ -1503,6 +1507,8 @@ resources:
 * the request queue and its credits,
 * the shared pool of trackers beyond each domain's reservation,
 * the write-back buffer and the data array's write queue,
+* the 16 shared back-invalidation entries, which a read hit needs for a
+  deferred filter update and which a flush of its domain then waits for,
 * the mesh links, their credits and the data-out link bookings,
 * the AXI port and the memory behind it,
 * the command queue, the eviction buffer and the back-invalidation reserve,
