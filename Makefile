@@ -10,14 +10,14 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: lint-regs all lint test test-verilator elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint-regs all lint test coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
-	@echo "make test     unit tests in the simulator and Verilator, top-level tests in the simulator"
-	@echo "make test-verilator  top-level tests in Verilator (outside CI)"
+	@echo "make test     unit and top-level tests in the simulator and Verilator"
+	@echo "make coverage every test in Verilator with line and branch coverage (outside CI)"
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
@@ -38,13 +38,18 @@ $(BUILDS:%=lint-%): lint-%:
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
 	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
-	  --simulators sim,verilator --jobs $(JOBS) $(TEST_ARGS)
+	  --simulators sim,verilator --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
 
-# Top-level tests in Verilator, outside CI because the top-level Verilator build is slow
-test-verilator:
+# Every test in Verilator with coverage, then the RTL's line and branch figures
+coverage:
+	@status=0; \
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
-	  --simulators none --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
+	  --build-dir $(BUILD_DIR)/coverage --builds $(subst $(space),$(comma),$(BUILDS)) \
+	  --simulators verilator --top-simulators verilator --jobs $(JOBS) \
+	  --coverage $(BUILD_DIR)/coverage/data $(TEST_ARGS) || status=1; \
+	$(PYTHON) dv/coverage.py --data $(BUILD_DIR)/coverage/data \
+	  --out $(BUILD_DIR)/coverage/report || status=1; \
+	exit $$status
 
 elab: $(BUILDS:%=elab-%)
 

@@ -172,8 +172,9 @@ def verilator_build(args, model):
     model.exe = os.path.join(mdir, f"V{model.top}")
     if os.path.exists(model.exe):
         os.remove(model.exe)
+    coverage = ["--coverage-line", "--coverage-user"] if args.coverage else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
+           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2", *coverage,
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
            *model.defines, *model.files]
     code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
@@ -196,6 +197,10 @@ def execute(args, job):
                 out.write(job.reason + "\n")
             return
         cmd = [job.model.exe, "+verilator+rand+reset+2", *job.cmd]
+        if args.coverage:
+            os.makedirs(args.coverage, exist_ok=True)
+            data = os.path.join(args.coverage, job.name.replace("/", "_") + ".dat")
+            cmd.append(f"+verilator+coverage+file+{data}")
     else:
         cmd = job.cmd
     code, job.text, job.secs = run(cmd, ROOT, log, args.timeout)
@@ -254,6 +259,9 @@ def main():
                         help="top-level tests in these as well (verilator)")
     parser.add_argument("--builds", default="large,small")
     parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", default="",
+                        help="build the Verilator models with line, branch and user coverage "
+                             "and write each run's data into this folder")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
@@ -270,6 +278,12 @@ def main():
     args.top_simulators = [s for s in args.top_simulators.split(",") if s]
     args.builds = [b for b in args.builds.split(",") if b]
     args.build_dir = os.path.abspath(args.build_dir)
+    args.coverage = os.path.abspath(args.coverage) if args.coverage else ""
+    if args.coverage and os.path.isdir(args.coverage):
+        # Start from no data, so that a report never counts an earlier run
+        for name in os.listdir(args.coverage):
+            if name.endswith(".dat"):
+                os.remove(os.path.join(args.coverage, name))
     for name in args.simulators + args.top_simulators:
         if name not in SIMULATORS + ("none",):
             parser.error(f"unknown simulator {name}")
