@@ -290,7 +290,8 @@ def main():
     top_builds = len(args.builds) if "verilator" in args.top_simulators else 0
     if args.top_build_jobs <= 0:
         # Leave two cores to the simulator runs and unit builds while the top builds compile
-        args.top_build_jobs = max(1, (args.jobs - 2) // top_builds) if top_builds else 1
+        # and never fewer than two, because one make job compiles the whole model as one file
+        args.top_build_jobs = max(2, (args.jobs - 2) // top_builds) if top_builds else 2
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
 
     models = {}
