@@ -40,8 +40,8 @@ class rl_tb_mesh;
   logic cmp_credit;
   logic dout_credit;
 
-  // Data-in credit loop: a returned credit is used no sooner than din_credit_delay cycles
-  // after the cycle in which the mesh stop sees it
+  // A returned data-in credit is used no sooner than din_credit_delay cycles after the cycle
+  // in which the mesh stop sees it
   int unsigned din_credit_delay;
   longint unsigned din_credit_from[$];
   longint unsigned din_credit_beat[$];
@@ -50,7 +50,6 @@ class rl_tb_mesh;
   int unsigned din_return_max;
   int unsigned din_returns;
   int unsigned din_loop_min;
-  int unsigned din_loop_max;
   int unsigned din_loops;
 
   int din_core;
@@ -229,8 +228,8 @@ class rl_tb_mesh;
     watch_obs(obs);
   endfunction
 
-  // Pair each data-in credit with the oldest beat still owed one; the first credits after
-  // reset pair with none
+  // Pair each data-in credit with the oldest beat still owed one. The credits handed out after
+  // reset pair with none.
   function void note_din_credit();
     longint unsigned beat;
     int unsigned latency;
@@ -259,7 +258,6 @@ class rl_tb_mesh;
     if (freed_by != 0) begin
       loop_cycles = int'(tb_cycle - freed_by);
       if (din_loops == 0 || loop_cycles < din_loop_min) din_loop_min = loop_cycles;
-      if (loop_cycles > din_loop_max) din_loop_max = loop_cycles;
       din_loops++;
     end
     din_beats_open.push_back(tb_cycle);
@@ -270,7 +268,6 @@ class rl_tb_mesh;
     din_return_max = 0;
     din_returns = 0;
     din_loop_min = 0;
-    din_loop_max = 0;
     din_loops = 0;
   endfunction
 

@@ -171,7 +171,7 @@ task automatic test_flush_deferred_filter_update();
   tb_info($sformatf("domain 2 got %0d BACK_INV snoops between the release and the flush's end",
                     value - back_invalidations));
 
-  // Check the flush time: the hold, then the bound with the models' allowance
+  // Check the flush time against the hold plus the bound with the models' allowance
   expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
   bound = int'(released - start) + flush_bound(1, 2, domain_cores, TbCfg.ColumnWays + 1);
   $display("MEASURE flush_deferred_cycles %0d %0d", flush_cycles, bound);
@@ -339,7 +339,7 @@ task automatic test_owner_write_range();
     expect_true(value[6], $sformatf("LLC block freed by FREE with domain bits (0x%0h)", value));
   end
 
-  // Check the log: one event a refusal, at the offset of TBL_DATA
+  // Check one logged event a refusal, at the offset of TBL_DATA
   err_count(ErrRegister, logged);
   expect_true(logged == refusals, $sformatf("%0d ErrRegister events for %0d refusals", logged,
                                             refusals));
@@ -353,7 +353,7 @@ task automatic test_owner_write_range();
                 "IRQ_STATUS.ERROR set by the refusals (0x%0h)", value));
   end
 
-  // Check that domain 2 still uses its block: a miss places the line and the next read hits
+  // Check that a miss of domain 2 still places a line in its block, which the next read hits
   do_request(1, ReqRdShared, tb_addr(2, 0, 5, 1), done);
   expect_true(!done.error && done.state == MesiE, "domain 2 read after the refusals granted E");
   void'(cores[1].drop(tb_addr(2, 0, 5, 1)));
