@@ -641,8 +641,9 @@ task automatic test_all_hit_mix();
   traffic_on = 1'b1;
   while (traffic_issued < traffic_limit || !mesh.idle()) tick(1);
   traffic_on = 1'b0;
-  $display("MEASURE all_hit_lookups_per_cycle %0.3f %s", first_rate,
-           all_hit_target_checked ? "0.875" : "-");
+  if (all_hit_target_checked)
+    $display("MEASURE all_hit_lookups_per_cycle %0.3f 0.875", first_rate);
+  else $display("MEASURE all_hit_lookups_per_cycle %0.3f -", first_rate);
   $display("MEASURE all_hit_passes_per_cycle %0.3f -", rate);
   $display("MEASURE all_hit_read_passes_per_cycle %0.3f -", real'(read_passes) / real'(cycles));
   $display("MEASURE all_hit_writeback_passes_per_cycle %0.3f -",
