@@ -284,8 +284,10 @@ Flush, credit loop and owner range tests
        be running when the answers are released 2,000 cycles later, because
        the deferred update has to be made before the tracker retires. Domain
        2 then competes for the entries with a stream of filter victims, and
-       domain 3 runs the all-hit mix throughout. The flush must end within
-       the hold plus the bound above (C of domain 1, P = 5). Afterwards no
+       domain 3 runs the all-hit mix throughout. The interface specification
+       (FLUSH_DOMAIN) states that such a flush can last as long as other
+       domains' cores take to answer, so the flush must end within the hold
+       plus the bound above (C of domain 1, P = 5). Afterwards no
        core of domain 1 holds a line of it, the target is in memory with its
        latest data, domains 2 and 3 keep their slots and blocks and got no
        error, and every line reads back.
