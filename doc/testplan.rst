@@ -10,19 +10,29 @@ Hypervisor driver
 -----------------
 
 The testbench's hypervisor driver (``dv/tb/rl_tb_hv.svh``) resizes the LLC
-partitions of up to four resident domains as the partitioning scheme of
-"ElaCache: Fine-Grain Dynamic Partitioning of LLCs and Coherence Directories
-in Multiprocessors" describes it (sections 4.2, 4.5 and 5). It reaches the
-block only through the register port, under the names of ``sw/rl_llc_regs.h``.
+and snoop-filter partitions of up to four resident domains with the profile,
+resize and remap algorithms of "ElaCache: Fine-Grain Dynamic Partitioning of
+LLCs and Coherence Directories in Multiprocessors" (sections 4.3 to 4.5, and
+section 4.7 for the directory). It reaches the block only through the
+register port, under the names of ``sw/rl_llc_regs.h``.
 The testbench copy of those names, ``dv/tb/rl_tb_regs_map.svh``, is generated
 by ``dv/tb/gen_regs_map.py``. Run ``dv/tb/gen_regs_map.py --check`` after
 you change the header.
 
-Each managed domain spreads its working set over eight logical chunks. The
-share of ways of a logical chunk is four times the domain's columns in its
-physical chunk, divided by the logical chunks mapped there. The driver writes
-the class of that share into the LLC map entry as the profile group, so the
-four group counters sample the miss curve at four partition sizes.
+Each managed domain spreads its working set over eight logical chunks in
+each array. The share of ways of a logical chunk is four times the domain's
+columns in its physical chunk, divided by the logical chunks mapped there. The
+driver writes the class of that share into the map entry as the profile group,
+so the four group counts sample the miss curve at four partition sizes.
+
+The LLC counts come from ``SNAP[d][0..9]``. The block counts no filter
+lookups, so for the filter the driver reads the cores' own event counters
+instead, by filter logical chunk: the reads that a core sends, and the lines
+that a BACK_INV snoop takes from it while it holds them. These lost lines are
+the filter's misses. The driver sums the counts of each domain's cores since
+its previous step and adds them up by the group that the filter map entry
+holds at the step. The count includes lines lost to the driver's own filter
+migrations of the step before.
 
 .. list-table:: Profile groups
    :header-rows: 1
@@ -44,9 +54,13 @@ chunk keeps its old group, because a live map changes only through migration
 commits. The fit therefore takes each group's size from the logical chunks
 that carry the group at the end of the interval.
 
-At each interval interrupt the driver runs one step:
+At each interval interrupt the driver runs one step. It reads the counts and
+``BUDGET[d]`` of each managed domain, and then plans and moves first the LLC
+and then the filter, each with its own constants (see the table below). Both
+arrays draw on the one budget of each domain. A test chooses the arrays that
+the driver manages (``hv_managed``), and ``hv_resize`` and ``hv_passive``
+leave the filter partitions as they were set up. For each array:
 
-#. It reads ``SNAP[d][0..9]`` and ``BUDGET[d]`` of each managed domain.
 #. For each group with mapped logical chunks and accesses, it forms a point
    of the miss curve. The size is the mean share of the group's logical
    chunks scaled to the whole domain, in blocks (eight logical chunks times
@@ -56,11 +70,12 @@ At each interval interrupt the driver runs one step:
    it takes b as zero.
 #. A domain is insensitive if its interval had fewer than ``HvFewMisses``
    misses, if k is not positive, or if k / size at its current size is below
-   ``HvFlatShare`` of its misses. It is given ``HvMinPartition`` blocks.
+   ``HvFlatShare`` of its misses. It is given ``HvMinPartition`` blocks, or
+   ``HvPassivePartition`` in passive profiling (see below).
 #. The other blocks of the managed domains are shared among the sensitive
    domains in proportion to the square root of k. Rounded-down shares are
-   topped up by largest remainder, and a sensitive domain below the minimum
-   is raised at the cost of the largest.
+   topped up by largest remainder, and a domain below the minimum that is not
+   in passive profiling is raised at the cost of the largest.
 #. A domain loses at most ``HvMaxLoss`` blocks in one step.
 #. Blocks move one at a time, from the domain with the largest remaining loss
    to the one with the largest remaining gain (ties go to the lower domain).
@@ -70,23 +85,62 @@ At each interval interrupt the driver runs one step:
    :header-rows: 1
 
    * - Constant
-     - Value
+     - LLC
+     - Filter
      - Meaning
    * - ``HvLchunks``
      - 8
+     - 8
      - logical chunks of each managed domain
-   * - ``HvMinPartition``
+   * - ``HvMinPartition``, ``HvSfMinPartition``
+     - 2 blocks
      - 2 blocks
      - size of an insensitive domain, and the least that any domain keeps
-   * - ``HvMaxLoss``
+       outside passive profiling
+   * - ``HvMaxLoss``, ``HvSfMaxLoss``
      - 2 blocks
+     - 1 block
      - most blocks that a domain loses in one step
-   * - ``HvFewMisses``
+   * - ``HvFewMisses``, ``HvSfFewMisses``
      - 64
-     - misses in an interval below which a domain is insensitive
-   * - ``HvFlatShare``
+     - 32
+     - misses (lost lines for the filter) in an interval below which a domain
+       is insensitive
+   * - ``HvFlatShare``, ``HvSfFlatShare``
+     - 0.1
      - 0.1
      - share of misses that k / size must reach for the curve not to be flat
+   * - ``HvPassivePeriods``
+     - 3
+     - not used
+     - insensitive steps in a row after which a domain enters passive
+       profiling
+   * - ``HvPassivePartition``
+     - 1 block
+     - not used
+     - size of a domain in passive profiling
+   * - ``HvPassiveJump``
+     - 4
+     - not used
+     - change of misses, as a factor, that ends passive profiling
+
+The filter keeps a lower miss threshold and loses at most one block a step,
+because each lost filter entry takes a line out of a core's private cache,
+which costs that core a miss of its own. A filter resize also displaces the
+entries of the cores that still hold their lines, so a slower shrink keeps
+those back-invalidations few.
+
+Passive profiling applies to the LLC only. It is switched on by
+``hv_passive_mode`` and is off in ``hv_resize`` and ``hv_resize_filter``. A
+domain found insensitive in ``HvPassivePeriods`` steps in a row enters it in
+the third of those steps and is given ``HvPassivePartition`` blocks, within
+the loss limit. From then on the driver fits no curve for it. It compares the
+domain's total misses (``SNAP[d][1]``) with those of the previous step, both
+counted as at least ``HvFewMisses``. When they rise or fall by a factor of
+``HvPassiveJump`` or more, the domain leaves passive profiling and is
+profiled as a normal domain in the same step. The filter has no profiling
+remaps to save, because its counts come from the cores, so it has no passive
+mode.
 
 A donor gives up one block of its least dense physical chunk, where density
 is the number of mapped logical chunks per owned column. Ties go to the chunk
@@ -101,7 +155,9 @@ follows:
   chunk moves it to the donor's least dense other chunk.
 
 The last MIGRATE of a donation releases the block with ``NEW_OWNER`` set to
-the receiver. Each MIGRATE costs the donor one budget unit.
+the receiver. Each MIGRATE, of either array, costs its domain one budget
+unit. Filter donations use filter MIGRATE commands (``CMD_CTRL.SF`` set) and
+the filter owner table in the same way.
 
 If the receiver already owns a column of the new block's chunk, the block
 only adds ways there. Otherwise the receiver moves one logical chunk into it,
@@ -131,6 +187,32 @@ Hypervisor tests
        reference model checks every grant, and all lines are read back. The
        driver pushes each command's three registers back to back, with no
        idle cycle between the APB accesses.
+   * - ``hv_resize_filter``
+     - the driver resizing both arrays of four domains. The cores of domains
+       1 and 2 hold up to 48 lines each from working sets of eight lines a
+       logical set, and those of domains 3 and 4 hold 4 lines from one line a
+       logical set. The roles swap after the third of six intervals, which
+       follow one warm-up interval. Every step is recomputed for both arrays
+       as in ``hv_resize``, with the filter counts that the driver read and
+       their group sums checked. After the third step domains 3 and 4 hold
+       fewer filter blocks than at the start and domains 1 and 2 more, and
+       after the sixth step the filter blocks have moved back. A filter
+       donation forced with a zero budget must be rejected with
+       ``CmdErrBudget``, logged at offset 0x0050 and change nothing. Each
+       window of either array must last its constant. At the end another core
+       of the same domain takes every line that a core holds with RD_UNIQUE
+       or UPGRADE, and the first core must have lost its copy. All written
+       lines are then read back through the reference model.
+   * - ``hv_passive``
+     - passive profiling of the LLC, through the register port only. Domains
+       3 and 4 read 64 lines, which fit in one block, and domains 1 and 2
+       large working sets. Domains 3 and 4 must enter passive profiling at the
+       third of eight steps and hold ``HvPassivePartition`` blocks from the
+       fourth. Before the sixth step domain 4 switches to a large working
+       set, and it must leave passive profiling at that step and grow, while
+       domain 3 stays passive. The test recomputes every step, the mode
+       changes included. The reference model checks every access, and all
+       written lines are read back.
    * - ``prof_counts``
      - the ten counters of each domain against the test's own count of its
        requests (a line that the LLC never held misses), errors not counted,

@@ -91,6 +91,11 @@ class rl_tb_core;
   int unsigned pulls;
   int unsigned snoops_got[4];
 
+  // Event counts by filter logical chunk, as a core's own counters would give
+  // them: reads sent, and lines lost to a BACK_INV while held
+  int unsigned sf_reads[int unsigned];
+  int unsigned sf_lost[int unsigned];
+
   function new(int unsigned id, domain_id_t domain, rl_tb_model model, int unsigned seed);
     this.id = id;
     this.domain = domain;
@@ -184,12 +189,19 @@ class rl_tb_core;
     txns[number] = txn;
     line_busy[addr] = 1'b1;
     model.open_txn(id, number, op, addr, int'(domain));
+    if (op == ReqRdShared || op == ReqRdUnique) count_event(sf_reads, addr);
 
     flit = '{op: op, addr: addr, domain: domain, core: core_id_t'(id), txn: txn_id_t'(number)};
     req_q.push_back(flit);
     tb_debug($sformatf("core %0d sends %s %s txn %0d", id, req_str(op), addr_str(addr), number));
     next_uid++;
     return int'(next_uid - 1);
+  endfunction
+
+  function void count_event(ref int unsigned counts[int unsigned], input line_addr_t addr);
+    int unsigned lchunk;
+    lchunk = int'(addr[OffsetBits+:SfChunkBits]);
+    counts[lchunk] = counts.exists(lchunk) ? counts[lchunk] + 1 : 1;
   endfunction
 
   // Store to a line held E or M, which makes a new latest value
@@ -377,6 +389,7 @@ class rl_tb_core;
   function void on_snoop(mesh_snp_t flit);
     model.note_snoop_to(id, flit.op, flit.addr);
     snoops_got[flit.op]++;
+    if (flit.op == SnpBackInv && holds(flit.addr) != MesiI) count_event(sf_lost, flit.addr);
     if (flit.op == SnpBackInv && hold_back_inv) held_q.push_back(flit);
     else snoop_q.push_back('{snoop: flit, due: tb_cycle + 64'(rng.below(snoop_delay_max + 1))});
   endfunction

@@ -973,16 +973,21 @@ task automatic test_prof_counts();
   wait_idle(5000);
 endtask
 
-// Resize test: the test's own view of the tables and of the decisions
+// Resize tests: the test's own view of the tables and of the decisions
 
 int unsigned hv_tags[HvMaxDomains];
-int unsigned hv_region;
+int unsigned hv_spread[HvMaxDomains];
+int unsigned hv_hold[HvMaxDomains];
+int unsigned hv_region[2];
 bit hv_traffic_on;
 int unsigned hv_gap;
 rl_tb_rng hv_rng;
-int check_owner[LlcChunks][NumColumns];
-int unsigned check_chunk[HvMaxDomains][HvLchunks];
-int unsigned check_group[HvMaxDomains][HvLchunks];
+int check_owner[2][HvChunks][NumColumns];
+int unsigned check_chunk[2][HvMaxDomains][HvLchunks];
+int unsigned check_group[2][HvMaxDomains][HvLchunks];
+int unsigned check_quiet[HvMaxDomains];
+bit check_passive[HvMaxDomains];
+int unsigned check_passive_misses[HvMaxDomains];
 
 // Reads and write-backs of one core on its domain's working set
 task automatic hv_traffic(int unsigned core);
@@ -1005,81 +1010,161 @@ task automatic hv_traffic(int unsigned core);
   end
 endtask
 
-// Read the owners of every chunk and the maps of every managed domain
-task automatic hv_read_tables();
+// Like hv_traffic, but the core keeps up to hv_hold lines of its domain and
+// reads from the first hv_spread logical chunks only. Clean lines leave
+// silently, so the filter keeps listing the core until it evicts the entry.
+task automatic hv_hold_traffic(int unsigned core);
+  rl_tb_core l2;
+  line_addr_t addr;
+  int unsigned index;
+  l2 = cores[core];
+  index = core % hv_count;
+  while (hv_traffic_on) begin
+    // Make room down to the holding size
+    while (l2.cache.num() >= hv_hold[index] && hv_traffic_on) begin
+      if (l2.pick_line(MesiM, addr) && hv_rng.chance(50)) void'(l2.issue(ReqWriteback, addr));
+      else if (l2.pick_line(MesiE, addr)) void'(l2.drop(addr));
+      else if (l2.pick_line(MesiS, addr)) void'(l2.drop(addr));
+      else if (l2.pick_line(MesiM, addr)) void'(l2.issue(ReqWriteback, addr));
+      if (l2.cache.num() >= hv_hold[index]) tick(1 + hv_rng.below(hv_gap));
+    end
+
+    // Store to some exclusive lines, then read one more line
+    if (l2.pick_line(MesiE, addr) && hv_rng.chance(30)) void'(l2.store(addr));
+    addr = tb_addr(hv_id[index], hv_rng.below(hv_spread[index]), hv_rng.below(TbCfg.BlockSets),
+                   hv_rng.below(hv_tags[index]) + 1);
+    void'(l2.issue(hv_rng.chance(20) ? ReqRdUnique : ReqRdShared, addr));
+    tick(hv_gap + hv_rng.below(hv_gap));
+  end
+endtask
+
+// Read the owners of every chunk in the region and the maps of every managed domain
+task automatic hv_read_tables(bit sf);
   logic [31:0] value;
-  for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) begin
+  for (int unsigned chunk = 0; chunk < HvChunks; chunk++) begin
     for (int unsigned column = 0; column < NumColumns; column++) begin
-      check_owner[chunk][column] = -1;
+      check_owner[sf][chunk][column] = -1;
     end
   end
-  for (int unsigned chunk = 0; chunk < hv_region; chunk++) begin
+  for (int unsigned chunk = 0; chunk < hv_region[sf]; chunk++) begin
     for (int unsigned column = 0; column < NumColumns; column++) begin
-      table_read(TblLlcOwner, 0, chunk, column, value);
-      check_owner[chunk][column] = reg_field(value, RL_LLC_TBL_OWNER_FREE_MASK,
-                                             RL_LLC_TBL_OWNER_FREE_SHIFT) ? -1 : int'(reg_field(
+      table_read(hv_owner_table(sf), 0, chunk, column, value);
+      check_owner[sf][chunk][column] = reg_field(value, RL_LLC_TBL_OWNER_FREE_MASK,
+                                                 RL_LLC_TBL_OWNER_FREE_SHIFT) ? -1 : int'(reg_field(
           value, RL_LLC_TBL_OWNER_DOMAIN_MASK, RL_LLC_TBL_OWNER_DOMAIN_SHIFT));
     end
   end
   for (int unsigned index = 0; index < hv_count; index++) begin
     for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
-      table_read(TblLlcMap, hv_slot[index], lchunk, 0, value);
+      table_read(hv_map_table(sf), hv_slot[index], lchunk, 0, value);
       expect_true(reg_field(value, RL_LLC_TBL_MAP_VALID_MASK, RL_LLC_TBL_MAP_VALID_SHIFT) == 1,
-                  $sformatf("domain %0d map entry %0d valid", hv_id[index], lchunk));
-      check_chunk[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_PCHUNK_MASK,
-                                             RL_LLC_TBL_MAP_PCHUNK_SHIFT);
-      check_group[index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_GROUP_MASK,
-                                             RL_LLC_TBL_MAP_GROUP_SHIFT);
+                  $sformatf("domain %0d %s map entry %0d valid", hv_id[index], hv_array(sf),
+                            lchunk));
+      check_chunk[sf][index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_PCHUNK_MASK,
+                                                 RL_LLC_TBL_MAP_PCHUNK_SHIFT);
+      check_group[sf][index][lchunk] = reg_field(value, RL_LLC_TBL_MAP_GROUP_MASK,
+                                                 RL_LLC_TBL_MAP_GROUP_SHIFT);
     end
   end
 endtask
 
-// Compare the tables with the driver's intent
-task automatic hv_check_tables(string when);
+// Compare one array's tables with the driver's intent
+task automatic hv_check_tables(bit sf, string when);
   int unsigned mismatches;
-  hv_read_tables();
+  hv_read_tables(sf);
   mismatches = 0;
-  for (int unsigned chunk = 0; chunk < hv_region; chunk++)
+  for (int unsigned chunk = 0; chunk < hv_region[sf]; chunk++)
   for (int unsigned column = 0; column < NumColumns; column++)
-  if (check_owner[chunk][column] != hv_owner[chunk][column]) begin
+  if (check_owner[sf][chunk][column] != hv_owner[sf][chunk][column]) begin
     mismatches++;
-    tb_error($sformatf("%s: owner of %0d.%0d is %0d, the driver expects %0d", when, chunk, column,
-                       check_owner[chunk][column], hv_owner[chunk][column]));
+    tb_error($sformatf("%s: %s owner of %0d.%0d is %0d, the driver expects %0d", when,
+                       hv_array(sf), chunk, column, check_owner[sf][chunk][column],
+                       hv_owner[sf][chunk][column]));
   end
   for (int unsigned index = 0; index < hv_count; index++)
   for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
-  if (check_chunk[index][lchunk] != hv_chunk[index][lchunk] ||
-      check_group[index][lchunk] != hv_group[index][lchunk]) begin
+  if (check_chunk[sf][index][lchunk] != hv_chunk[sf][index][lchunk] ||
+      check_group[sf][index][lchunk] != hv_group[sf][index][lchunk]) begin
     mismatches++;
-    tb_error($sformatf("%s: domain %0d lchunk %0d maps to %0d group %0d, the driver expects %0d group %0d",
-                       when, hv_id[index], lchunk, check_chunk[index][lchunk],
-                       check_group[index][lchunk], hv_chunk[index][lchunk],
-                       hv_group[index][lchunk]));
+    tb_error($sformatf("%s: domain %0d %s lchunk %0d maps to %0d group %0d, the driver expects %0d group %0d",
+                       when, hv_id[index], hv_array(sf), lchunk, check_chunk[sf][index][lchunk],
+                       check_group[sf][index][lchunk], hv_chunk[sf][index][lchunk],
+                       hv_group[sf][index][lchunk]));
   end
   checks++;
-  tb_info($sformatf("%s: tables match the driver's intent (%0d mismatches)", when, mismatches));
+  tb_info($sformatf("%s: %s tables match the driver's intent (%0d mismatches)", when,
+                    hv_array(sf), mismatches));
 endtask
 
-function automatic int unsigned check_columns(int unsigned index, int unsigned chunk);
+function automatic int unsigned check_columns(bit sf, int unsigned index, int unsigned chunk);
   int unsigned count;
   count = 0;
   for (int unsigned column = 0; column < NumColumns; column++)
-  if (check_owner[chunk][column] == int'(hv_id[index])) count++;
+  if (check_owner[sf][chunk][column] == int'(hv_id[index])) count++;
   return count;
 endfunction
 
-function automatic int unsigned check_mapped(int unsigned index, int unsigned chunk);
+function automatic int unsigned check_mapped(bit sf, int unsigned index, int unsigned chunk);
   int unsigned count;
   count = 0;
   for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
-  if (check_chunk[index][lchunk] == chunk) count++;
+  if (check_chunk[sf][index][lchunk] == chunk) count++;
   return count;
 endfunction
 
-// Recompute the step's decisions from the test's own table view and snapshots
-task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
+function automatic void check_init();
+  for (int unsigned index = 0; index < HvMaxDomains; index++) begin
+    check_quiet[index] = 0;
+    check_passive[index] = 1'b0;
+    check_passive_misses[index] = 0;
+  end
+endfunction
+
+// Counts of the LLC from the test's own snapshot reads, in the driver's layout
+task automatic hv_llc_counts(snap_t snaps[HvMaxDomains], output int unsigned accesses[HvMaxDomains][5],
+                             output int unsigned misses[HvMaxDomains][5]);
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++)
+    expect_true(snaps[index][counter] == hv_snap[index][counter], $sformatf(
+                "domain %0d counter %0d read %0d by the driver and %0d by the test",
+                hv_id[index], counter, hv_snap[index][counter], snaps[index][counter]));
+    accesses[index][0] = snaps[index][RL_LLC_SNAP_ALL_ACCESSES];
+    misses[index][0] = snaps[index][RL_LLC_SNAP_ALL_MISSES];
+    for (int unsigned group = 0; group < 4; group++) begin
+      accesses[index][group+1] = snaps[index][RL_LLC_SNAP_GROUP_ACCESSES(group)];
+      misses[index][group+1] = snaps[index][RL_LLC_SNAP_GROUP_MISSES(group)];
+    end
+  end
+endtask
+
+// Counts of the filter as the driver read them from the cores, with their group sums checked
+task automatic hv_sf_counts(output int unsigned accesses[HvMaxDomains][5],
+                            output int unsigned misses[HvMaxDomains][5]);
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    int unsigned access_sum;
+    int unsigned miss_sum;
+    access_sum = 0;
+    miss_sum = 0;
+    for (int unsigned slot = 0; slot < 5; slot++) begin
+      accesses[index][slot] = hv_accesses[1][index][slot];
+      misses[index][slot] = hv_misses[1][index][slot];
+      if (slot > 0) begin
+        access_sum += accesses[index][slot];
+        miss_sum += misses[index][slot];
+      end
+    end
+    expect_true(access_sum == accesses[index][0] && miss_sum == misses[index][0], $sformatf(
+                "domain %0d filter groups add up to %0d reads and %0d lost lines of %0d and %0d",
+                hv_id[index], access_sum, miss_sum, accesses[index][0], misses[index][0]));
+  end
+endtask
+
+// Recompute one array's step from the test's own table view and counts
+task automatic hv_check_step(bit sf, int unsigned accesses[HvMaxDomains][5],
+                             int unsigned misses[HvMaxDomains][5]);
   real k[HvMaxDomains];
   bit sensitive[HvMaxDomains];
+  bit passive[HvMaxDomains];
   int unsigned size[HvMaxDomains];
   int unsigned target[HvMaxDomains];
   int delta[HvMaxDomains];
@@ -1102,30 +1187,55 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
     real covariance;
     real variance;
 
-    for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++)
-    expect_true(snaps[index][counter] == hv_snap[index][counter], $sformatf(
-                "domain %0d counter %0d read %0d by the driver and %0d by the test",
-                hv_id[index], counter, hv_snap[index][counter], snaps[index][counter]));
+    size[index] = 0;
+    for (int unsigned chunk = 0; chunk < hv_chunks(sf); chunk++)
+    size[index] += check_columns(sf, index, chunk);
+    total += size[index];
+    expect_true(size[index] == hv_size[sf][index], $sformatf(
+                "domain %0d: %s size %0d blocks, the driver counted %0d", hv_id[index],
+                hv_array(sf), size[index], hv_size[sf][index]));
+
+    // Passive mode: leave on a sharp change, otherwise only the total counts
+    passive[index] = 1'b0;
+    if (!sf && check_passive[index]) begin
+      int unsigned now;
+      int unsigned earlier;
+      now = misses[index][0] < HvFewMisses ? HvFewMisses : misses[index][0];
+      earlier = check_passive_misses[index] < HvFewMisses ? HvFewMisses :
+          check_passive_misses[index];
+      if (now >= HvPassiveJump * earlier || earlier >= HvPassiveJump * now) begin
+        tb_info($sformatf("domain %0d: %0d misses after %0d end passive profiling",
+                          hv_id[index], misses[index][0], check_passive_misses[index]));
+        check_passive[index] = 1'b0;
+        check_quiet[index] = 0;
+      end else begin
+        check_passive_misses[index] = misses[index][0];
+        passive[index] = 1'b1;
+      end
+    end
+    if (passive[index]) begin
+      k[index] = 0.0;
+      sensitive[index] = 1'b0;
+      expect_true(hv_passive[index] && !hv_sensitive[sf][index], $sformatf(
+                  "domain %0d stays in passive profiling", hv_id[index]));
+      continue;
+    end
 
     // Points of the miss curve from the test's own table view
-    size[index] = 0;
-    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) size[index] += check_columns(index, chunk);
-    total += size[index];
     for (int unsigned group = 0; group < 4; group++) begin
       real blocks;
       int unsigned members;
       blocks = 0.0;
       members = 0;
       for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++) begin
-        if (check_group[index][lchunk] != group) continue;
+        if (check_group[sf][index][lchunk] != group) continue;
         members++;
-        blocks += real'(check_columns(index, check_chunk[index][lchunk])) /
-            real'(check_mapped(index, check_chunk[index][lchunk]));
+        blocks += real'(check_columns(sf, index, check_chunk[sf][index][lchunk])) /
+            real'(check_mapped(sf, index, check_chunk[sf][index][lchunk]));
       end
-      if (members == 0 || snaps[index][RL_LLC_SNAP_GROUP_ACCESSES(group)] == 0) continue;
+      if (members == 0 || accesses[index][group+1] == 0) continue;
       xs.push_back(blocks * real'(HvLchunks) / real'(members));
-      ys.push_back(real'(snaps[index][RL_LLC_SNAP_GROUP_MISSES(group)]) * real'(HvLchunks) /
-                   real'(members));
+      ys.push_back(real'(misses[index][group+1]) * real'(HvLchunks) / real'(members));
     end
 
     // Least squares in 1/size with centred sums
@@ -1144,32 +1254,46 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
     if (xs.size() >= 2 && variance * real'(xs.size()) > 1.0e-9) k[index] = covariance / variance;
     else if (xs.size() > 0) k[index] = mean_y / mean_u;
     else k[index] = 0.0;
-    expect_true(k[index] - hv_k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])) &&
-                hv_k[index] - k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])),
-                $sformatf("domain %0d: driver's k %0.3f, test's k %0.3f", hv_id[index],
-                          hv_k[index], k[index]));
-    sensitive[index] = snaps[index][RL_LLC_SNAP_ALL_MISSES] >= HvFewMisses && k[index] > 0.0 &&
-        k[index] >= HvFlatShare * real'(snaps[index][RL_LLC_SNAP_ALL_MISSES]) * real'(size[index]);
-    expect_true(sensitive[index] == hv_sensitive[index], $sformatf(
-                "domain %0d: sensitivity %0d, the test finds %0d", hv_id[index],
-                hv_sensitive[index], sensitive[index]));
-    expect_true(size[index] == hv_size[index], $sformatf(
-                "domain %0d: size %0d blocks, the driver counted %0d", hv_id[index], size[index],
-                hv_size[index]));
+    expect_true(k[index] - hv_k[sf][index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])) &&
+                hv_k[sf][index] - k[index] < 1.0e-6 * (1.0 + (k[index] < 0 ? -k[index] : k[index])),
+                $sformatf("domain %0d: driver's %s k %0.3f, test's k %0.3f", hv_id[index],
+                          hv_array(sf), hv_k[sf][index], k[index]));
+    sensitive[index] = misses[index][0] >= hv_few_misses(sf) && k[index] > 0.0 &&
+        k[index] >= hv_flat_share(sf) * real'(misses[index][0]) * real'(size[index]);
+    expect_true(sensitive[index] == hv_sensitive[sf][index], $sformatf(
+                "domain %0d: %s sensitivity %0d, the test finds %0d", hv_id[index], hv_array(sf),
+                hv_sensitive[sf][index], sensitive[index]));
+
+    // Three insensitive steps in a row start passive profiling
+    if (!sf && hv_passive_mode) begin
+      check_quiet[index] = sensitive[index] ? 0 : check_quiet[index] + 1;
+      if (check_quiet[index] >= HvPassivePeriods) begin
+        check_passive[index] = 1'b1;
+        check_passive_misses[index] = misses[index][0];
+        passive[index] = 1'b1;
+      end
+    end
+    if (!sf)
+      expect_true(hv_passive[index] == passive[index], $sformatf(
+                  "domain %0d: driver's passive mode %0d, the test's %0d", hv_id[index],
+                  hv_passive[index], passive[index]));
   end
 
-  // Targets: minimum for the insensitive, square-root shares with largest remainders
+  // Targets: fixed sizes for the insensitive, square-root shares with largest remainders
   space = total;
   root_sum = 0.0;
   for (int unsigned index = 0; index < hv_count; index++) begin
     root[index] = sensitive[index] ? $sqrt(k[index]) : 0.0;
     root_sum += root[index];
-    if (!sensitive[index]) space -= HvMinPartition;
+    if (!sensitive[index]) space -= passive[index] ? HvPassivePartition : hv_min_partition(sf);
   end
   for (int unsigned index = 0; index < hv_count; index++) begin
-    target[index] = sensitive[index] ? int'($floor(real'(space) * root[index] / root_sum)) :
-        HvMinPartition;
-    if (sensitive[index]) rank.push_back(index);
+    if (sensitive[index]) begin
+      target[index] = int'($floor(real'(space) * root[index] / root_sum));
+      rank.push_back(index);
+    end else begin
+      target[index] = passive[index] ? HvPassivePartition : hv_min_partition(sf);
+    end
   end
   // Larger remainders first, equal ones to the lower domain
   rank.rsort() with (real'(space) * root[item] / root_sum - $floor(real'(space) * root[item] /
@@ -1181,7 +1305,7 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
     after++;
   end
   for (int unsigned index = 0; index < hv_count; index++) begin
-    while (target[index] < HvMinPartition) begin
+    while (!passive[index] && target[index] < hv_min_partition(sf)) begin
       int unsigned largest;
       largest = 0;
       for (int unsigned other = 1; other < hv_count; other++)
@@ -1189,48 +1313,65 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
       target[largest]--;
       target[index]++;
     end
+  end
+  for (int unsigned index = 0; index < hv_count; index++) begin
     delta[index] = int'(target[index]) - int'(size[index]);
-    if (delta[index] < -int'(HvMaxLoss)) delta[index] = -int'(HvMaxLoss);
-    expect_true(target[index] == hv_target[index] && delta[index] == hv_delta[index], $sformatf(
-                "domain %0d: driver's target %0d delta %0d, the test's %0d and %0d",
-                hv_id[index], hv_target[index], hv_delta[index], target[index], delta[index]));
+    if (delta[index] < -int'(hv_max_loss(sf))) delta[index] = -int'(hv_max_loss(sf));
+    expect_true(target[index] == hv_target[sf][index] && delta[index] == hv_delta[sf][index],
+                $sformatf("domain %0d: driver's %s target %0d delta %0d, the test's %0d and %0d",
+                          hv_id[index], hv_array(sf), hv_target[sf][index], hv_delta[sf][index],
+                          target[index], delta[index]));
   end
 
   // Donations come from the least dense chunk and receipts relieve a dense one
   foreach (hv_moves[number]) begin
+    if (hv_moves[number].sf != sf) continue;
     expect_true(hv_moves[number].density == hv_moves[number].min_density, $sformatf(
-                "donation %0d: domain %0d gave chunk %0d of density %0.2f, least %0.2f", number,
-                hv_moves[number].donor, hv_moves[number].chunk, hv_moves[number].density,
-                hv_moves[number].min_density));
+                "%s donation %0d: domain %0d gave chunk %0d of density %0.2f, least %0.2f",
+                hv_array(sf), number, hv_moves[number].donor, hv_moves[number].chunk,
+                hv_moves[number].density, hv_moves[number].min_density));
     if (hv_moves[number].moved_in)
       expect_true(hv_moves[number].from_density >= 2.0, $sformatf(
-                  "receipt %0d: domain %0d relieved chunk %0d of density %0.2f (densest %0.2f)",
-                  number, hv_moves[number].receiver, hv_moves[number].from_chunk,
+                  "%s receipt %0d: domain %0d relieved chunk %0d of density %0.2f (densest %0.2f)",
+                  hv_array(sf), number, hv_moves[number].receiver, hv_moves[number].from_chunk,
                   hv_moves[number].from_density, hv_moves[number].max_density));
   end
 
-  // Tables, sizes, limits and budgets after the step
-  hv_check_tables($sformatf("step %0d", hv_steps));
+  // Tables, sizes and limits after the step
+  hv_check_tables(sf, $sformatf("step %0d", hv_steps));
   lost = 0;
   got = 0;
   for (int unsigned index = 0; index < hv_count; index++) begin
-    logic [31:0] value;
-    bit error;
+    int unsigned least;
     after = 0;
-    for (int unsigned chunk = 0; chunk < LlcChunks; chunk++) after += check_columns(index, chunk);
-    expect_true(int'(after) == int'(size[index]) + hv_done_delta[index], $sformatf(
-                "domain %0d: %0d blocks after the step, expected %0d", hv_id[index], after,
-                int'(size[index]) + hv_done_delta[index]));
-    expect_true(after >= HvMinPartition || after >= size[index], $sformatf(
-                "domain %0d keeps the minimum partition (%0d blocks)", hv_id[index], after));
-    expect_true(int'(after) >= int'(size[index]) - int'(HvMaxLoss), $sformatf(
-                "domain %0d lost at most %0d blocks", hv_id[index], HvMaxLoss));
-    expect_true((hv_done_delta[index] >= 0) == (delta[index] >= 0) || hv_done_delta[index] == 0,
-                $sformatf("domain %0d moved in the planned direction", hv_id[index]));
-    if (hv_done_delta[index] < 0) lost -= hv_done_delta[index];
-    else got += hv_done_delta[index];
-    reg_read(reg_budget(hv_id[index]), value, error);
-    units = reg_field(value, RL_LLC_BUDGET_UNITS_MASK, RL_LLC_BUDGET_UNITS_SHIFT);
+    for (int unsigned chunk = 0; chunk < hv_chunks(sf); chunk++)
+    after += check_columns(sf, index, chunk);
+    expect_true(int'(after) == int'(size[index]) + hv_done_delta[sf][index], $sformatf(
+                "domain %0d: %0d %s blocks after the step, expected %0d", hv_id[index], after,
+                hv_array(sf), int'(size[index]) + hv_done_delta[sf][index]));
+    least = passive[index] ? HvPassivePartition : hv_min_partition(sf);
+    expect_true(after >= least || after >= size[index], $sformatf(
+                "domain %0d keeps %0d %s blocks of at least %0d", hv_id[index], after,
+                hv_array(sf), least));
+    expect_true(int'(after) >= int'(size[index]) - int'(hv_max_loss(sf)), $sformatf(
+                "domain %0d lost at most %0d %s blocks", hv_id[index], hv_max_loss(sf),
+                hv_array(sf)));
+    expect_true((hv_done_delta[sf][index] >= 0) == (delta[index] >= 0) ||
+                hv_done_delta[sf][index] == 0,
+                $sformatf("domain %0d moved %s blocks in the planned direction", hv_id[index],
+                          hv_array(sf)));
+    if (hv_done_delta[sf][index] < 0) lost -= hv_done_delta[sf][index];
+    else got += hv_done_delta[sf][index];
+  end
+  expect_true(lost == got, $sformatf("%s blocks lost %0d, gained %0d", hv_array(sf), lost, got));
+  tb_info($sformatf("step %0d checked: %0d %s blocks moved", hv_steps, got, hv_array(sf)));
+endtask
+
+// Each budget is what the step read, less one unit for every committed MIGRATE
+task automatic hv_check_budgets();
+  for (int unsigned index = 0; index < hv_count; index++) begin
+    int unsigned units;
+    read_budget(hv_id[index], units);
     expect_true(units == hv_budget[index] - hv_spent[index], $sformatf(
                 "domain %0d: budget %0d after %0d MIGRATEs from %0d", hv_id[index], units,
                 hv_spent[index], hv_budget[index]));
@@ -1238,9 +1379,6 @@ task automatic hv_check_step(snap_t snaps[HvMaxDomains]);
                 "domain %0d spent %0d of its budget of %0d", hv_id[index], hv_spent[index],
                 hv_budget[index]));
   end
-  expect_true(lost == got, $sformatf("blocks lost %0d, gained %0d", lost, got));
-  tb_info($sformatf("step %0d checked: %0d blocks moved, %0d donations", hv_steps, got,
-                    hv_moves.size()));
 endtask
 
 // Read back every line that was written, from both cores of its domain at once;
@@ -1299,6 +1437,8 @@ endtask
 task automatic test_hv_resize();
   longint unsigned ready;
   snap_t snaps[HvMaxDomains];
+  int unsigned accesses[HvMaxDomains][5];
+  int unsigned misses[HvMaxDomains][5];
   cmd_status_e status;
   int unsigned sizes[$];
   int unsigned interval;
@@ -1321,26 +1461,29 @@ task automatic test_hv_resize();
   interval = 20000;
   hv_gap = 12;
 
-  // Five blocks each: densities 1/2, 1, 2 and 4 logical chunks a column
+  // Five LLC blocks each: densities 1/2, 1, 2 and 4 logical chunks a column
   for (int unsigned index = 0; index < HvMaxDomains; index++) begin
     int unsigned base;
+    int unsigned sf_blocks[$];
+    int unsigned sf_chunks[$];
     base = 4 * index;
-    hv_add_domain(index + 1, index, 2 * index, '{base * NumColumns, base * NumColumns + 1,
-                                                (base + 1) * NumColumns, (base + 2) * NumColumns,
-                                                (base + 3) * NumColumns},
-                  '{base, base + 1, base + 2, base + 2, base + 3, base + 3, base + 3, base + 3});
+    hv_static_filter(index, sf_blocks, sf_chunks);
+    hv_add_domain(index + 1, index, '{base * NumColumns, base * NumColumns + 1,
+                                      (base + 1) * NumColumns, (base + 2) * NumColumns,
+                                      (base + 3) * NumColumns},
+                  '{base, base + 1, base + 2, base + 2, base + 3, base + 3, base + 3, base + 3},
+                  sf_blocks, sf_chunks);
     write_budget(index + 1, 24);
   end
 
   // Domains 3 and 4 also hold a spare block, which goes first by an owner write
-  hv_region = 4 * HvMaxDomains + 2;
+  hv_region = '{4 * HvMaxDomains + 2, 2 * HvMaxDomains};
   for (int unsigned index = 2; index < HvMaxDomains; index++) begin
     table_write_ok(TblLlcOwner, 0, 4 * HvMaxDomains + index - 2, 0, owner_value(1'b0, index + 1),
                    "spare LLC block");
-    hv_owner[4*HvMaxDomains+index-2][0] = index + 1;
+    hv_owner[0][4*HvMaxDomains+index-2][0] = index + 1;
   end
-  hv_check_tables("setup");
-  hv_read_tables();
+  hv_check_tables(0, "setup");
   for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
     cores[core].domain = domain_id_t'(core % HvMaxDomains + 1);
     cores[core].keep_log = 1'b0;
@@ -1368,9 +1511,11 @@ task automatic test_hv_resize();
     prof_clear();
     hv_step();
     expect_true(tb_cycle - irq_rises[$] < interval, "the step ended within its interval");
-    hv_check_step(snaps);
+    hv_llc_counts(snaps, accesses, misses);
+    hv_check_step(0, accesses, misses);
+    hv_check_budgets();
     sizes.delete();
-    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(0, index));
     tb_info($sformatf("step %0d sizes %p, %0d commands and %0d owner writes so far", step, sizes,
                       hv_commands, hv_owner_writes));
     if (step == 3) begin
@@ -1385,7 +1530,7 @@ task automatic test_hv_resize();
   // Force a donation that needs a MIGRATE from a domain whose budget is zero
   donor = -1;
   for (int index = hv_count - 1; index >= 0; index--)
-  if (hv_donor_cost(index) > 0 && hv_blocks(index) > 1) donor = index;
+  if (hv_donor_cost(0, index) > 0 && hv_blocks(0, index) > 1) donor = index;
   expect_true(donor >= 0, "a domain can donate by MIGRATE");
   err_clear(ErrRegister);
   write_budget(hv_id[donor], 0);
@@ -1393,18 +1538,18 @@ task automatic test_hv_resize();
   hv_spent[donor] = 0;
   hv_ignore_budget = 1'b1;
   sizes.delete();
-  for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(index));
+  for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(0, index));
   hv_moves.delete();
-  hv_donate(donor, (donor + 1) % hv_count, chunk, column, ok);
+  hv_donate(0, donor, (donor + 1) % hv_count, chunk, column, ok);
   hv_ignore_budget = 1'b0;
   expect_true(!ok && hv_rejects == 1, $sformatf("donation by domain %0d with budget 0 rejected",
                                                 hv_id[donor]));
 
   // Leave the set and way of a budget rejection to cmd_log_fields
   check_cmd_log(hv_id[donor], chunk, column, 1, 1'b1, 1'b0);
-  hv_check_tables("after the rejected donation");
+  hv_check_tables(0, "after the rejected donation");
   for (int unsigned index = 0; index < hv_count; index++)
-  expect_true(hv_blocks(index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
+  expect_true(hv_blocks(0, index) == sizes[index], $sformatf("domain %0d still holds %0d blocks",
                                                           hv_id[index], sizes[index]));
 
   // Every committed MIGRATE held its blocks for exactly one window
@@ -1418,7 +1563,7 @@ task automatic test_hv_resize();
                          mesh.llc_windows[index], SpecLlcWindow));
   end
   committed = 0;
-  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[index];
+  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[0][index];
   tb_info($sformatf("%0d LLC windows for %0d committed MIGRATEs", windows, committed));
   expect_true(windows == committed, "one LLC window for each committed MIGRATE");
   $display("MEASURE hv_resize_window_shortest %0d %0d", shortest, SpecLlcWindow);
@@ -1437,6 +1582,334 @@ task automatic test_hv_resize();
   expect_true(apb.chained > 0, "register accesses ran back to back");
   hv_readback();
   wait_idle(5000);
+endtask
+
+// Filter layout of a domain whose filter partition stays as it is: every column
+// of two chunks, four logical chunks on each
+function automatic void hv_static_filter(int unsigned index, output int unsigned blocks[$],
+                                         output int unsigned chunks[$]);
+  blocks.delete();
+  chunks.delete();
+  for (int unsigned chunk = 2 * index; chunk < 2 * index + 2; chunk++)
+  for (int unsigned column = 0; column < NumColumns; column++)
+  blocks.push_back(chunk * NumColumns + column);
+  for (int unsigned lchunk = 0; lchunk < HvLchunks; lchunk++)
+  chunks.push_back(2 * index + lchunk / (HvLchunks / 2));
+endfunction
+
+// Five blocks a domain from chunk 4 * index on, with 1/2, 1, 2 and 4 logical chunks a column
+function automatic void hv_graded_layout(int unsigned index, output int unsigned blocks[$],
+                                         output int unsigned chunks[$]);
+  int unsigned base;
+  base = 4 * index;
+  blocks = '{base * NumColumns, base * NumColumns + 1, (base + 1) * NumColumns,
+             (base + 2) * NumColumns, (base + 3) * NumColumns};
+  chunks = '{base, base + 1, base + 2, base + 2, base + 3, base + 3, base + 3, base + 3};
+endfunction
+
+// Start the held-lines traffic of every core, two cores a domain
+task automatic hv_start_hold_traffic();
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    cores[core].domain = domain_id_t'(core % HvMaxDomains + 1);
+    cores[core].keep_log = 1'b0;
+  end
+  hv_traffic_on = 1'b1;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    fork
+      automatic int unsigned number = core;
+      hv_hold_traffic(number);
+    join_none
+  end
+endtask
+
+// Take every line that a core holds with RD_UNIQUE (or UPGRADE) from the other
+// core of its domain, then check that the first core lost its copy. A holder
+// that the filter dropped without a BACK_INV keeps its copy, and the model
+// also reports the grant.
+task automatic hv_check_holders();
+  int unsigned taken;
+  int unsigned kept;
+  int unsigned grants;
+
+  taken = 0;
+  kept = 0;
+  grants = model.grants_checked;
+  for (int unsigned core = 0; core < 2 * HvMaxDomains; core++) begin
+    rl_tb_core other;
+    line_addr_t lines[$];
+    other = cores[(core + HvMaxDomains) % (2 * HvMaxDomains)];
+    other.capacity = 4096;
+    foreach (cores[core].cache[line]) lines.push_back(line);
+    foreach (lines[position]) begin
+      req_op_e op;
+      if (other.state_of(lines[position]) == MesiE || other.state_of(lines[position]) == MesiM)
+        continue;
+      op = other.state_of(lines[position]) == MesiS ? ReqUpgrade : ReqRdUnique;
+      while (!other.can_issue(op, lines[position])) tick(1);
+      void'(other.issue(op, lines[position]));
+      taken++;
+    end
+    wait_idle(40000);
+    foreach (lines[position]) if (cores[core].holds(lines[position]) != MesiI) kept++;
+  end
+  tb_info($sformatf("holder sweep: %0d lines taken, %0d grants checked, %0d copies left behind",
+                    taken, model.grants_checked - grants, kept));
+  expect_true(kept == 0, $sformatf("every holder gave up its line (%0d kept)", kept));
+  expect_true(model.grants_checked - grants >= taken, "every taken line granted and checked");
+endtask
+
+// Every committed MIGRATE of one array held its blocks for exactly one window
+task automatic hv_check_windows(bit sf);
+  int unsigned lengths[$];
+  int unsigned committed;
+  int unsigned expected;
+  lengths = sf ? mesh.sf_windows : mesh.llc_windows;
+  expected = sf ? SpecSfWindow : SpecLlcWindow;
+  foreach (lengths[index])
+  if (lengths[index] != expected)
+    tb_error($sformatf("%s window %0d held its blocks %0d cycles, expected %0d", hv_array(sf),
+                       index, lengths[index], expected));
+  committed = 0;
+  for (int unsigned index = 0; index < hv_count; index++) committed += hv_committed[sf][index];
+  tb_info($sformatf("%0d %s windows for %0d committed MIGRATEs", lengths.size(), hv_array(sf),
+                    committed));
+  expect_true(lengths.size() == committed, $sformatf("one %s window for each committed MIGRATE",
+                                                     hv_array(sf)));
+endtask
+
+// Stop the traffic, let it drain and read every written line back
+task automatic hv_finish(bit holders);
+  bit error;
+  hv_traffic_on = 1'b0;
+  reg_write(RegProfCtrl, 32'h0, error);
+  tick(200);
+  wait_idle(40000);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  tb_info($sformatf("driver: %0d steps, %0d commands, %0d owner writes, %0d spare blocks",
+                    hv_steps, hv_commands, hv_owner_writes, hv_spares));
+  if (holders) hv_check_holders();
+  empty_caches();
+  hv_readback();
+  wait_idle(5000);
+endtask
+
+// Four domains whose cores hold many or few lines, swapping after the third of six
+// intervals, while the driver resizes both arrays
+task automatic test_hv_resize_filter();
+  longint unsigned ready;
+  snap_t snaps[HvMaxDomains];
+  int unsigned accesses[HvMaxDomains][5];
+  int unsigned misses[HvMaxDomains][5];
+  int unsigned sizes[$];
+  int unsigned first[$];
+  int unsigned middle[$];
+  int unsigned interval;
+  int unsigned intervals;
+  int unsigned moved;
+  int donor;
+  int chunk;
+  int column;
+  bit ok;
+
+  watchdog_limit = 4000000;
+  reset_dut(16);
+  wait_ready(ready);
+  apb.back_to_back = 1'b1;
+  hv_init();
+  check_init();
+  hv_managed = '{1'b1, 1'b1};
+  hv_rng = new(seed * 137 + 11);
+  interval = 40000;
+  hv_gap = 12;
+
+  // Set up the same graded layout in both arrays
+  for (int unsigned index = 0; index < HvMaxDomains; index++) begin
+    int unsigned blocks[$];
+    int unsigned chunks[$];
+    hv_graded_layout(index, blocks, chunks);
+    hv_add_domain(index + 1, index, blocks, chunks, blocks, chunks);
+    write_budget(index + 1, 48);
+  end
+  hv_region = '{4 * HvMaxDomains, 4 * HvMaxDomains};
+  hv_check_tables(0, "setup");
+  hv_check_tables(1, "setup");
+  for (int unsigned index = 0; index < hv_count; index++) first.push_back(hv_blocks(1, index));
+
+  // Phase A: domains 1 and 2 hold many lines of large working sets, 3 and 4 few
+  hv_tags = '{8, 8, 1, 1};
+  hv_spread = '{HvLchunks, HvLchunks, HvLchunks, HvLchunks};
+  hv_hold = '{48, 48, 4, 4};
+  hv_start_hold_traffic();
+
+  // Warm up for one interval, so that cold misses do not drive the first step
+  prof_start(interval);
+  prof_wait(2 * interval, intervals);
+  prof_clear();
+  hv_mark_counts();
+  tb_info("warm-up interval over, the driver starts");
+
+  moved = 0;
+  for (int unsigned step = 1; step <= 6; step++) begin
+    if (step == 4) begin
+      hv_tags = '{1, 1, 8, 8};
+      hv_hold = '{4, 4, 48, 48};
+      tb_info("phase B: cores of domains 3 and 4 now hold many lines, 1 and 2 few");
+    end
+    prof_wait(2 * interval, intervals);
+    for (int unsigned index = 0; index < hv_count; index++)
+    read_snapshot(hv_id[index], snaps[index]);
+    prof_clear();
+    hv_step();
+    expect_true(tb_cycle - irq_rises[$] < interval, "the step ended within its interval");
+
+    // Check both arrays' decisions and the shared budgets
+    hv_llc_counts(snaps, accesses, misses);
+    hv_check_step(0, accesses, misses);
+    hv_sf_counts(accesses, misses);
+    hv_check_step(1, accesses, misses);
+    hv_check_budgets();
+    sizes.delete();
+    for (int unsigned index = 0; index < hv_count; index++) begin
+      sizes.push_back(hv_blocks(1, index));
+      if (hv_done_delta[1][index] > 0) moved += hv_done_delta[1][index];
+    end
+    tb_info($sformatf("step %0d filter sizes %p, %0d commands so far", step, sizes,
+                      hv_commands));
+    if (step == 3) begin
+      middle = sizes;
+      expect_true(sizes[2] < first[2] && sizes[3] < first[3],
+                  "phase A shrinks the filters of domains 3 and 4");
+      expect_true(sizes[0] + sizes[1] > first[0] + first[1],
+                  "phase A grows the filters of domains 1 and 2 together");
+    end
+  end
+  expect_true(sizes[2] > middle[2] && sizes[3] > middle[3] &&
+              sizes[0] + sizes[1] < middle[0] + middle[1],
+              "phase B moves filter blocks back to domains 3 and 4");
+  $display("MEASURE hv_resize_filter_blocks_moved %0d", moved);
+
+  // Force a filter donation that needs a MIGRATE from a domain whose budget is zero
+  donor = -1;
+  for (int index = hv_count - 1; index >= 0; index--)
+  if (hv_donor_cost(1, index) > 0 && hv_blocks(1, index) > 1) donor = index;
+  expect_true(donor >= 0, "a domain can donate a filter block by MIGRATE");
+  if (donor >= 0) begin
+    err_clear(ErrRegister);
+    write_budget(hv_id[donor], 0);
+    hv_budget[donor] = 0;
+    hv_spent[donor] = 0;
+    hv_ignore_budget = 1'b1;
+    sizes.delete();
+    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(1, index));
+    hv_moves.delete();
+    hv_rejects = 0;
+    hv_donate(1, donor, (donor + 1) % hv_count, chunk, column, ok);
+    hv_ignore_budget = 1'b0;
+    expect_true(!ok && hv_rejects == 1, $sformatf(
+                "filter donation by domain %0d with budget 0 rejected", hv_id[donor]));
+    check_cmd_log(hv_id[donor], chunk, column, 1);
+    hv_check_tables(1, "after the rejected filter donation");
+    for (int unsigned index = 0; index < hv_count; index++)
+    expect_true(hv_blocks(1, index) == sizes[index], $sformatf(
+                "domain %0d still holds %0d filter blocks", hv_id[index], sizes[index]));
+  end
+
+  hv_check_windows(0);
+  hv_check_windows(1);
+  hv_finish(1'b1);
+endtask
+
+// Two domains that stay insensitive enter passive profiling and shrink to
+// HvPassivePartition; one of them leaves the mode when its misses jump
+task automatic test_hv_passive();
+  longint unsigned ready;
+  snap_t snaps[HvMaxDomains];
+  int unsigned accesses[HvMaxDomains][5];
+  int unsigned misses[HvMaxDomains][5];
+  int unsigned sizes[$];
+  int unsigned interval;
+  int unsigned intervals;
+
+  watchdog_limit = 4000000;
+  reset_dut(16);
+  wait_ready(ready);
+  apb.back_to_back = 1'b1;
+  hv_init();
+  check_init();
+  hv_passive_mode = 1'b1;
+  hv_rng = new(seed * 149 + 5);
+  interval = 20000;
+  hv_gap = 12;
+
+  // Graded LLC layouts, static filters
+  for (int unsigned index = 0; index < HvMaxDomains; index++) begin
+    int unsigned blocks[$];
+    int unsigned chunks[$];
+    int unsigned sf_blocks[$];
+    int unsigned sf_chunks[$];
+    hv_graded_layout(index, blocks, chunks);
+    hv_static_filter(index, sf_blocks, sf_chunks);
+    hv_add_domain(index + 1, index, blocks, chunks, sf_blocks, sf_chunks);
+    write_budget(index + 1, 48);
+  end
+  hv_region = '{4 * HvMaxDomains, 2 * HvMaxDomains};
+  hv_check_tables(0, "setup");
+
+  // Domains 3 and 4 read 64 lines, which fit in one block
+  hv_tags = '{8, 8, 1, 1};
+  hv_spread = '{HvLchunks, HvLchunks, 4, 4};
+  hv_hold = '{48, 48, 8, 8};
+  hv_start_hold_traffic();
+  prof_start(interval);
+  prof_wait(2 * interval, intervals);
+  prof_clear();
+  tb_info("warm-up interval over, the driver starts");
+
+  for (int unsigned step = 1; step <= 8; step++) begin
+    if (step == 6) begin
+      hv_tags[3] = 8;
+      hv_spread[3] = HvLchunks;
+      hv_hold[3] = 48;
+      tb_info("domain 4 now reads a large working set");
+    end
+    prof_wait(2 * interval, intervals);
+    for (int unsigned index = 0; index < hv_count; index++)
+    read_snapshot(hv_id[index], snaps[index]);
+    prof_clear();
+    hv_step();
+    expect_true(tb_cycle - irq_rises[$] < interval, "the step ended within its interval");
+    hv_llc_counts(snaps, accesses, misses);
+    hv_check_step(0, accesses, misses);
+    hv_check_budgets();
+    sizes.delete();
+    for (int unsigned index = 0; index < hv_count; index++) sizes.push_back(hv_blocks(0, index));
+    tb_info($sformatf("step %0d sizes %p, passive %p", step, sizes, hv_passive));
+
+    // Entry after three insensitive steps, and exit on the jump
+    if (step < HvPassivePeriods)
+      expect_true(!hv_passive[2] && !hv_passive[3], $sformatf(
+                  "step %0d: no domain is passive before %0d insensitive steps", step,
+                  HvPassivePeriods));
+    if (step >= HvPassivePeriods && step < 6)
+      expect_true(hv_passive[2] && hv_passive[3], $sformatf(
+                  "step %0d: domains 3 and 4 are passive", step));
+    if (step >= HvPassivePeriods + 1 && step < 6)
+      expect_true(sizes[2] == HvPassivePartition && sizes[3] == HvPassivePartition, $sformatf(
+                  "step %0d: passive domains 3 and 4 hold %0d block", step, HvPassivePartition));
+    if (step == 6) begin
+      expect_true(hv_passive[2] && !hv_passive[3], "step 6: domain 4 leaves passive profiling");
+      expect_true(hv_sensitive[0][3] && hv_done_delta[0][3] > 0,
+                  "step 6: domain 4 is sensitive again and grows");
+    end
+    if (step > 6)
+      expect_true(hv_passive[2] && sizes[2] == HvPassivePartition,
+                  $sformatf("step %0d: domain 3 stays passive at %0d block", step,
+                            HvPassivePartition));
+  end
+  expect_true(sizes[3] > HvMinPartition, $sformatf("domain 4 grew to %0d blocks", sizes[3]));
+
+  hv_check_windows(0);
+  hv_finish(1'b0);
 endtask
 
 // Tracker use by domain, seen at the ports: a request holds a tracker at least
@@ -1682,6 +2155,8 @@ task automatic run_hypervisor_test(input string name, output bit found);
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
     "hv_resize": test_hv_resize();
+    "hv_resize_filter": test_hv_resize_filter();
+    "hv_passive": test_hv_passive();
     "tracker_reservation": test_tracker_reservation();
     default: found = 1'b0;
   endcase
