@@ -192,3 +192,5 @@ always @(posedge clk_i) begin
     end
   end
 end
+
+`include "rl_tb_cover.svh"
