@@ -14,6 +14,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 # a check fails, so they are left out of the figures; the documents give the reason.
 CHECKS_START = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
 CHECKS_END = re.compile(r"^\s*`endif\b")
+PLAN = os.path.join(ROOT, "doc", "testplan.rst")
+PLAN_POINT = re.compile(r"``(cg_\w+)\.(\w+)``")
 
 
 def check_lines(path):
@@ -48,6 +50,77 @@ def read_info(path):
                 hits = 0 if taken == "-" else int(taken)
                 current["branches"][key] = current["branches"].get(key, 0) + hits
     return files
+
+
+# Bins of each covergroup by coverpoint, summed over instances
+def read_points(path):
+    groups = {}
+    with open(path, errors="replace") as handle:
+        for raw in handle:
+            match = re.match(r"^C '(.*)' (\d+)\s*$", raw)
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    name, value = item.split("\x02", 1)
+                    fields[name] = value
+            if fields.get("t") != "covergroup" or "h" not in fields:
+                continue
+            parts = fields["h"].split(".")
+            if len(parts) < 3:
+                continue
+            group, point, name = parts[-3], parts[-2], parts[-1]
+            bins = groups.setdefault(group, {}).setdefault(point, {})
+            bins[name] = bins.get(name, 0) + int(match.group(2))
+    return groups
+
+
+def plan_points():
+    with open(PLAN) as handle:
+        return sorted(set(PLAN_POINT.findall(handle.read())))
+
+
+def report_points(merged, out):
+    user = os.path.join(out, "points.dat")
+    subprocess.run(["verilator_coverage", "--filter-type", "covergroup", "--write", user, merged],
+                   check=True)
+    groups = read_points(user)
+    if not groups:
+        print("coverage: the data holds no cover point")
+        return False
+
+    ok = True
+    missed = []
+    hit_all = total_all = 0
+    print(f"{'covergroup':34s} {'bins':>15s}")
+    for group in sorted(groups):
+        hit = total = 0
+        for point, bins in sorted(groups[group].items()):
+            for name, count in sorted(bins.items()):
+                total += 1
+                if count > 0:
+                    hit += 1
+                else:
+                    missed.append(f"{group}.{point}.{name}")
+        hit_all += hit
+        total_all += total
+        print(f"{group:34s} {hit:6d}/{total:<6d}{100.0 * hit / max(total, 1):5.1f}%")
+
+    # Every cover point of the plan must be in the data
+    for group, point in plan_points():
+        if group not in groups or point not in groups[group]:
+            print(f"coverage: cover point {group}.{point} of the test plan is not in the data")
+            ok = False
+
+    if missed:
+        print(f"coverage: {len(missed)} bins never hit:")
+        for name in missed:
+            print(f"  {name}")
+    pct = 100.0 * hit_all / max(total_all, 1)
+    print(f"MEASURE coverage_points {pct:.1f} 100")
+    print(f"coverage: cover points {hit_all}/{total_all} bins hit ({pct:.1f}%)")
+    return ok and not missed
 
 
 def main():
@@ -107,6 +180,11 @@ def main():
     if not ok:
         print(f"coverage: below the target of {args.min_lines:.0f}% of lines and "
               f"{args.min_branches:.0f}% of branches")
+
+    # Report the test plan's cover points
+    if not report_points(merged, args.out):
+        print("coverage: some cover points of the test plan were missed")
+        ok = False
     return 0 if ok else 1
 
 
