@@ -1,9 +1,12 @@
 // AXI4 memory subordinate with per-ID order and random backpressure
 
+localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
 typedef struct {
   axi_id_t         id;
   line_addr_t      addr;
   longint unsigned due;
+  int unsigned     beats;
 } axi_job_t;
 
 class rl_tb_axi_mem;
@@ -14,6 +17,15 @@ class rl_tb_axi_mem;
   int unsigned write_latency;
   int unsigned ready_percent;
   int unsigned valid_percent;
+
+  // Interleave read beats of different IDs, and answer the next access of
+  // a listed line with SLVERR
+  bit interleave;
+  bit fail_read[line_addr_t];
+  bit fail_write[line_addr_t];
+  int unsigned read_errors;
+  int unsigned write_errors;
+  int unsigned interleaved;
 
   line_t mem[line_addr_t];
 
@@ -151,7 +163,7 @@ class rl_tb_axi_mem;
       addr = line_addr_t'(req.ar.addr >> LineOffsetWidth);
       if (wr_open.exists(addr) && wr_open[addr] > 0)
         tb_error($sformatf("AR %s while a write of the line awaits its response", addr_str(addr)));
-      rd_jobs.push_back('{id: req.ar.id, addr: addr, due: tb_cycle + 64'(latency)});
+      rd_jobs.push_back('{id: req.ar.id, addr: addr, due: tb_cycle + 64'(latency), beats: 0});
       model.note_mem_read(addr);
       if (keep_logs) read_log.push_back(addr);
       reads++;
@@ -184,21 +196,32 @@ class rl_tb_axi_mem;
       model.check_mem_write(addr, line);
       if (keep_logs) write_log.push_back(line);
       mem[addr] = line;
-      wr_jobs.push_back('{id: aw.id, addr: addr, due: tb_cycle + 64'(write_latency)});
+      wr_jobs.push_back('{id: aw.id, addr: addr, due: tb_cycle + 64'(write_latency), beats: 0});
       writes++;
     end
 
     // Read data and write response handshakes
     if (rsp.r_valid && req.r_ready) begin
       r_beats++;
-      r_beat++;
-      if (r_beat == 2) begin
+      foreach (rd_jobs[index]) if (index != r_index && rd_jobs[index].beats == 1) interleaved++;
+      rd_jobs[r_index].beats++;
+      if (rd_jobs[r_index].beats == 2) begin
+        addr = rd_jobs[r_index].addr;
+        if (rsp.r.resp != AxiRespOkay) begin
+          fail_read.delete(addr);
+          read_errors++;
+        end
         rd_jobs.delete(r_index);
         r_busy = 1'b0;
       end
+      if (interleave) r_busy = 1'b0;
     end
     if (rsp.b_valid && req.b_ready) begin
       addr = wr_jobs[b_index].addr;
+      if (rsp.b.resp != AxiRespOkay) begin
+        fail_write.delete(addr);
+        write_errors++;
+      end
       wr_open[addr]--;
       wr_jobs.delete(b_index);
       b_busy = 1'b0;
@@ -222,16 +245,16 @@ class rl_tb_axi_mem;
         if (pick >= 0) begin
           r_busy  = 1'b1;
           r_index = pick;
-          r_beat  = 0;
         end
       end
       if (r_busy && rng.chance(valid_percent)) begin
         line_t line;
+        r_beat = rd_jobs[r_index].beats;
         line = read_line(rd_jobs[r_index].addr);
         rsp.r_valid = 1'b1;
         rsp.r.id = rd_jobs[r_index].id;
         rsp.r.data = line[r_beat*BeatWidth+:BeatWidth];
-        rsp.r.resp = AxiRespOkay;
+        rsp.r.resp = fail_read.exists(rd_jobs[r_index].addr) ? AxiRespSlvErr : AxiRespOkay;
         rsp.r.last = (r_beat == 1);
       end
     end
@@ -250,7 +273,7 @@ class rl_tb_axi_mem;
       if (b_busy && rng.chance(valid_percent)) begin
         rsp.b_valid = 1'b1;
         rsp.b.id = wr_jobs[b_index].id;
-        rsp.b.resp = AxiRespOkay;
+        rsp.b.resp = fail_write.exists(wr_jobs[b_index].addr) ? AxiRespSlvErr : AxiRespOkay;
       end
     end
   endfunction

@@ -1,0 +1,214 @@
+// Tests for coverage gaps
+
+// Read the count and first line address of one error kind
+task automatic cover_error_log(err_kind_e kind, output int unsigned count, output line_addr_t addr);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  bit error;
+  reg_read(reg_err(kind, 0), value, error);
+  count = int'(value[15:0]);
+  reg_read(reg_err(kind, 2), low, error);
+  reg_read(reg_err(kind, 3), high, error);
+  addr = line_addr_t'({high[9:0], low});
+endtask
+
+// AXI error responses: a failed read poisons the line and is not kept, a
+// failed write is logged and not retried
+task automatic test_axi_error_response();
+  core_done_t done;
+  line_addr_t target;
+  line_addr_t dirty;
+  line_addr_t logged;
+  logic [31:0] result;
+  int unsigned poisoned;
+  int unsigned reads;
+  int unsigned writes;
+  int unsigned count;
+  bit error;
+
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Fail the memory read of one line
+  target = tb_addr(1, 0, 3, 7);
+  memory.fail_read[target] = 1'b1;
+  reads = memory.reads;
+  tb_info($sformatf("read of %s with a read error response", addr_str(target)));
+  mig_read_poisoned(0, target, poisoned, done);
+  expect_true(!done.error && done.with_data && poisoned == 2, $sformatf(
+              "read with an AXI error returns data with poison on %0d of 2 beats", poisoned));
+  expect_true(memory.read_errors == 1, "one read error response given");
+  cover_error_log(ErrAxiResponse, count, logged);
+  expect_true(count == 1, $sformatf("ErrAxiResponse counted %0d times, expected 1", count));
+  expect_true(logged == target, $sformatf("ErrAxiResponse logs line 0x%0h, expected 0x%0h",
+                                          logged, target));
+
+  // Read it again from another core
+  void'(cores[0].drop(target));
+  do_request(1, ReqRdShared, target, done);
+  expect_true(!done.error && done.with_data, "second read served");
+  expect_true(memory.reads == reads + 2, $sformatf(
+              "poisoned fill not kept, so the second read goes to memory (%0d reads)",
+              memory.reads - reads));
+
+  // Make a dirty line and fail its write to memory
+  dirty = tb_addr(1, 1, 5, 9);
+  do_request(2, ReqRdUnique, dirty, done);
+  expect_true(!done.error, "RD_UNIQUE of the dirty line served");
+  void'(cores[2].store(dirty));
+  do_request(2, ReqWriteback, dirty, done);
+  expect_true(!done.error, "WRITEBACK of the dirty line served");
+  memory.fail_write[dirty] = 1'b1;
+  writes = memory.writes;
+
+  // Flush the domain, which writes every line to memory
+  tb_info("FLUSH_DOMAIN with a write error response on the dirty line");
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  expect_true(memory.write_errors == 1, "one write error response given");
+  expect_true(mig_writes_of(dirty) == 1, $sformatf(
+              "failed write not retried (%0d writes of the line)", mig_writes_of(dirty)));
+  cover_error_log(ErrAxiResponse, count, logged);
+  expect_true(count == 2, $sformatf("ErrAxiResponse counted %0d times, expected 2", count));
+  expect_true(logged == target, "the log keeps the first event");
+  tb_info($sformatf("%0d memory writes during the flush", memory.writes - writes));
+endtask
+
+// Read beats of different IDs interleaved by the memory, under random traffic
+task automatic test_axi_read_interleave();
+  int unsigned domains;
+  domains = 2;
+  watchdog_limit = 300000;
+  start_block(domains);
+  memory.interleave = 1'b1;
+  memory.latency = 40;
+  foreach (cores[core]) begin
+    cores[core].keep_percent = 50;
+    cores[core].keep_log = 1'b0;
+  end
+  make_pool(domains, 512);
+  traffic_mix = MixRandom;
+  traffic_percent = 40;
+  traffic_limit = 2000;
+  traffic_issued = 0;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  tb_info($sformatf("random traffic sent %0d requests, %0d read beats interleaved",
+                    traffic_issued, memory.interleaved));
+  wait_idle(20000);
+  expect_true(memory.interleaved > 0, "the memory interleaved read beats of different IDs");
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  final_check(domains);
+  wait_idle(5000);
+endtask
+
+// Domain 1 on columns 0 and 1 of chunk 0, domain 2 on chunks 2 and 3
+task automatic cover_window_partition();
+  bit error;
+  table_write_ok(TblLlcOwner, 0, 0, 0, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC owner");
+  table_write_ok(TblSfOwner, 0, 0, 0, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblSfOwner, 0, 0, 1, owner_value(1'b0, 1), "filter owner");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "LLC map");
+  table_write_ok(TblSfMap, 0, 0, 0, map_value(0, 0, 1'b1, 1), "filter map");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM");
+  setup_domain(2, 1, 2, 2, 0, std_lchunks);
+  reg_write(RegBudgetBase + 4, 32'd16, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'((core % 2) + 1);
+endtask
+
+// Reset in the middle of an LLC window, with other traffic and a held
+// register access, then a request at the first credit and the same window again
+task automatic test_reset_in_window();
+  core_done_t done;
+  longint unsigned ready;
+  longint unsigned start;
+  logic [31:0] value;
+  int uid;
+  bit error;
+
+  watchdog_limit = 300000;
+  reset_dut(16);
+  wait_ready(ready);
+  cover_window_partition();
+
+  // Dirty lines of domain 1 in the source column
+  for (int unsigned tag = 1; tag <= 2; tag++) begin
+    for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
+      do_request(0, ReqRdUnique, tb_addr(1, 0, offset, tag), done);
+      do_request(0, ReqWriteback, tb_addr(1, 0, offset, tag), done);
+    end
+  end
+
+  // Start traffic of domain 2 and the migration
+  make_pool(2, 64);
+  foreach (cores[core]) if (core % 2 == 0) traffic_skip[core] = 1'b1;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+  traffic_mix = MixRandom;
+  traffic_percent = 50;
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  push_command(CmdMigrate, 1'b0, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "MIGRATE pushed");
+  start = tb_cycle;
+  while (!obs_o.llc_blocks_closed) begin
+    tick(1);
+    if (tb_cycle - start > 20000) fail_now("the LLC window never opened");
+  end
+  tick(SpecLlcWindow / 2);
+  expect_true(obs_o.llc_blocks_closed, "window still running at its middle");
+
+  // Cut the window, the traffic and a table access
+  apb.push(1'b0, RegTblIndex, tbl_index_value(TblLlcMap, 0, 0, 0));
+  tick(2);
+  tb_info($sformatf("reset in the window with %0d requests sent, register port %s", traffic_issued,
+                    apb_req_i.psel ? "busy" : "idle"));
+  reset_dut(16);
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  traffic_skip.delete();
+  cores[0].domain = domain_id_t'(1);
+  request(0, ReqRdShared, tb_addr(1, 0, 3, 1), uid);
+  wait_ready(ready);
+  wait_done(0, uid, done);
+  expect_true(done.error, "request at the first credit finds no resident domain");
+  expect_true(!obs_o.llc_blocks_closed && !obs_o.sf_blocks_closed, "no window after reset");
+
+  // Control state is back at its reset values
+  reg_read(RegCmdStatus, value, error);
+  expect_true(!error && value == 32'd0, $sformatf("CMD_STATUS 0x%0h after reset", value));
+  reg_read(RegStatus, value, error);
+  expect_true(!error && value[2:1] == 2'b00, $sformatf("STATUS 0x%0h after reset", value));
+  reg_read(RegBudgetBase + 4, value, error);
+  expect_true(!error && value == 32'd0, $sformatf("BUDGET[1] %0d after reset", value));
+  table_read(TblCam, 0, 0, 0, value);
+  expect_true(value[6] == 1'b0, "CAM entry of slot 0 invalid after reset");
+  table_read(TblLlcOwner, 0, 0, 1, value);
+  expect_true(value[6] == 1'b1, "destination block free after reset");
+  expect_true(!irq_o, "interrupt low after reset");
+
+  // The same partition and window again
+  cover_window_partition();
+  for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++)
+    do_request(0, ReqRdShared, tb_addr(1, 0, offset, 1), done);
+  migrate_and_measure(1'b0, 0, 0, 1, "after_reset");
+  wait_idle(20000);
+  final_check(2);
+  wait_idle(5000);
+endtask
+
+task automatic run_cover_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "axi_error_response": test_axi_error_response();
+    "axi_read_interleave": test_axi_read_interleave();
+    "reset_in_window": test_reset_in_window();
+    default: found = 1'b0;
+  endcase
+endtask
