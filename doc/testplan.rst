@@ -397,3 +397,157 @@ Flush, credit loop and owner range tests
        lines in a block whose write was refused. The large build's field
        names no domain past its 64, so there only the accepted writes are
        checked.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator model with line, branch and user
+coverage, runs every unit and top-level test on both builds, merges the data
+and prints three sets of figures: the RTL's lines and branches for each file
+and in total, and the bins of each covergroup with the list of bins that no
+test hit. The target is 90 % of the lines and branches and every bin of the
+cover points below. The target fails when any of them is missed, and also
+when a cover point of the table below is absent from the data. Merged data,
+annotated sources and the covergroup data are left in
+``build/coverage/report``.
+
+Lines between ```ifndef SYNTHESIS`` and its ```endif`` are left out of the
+line and branch figures. They hold the RTL's simulation-only checks, whose
+failure branches run only when a check fails, so no passing test can reach
+them. Nothing else is excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups are sampled in a monitor of the top-level testbench
+(``dv/tb/rl_tb_cover.svh``). It watches the ports and ``obs_o`` at the
+falling clock edge, and it reads the state of the core models and the
+reference model to tell cases apart that the ports alone cannot. The names
+in the table are the covergroup and its coverpoint as they appear in the
+report. A cross is used only where the pair itself matters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled at
+   * - ``cg_coherence.row``
+     - each row of the reads, upgrades and write-backs tables. A read row
+       is split by where the data came from (LLC, memory, or the snooped
+       owner's DATA), and an UPGRADE by whether the requester was listed and
+       whether others were snooped. Write-backs have the owner's, the
+       snooped and the refused row.
+     - the first data beat, GRANT, WB_DONE or ERROR of the request. Snoops
+       and memory reads of a line are charged to the oldest open request of
+       that line, which per-address order makes the one being served.
+   * - ``cg_error.cause``
+     - each cause of ERROR for reads and for write-backs: no resident slot,
+       invalid map entry, no owned column, domain being flushed (reads
+       only), uncorrectable mark, and a domain ID outside the build
+     - ERROR on the completion link, with the cause taken from the tables
+       that the reference model mirrors. An ERROR that none of the table
+       causes or a running flush explains is counted as the mark.
+   * - ``cg_snoop.answer``
+     - each snoop kind with each answer that the snoop-answer table allows,
+       and the DATA answer from a write-back buffer for each kind
+     - the answer on the completion-in link, paired with its snoop by core
+       and ``home_id``
+   * - ``cg_llc.outcome``
+     - read hit, miss into a free way, miss with a clean victim, dirty
+       victim written to memory
+     - the first data beat of a read that sent no snoop. A miss has a clean
+       victim when the model's placements in the set exceed the domain's
+       ways and the model holds no dirty line of the domain there. A dirty
+       victim is counted when the model matches a memory write to a
+       domain's dirty line.
+   * - ``cg_command.kind``
+     - MIGRATE, MIGRATE with release (source freed or given to a new owner)
+       of each array, and FLUSH_DOMAIN
+     - a read of ``CMD_RESULT`` with ``VALID`` set
+   * - ``cg_command.outcome``
+     - each status that a check can give to each kind of command
+     - the same read
+   * - ``cg_window.kind``, ``cg_window.traffic``, ``cg_window.kind_traffic``
+     - LLC and filter windows, with and without release, and the LLC and
+       filter sweeps of FLUSH_DOMAIN, each with and without passes of other
+       domains during the window
+     - the end of ``llc_blocks_closed`` or ``sf_blocks_closed`` on
+       ``obs_o``, with the kind taken from the oldest open command of that
+       array
+   * - ``cg_register.cause``
+     - each row of the refused accesses table, with the table writes split
+       by table and the owner write split into a domain out of range and an
+       occupied block
+     - an APB access that completes with PSLVERR
+   * - ``cg_ecc.kind``
+     - each error log kind, a poisoned data-out beat, and an AXI read and
+       write error response
+     - a read of ``ERR_COUNT[k]`` that returns a count above zero, and the
+       beats and responses at the ports
+   * - ``cg_reset.requests``, ``cg_reset.memory_port``,
+       ``cg_reset.register_port``, ``cg_reset.window``,
+       ``cg_reset.repeated_reset``
+     - a reset asserted while requests are open, while AXI transactions are
+       open, during an APB access, during a window, and a reset after the
+       first one
+     - the falling edge of ``rst_ni``, from the state of the cycle before
+   * - ``cg_first_access.kind``
+     - the first APB access after reset in the first cycle or later, and the
+       first request within two cycles of the first request credit or later
+     - the first access of each kind after every reset
+   * - ``cg_backpressure.link``
+     - a sender held back on each mesh link (no credit while a message
+       waits, or fewer than two data-out credits), AW, W and AR held by
+       READY low, and read beats of different IDs interleaved
+     - every cycle. For the outbound links the block's credits are counted
+       at the ports, and a link counts as held while a request is open.
+   * - ``cg_interval.pending``, ``cg_interval.lookup``
+     - an interval that ends with ``IRQ_STATUS.PROF_INTERVAL`` still set or
+       clear, and with or without a pass entering the pipeline in that cycle
+     - each interval end, timed from the write that sets ``ENABLE`` and the
+       programmed ``CYCLES``
+   * - ``cg_meet.meet``
+     - the rows of the requests that meet table that the ports can show: a
+       second request to an open line, one behind a fill, a read behind a
+       WRITEBACK, a snoop against a write-back, BACK_INV against a pulled
+       write-back and against an UPGRADE, passes of the migrating domain and
+       of other domains in a window, a table access in a window, an owner
+       write refused for an occupied block, a command pushed behind another,
+       a CAM write with requests open, an interval end with a lookup, a read
+       of a line within 256 cycles of its write, and a pass issued again
+     - the event itself, at the ports
+
+The data array's write queue against reads cannot be seen at the ports, so
+that row of the requests that meet table has no cover point here.
+
+Coverage tests
+~~~~~~~~~~~~~~
+
+These tests reach cover points that the other tests leave open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``axi_error_response``
+     - a read miss whose memory read gets SLVERR. The data reaches the
+       requester with ``poison`` set on both beats, ``ErrAxiResponse`` is
+       counted once with the line address, and the next read of the line
+       from another core goes to memory again because the LLC did not keep
+       it. A dirty line whose write to memory gets SLVERR during
+       FLUSH_DOMAIN is written exactly once (no retry), the count rises to
+       2 and the log keeps the first event.
+   * - ``axi_read_interleave``
+     - random traffic of two domains while the memory interleaves the read
+       beats of different IDs. The reference model checks every grant, and
+       the test checks that beats were in fact interleaved.
+   * - ``reset_in_window``
+     - a reset in the middle of an LLC window, while another domain sends
+       traffic and a table access is held on the register port. A request
+       queued before the first credit is answered with ERROR, no window is
+       open, ``CMD_STATUS``, ``STATUS``, ``BUDGET[1]``, the CAM entry, the
+       owner entry and ``irq_o`` are back at their reset values, and the
+       same partition and MIGRATE then give a window of the build's
+       constant. Every line reads back through the reference model.
