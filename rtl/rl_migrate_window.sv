@@ -94,6 +94,8 @@ module rl_migrate_window
   column_way_t  [ ColumnWays-1:0] plan_dst_way;
   column_mask_t                   dst_fill_mask;
   column_mask_t                   src_clear;
+  column_row_t                    dst_fill_row;
+  column_row_t                    dst_fill_row_q;
   mig_row_t                       dst_wrow;
 
   // Hold a line between its move read and write
@@ -160,7 +162,7 @@ module rl_migrate_window
     plan_push      = '0;
     plan_dst_way   = '0;
     dst_fill_mask  = '0;
-    dst_wrow       = '0;
+    dst_fill_row   = '0;
     for (int unsigned way = 0; way < ColumnWays; way++) begin
       free[way] = !sweep_i && !dst_row_q[way].valid && !dst_row_q[way].uncorrectable;
     end
@@ -176,7 +178,7 @@ module rl_migrate_window
         end
         free[plan_dst_way[way]] = 1'b0;
         dst_fill_mask[plan_dst_way[way]] = 1'b1;
-        dst_wrow[dst_way_base+way_idx_t'(plan_dst_way[way])] = src_row_q[way];
+        dst_fill_row[plan_dst_way[way]] = src_row_q[way];
       end else if (wanted || ((sweep_i || release_i) &&
                               (src_row_q[way].valid || src_row_q[way].uncorrectable))) begin
         plan_remove[way]    = 1'b1;
@@ -222,7 +224,7 @@ module rl_migrate_window
             op_o.valid = (dst_fill_mask != '0);
             op_o.set = dst_set;
             op_o.way_mask = way_mask_t'(dst_fill_mask) << dst_way_base;
-            op_o.entry = dst_wrow[dst_way_base];
+            op_o.entry = dst_fill_row[0];
           end else begin
             op_o.valid = (src_clear != '0);
             op_o.set = src_set;
@@ -341,7 +343,9 @@ module rl_migrate_window
       line_addr_q      <= '0;
       line_q           <= '0;
       wrow_dst_q       <= 1'b0;
+      dst_fill_row_q   <= '0;
     end else begin
+      dst_fill_row_q <= dst_fill_row;
       if (slot_taken_i && (phase_q == PhaseBody) && !sf_i && (step_q >= StepWidth'(2)) &&
           !step_is_write) begin
         line_move_q      <= plan_move[step_way];
@@ -354,6 +358,15 @@ module rl_migrate_window
       if (slot_taken_i && (phase_q == PhaseBody) && sf_i && (step_q >= StepWidth'(2))) begin
         wrow_dst_q <= (step_q == StepWidth'(2));
       end
+    end
+  end
+
+  // Send the destination row from a register. The rows and the plan hold from the last row read
+  // of the offset to the next migration slot, so the copy of the cycle before is the same row.
+  always_comb begin
+    dst_wrow = '0;
+    for (int unsigned way = 0; way < ColumnWays; way++) begin
+      dst_wrow[dst_way_base+way_idx_t'(way)] = dst_fill_row_q[way];
     end
   end
 
@@ -383,6 +396,11 @@ module rl_migrate_window
       plan_move
   ))
   else $error("rl_migrate_window: destination way planned twice");
+
+  // The registered destination row is the row of the plan
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wrow_dst_q |-> dst_fill_row_q == dst_fill_row)
+  else $error("rl_migrate_window: destination row changed before its write");
 
   // Count the slots of each window
   int unsigned slots_seen;

@@ -32,6 +32,7 @@ module rl_repl
     input  way_mask_t  pick_free_i,
     output logic       victim_ok_o,
     output way_idx_t   victim_way_o,
+    output way_mask_t  victim_ways_o,
 
     // Updates (P5)
     input logic       touch_valid_i,
@@ -46,6 +47,7 @@ module rl_repl
   typedef logic [LfsrWidth-1:0] lfsr_t;
   typedef logic [Cfg.ColumnWays-1:0] column_ways_t;
   typedef logic [LevelCount-1:0] column_way_t;
+  typedef logic [Ways-1:0] ways_t;
 
   localparam lfsr_t LfsrSeed = 16'hACE1;
 
@@ -81,6 +83,14 @@ module rl_repl
     return {value[LfsrWidth-2:0], value[15] ^ value[13] ^ value[12] ^ value[10]};
   endfunction
 
+  function automatic column_ways_t column_onehot(column_way_t way);
+    return column_ways_t'(1) << way;
+  endfunction
+
+  function automatic column_ways_t column_lowest(column_ways_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
   // Initialization sweep
   logic                init_active;
   logic [SetWidth-1:0] init_set;
@@ -103,6 +113,7 @@ module rl_repl
   logic                     p3_valid;
   logic                     p4_valid;
   logic                     p5_valid;
+  logic                     p5_bypass_ok;
   logic      [SetWidth-1:0] p3_set;
   logic      [SetWidth-1:0] p4_set;
   logic      [SetWidth-1:0] p5_set;
@@ -119,6 +130,7 @@ module rl_repl
   plru_row_t                p4_row_bypassed;
   plru_row_t                write_row;
   logic                     write_valid;
+  logic                     bypass;
 
   rl_ram_1r1w #(
       .Depth(Sets),
@@ -147,7 +159,7 @@ module rl_repl
 
   always_comb begin
     p4_row_bypassed = p4_row;
-    if (write_valid && p5_set == p4_set) begin
+    if (bypass) begin
       p4_row_bypassed = write_row;
     end
   end
@@ -157,12 +169,17 @@ module rl_repl
       p3_valid <= 1'b0;
       p4_valid <= 1'b0;
       p5_valid <= 1'b0;
+      p5_bypass_ok <= 1'b0;
       p6_write <= 1'b0;
     end else begin
       p3_valid <= rd_valid_i;
       p4_valid <= p3_valid;
       p5_valid <= p4_valid;
       p6_write <= write_valid;
+
+      // Find a cycle early whether a touch at P5 would update the row at P4
+      p5_bypass_ok <= p4_valid && p4_set == p3_set
+          && !(init_active && init_set != SetWidth'(Sets - 1));
     end
   end
 
@@ -216,36 +233,50 @@ module rl_repl
     end
   end
 
+  // Tree of each column, with the write at P5 selected last
+  assign bypass = touch_valid_i && p5_bypass_ok;
+
   // Offer one way a column
   logic         [Columns-1:0] offer_valid;
-  column_way_t  [Columns-1:0] offer_way;
+  column_ways_t [Columns-1:0] offer_ways;
   column_ways_t [Columns-1:0] column_eligible;
 
   for (genvar column = 0; column < Columns; column++) begin : g_offer
-    column_way_t tree_way;
+    column_way_t  stored_way;
+    column_way_t  kept_way;
+    column_way_t  touched_way;
+    column_way_t  tree_way;
+    column_ways_t tree_ways;
 
+    assign stored_way = plru_victim(p4_row[column]);
+    assign kept_way = plru_victim(p5_row[column]);
+    assign touched_way = plru_victim(plru_touch(p5_row[column], touch_column_way));
+
+    always_comb begin
+      tree_way = stored_way;
+      if (bypass) begin
+        tree_way = (touch_column == ColumnSelWidth'(column)) ? touched_way : kept_way;
+      end
+    end
+
+    assign tree_ways = column_onehot(tree_way);
     assign column_eligible[column] = pick_eligible_i[column*Cfg.ColumnWays+:Cfg.ColumnWays];
-    assign tree_way = plru_victim(p4_row_bypassed[column]);
     assign offer_valid[column] = |column_eligible[column];
 
     // Fall back to the lowest eligible way when the tree points at a busy or bad way
     always_comb begin
-      offer_way[column] = tree_way;
-      if (!column_eligible[column][tree_way]) begin
-        for (int way = Cfg.ColumnWays - 1; way >= 0; way--) begin
-          if (column_eligible[column][way]) begin
-            offer_way[column] = column_way_t'(way);
-          end
-        end
+      offer_ways[column] = tree_ways;
+      if (offer_valid[column] && (tree_ways & column_eligible[column]) == '0) begin
+        offer_ways[column] = column_lowest(column_eligible[column]);
       end
     end
   end
 
   // Pick a victim
-  logic     [ColumnSelWidth-1:0] start_column;
-  logic     [ColumnSelWidth-1:0] chosen_column;
-  logic                          free_found;
-  way_idx_t                      free_way;
+  logic  [ColumnSelWidth-1:0] start_column;
+  logic  [ColumnSelWidth-1:0] chosen_column;
+  ways_t                      free_ways;
+  ways_t                      victim_ways;
 
   assign start_column = pick_lfsr[ColumnSelWidth-1:0];
 
@@ -258,28 +289,34 @@ module rl_repl
     end
   end
 
+  assign free_ways = pick_free_i[Ways-1:0] & (~pick_free_i[Ways-1:0] + 1'b1);
+
   always_comb begin
-    free_found = 1'b0;
-    free_way   = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (pick_free_i[way]) begin
-        free_found = 1'b1;
-        free_way   = way_idx_t'(way);
+    victim_ways = free_ways;
+    if (free_ways == '0) begin
+      if (Columns > 1) begin
+        for (int column = 0; column < Columns; column++) begin
+          if (chosen_column == ColumnSelWidth'(column)) begin
+            victim_ways[column*Cfg.ColumnWays+:Cfg.ColumnWays] = offer_ways[column];
+          end
+        end
+      end else begin
+        victim_ways[Cfg.ColumnWays-1:0] = offer_ways[0];
       end
     end
   end
 
-  assign victim_ok_o = |pick_eligible_i[Ways-1:0];
-
   always_comb begin
-    if (free_found) begin
-      victim_way_o = free_way;
-    end else if (Columns > 1) begin
-      victim_way_o = way_idx_t'({chosen_column, offer_way[chosen_column]});
-    end else begin
-      victim_way_o = way_idx_t'(offer_way[0]);
+    victim_way_o = '0;
+    for (int way = 0; way < Ways; way++) begin
+      if (victim_ways[way]) begin
+        victim_way_o = victim_way_o | way_idx_t'(way);
+      end
     end
   end
+
+  assign victim_ok_o   = |pick_eligible_i[Ways-1:0];
+  assign victim_ways_o = way_mask_t'(victim_ways);
 
 `ifndef SYNTHESIS
   // The reset only disables these assertions, so its synchronous use is intended
@@ -293,6 +330,18 @@ module rl_repl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_ok_o |-> pick_eligible_i[victim_way_o])
   else $error("rl_repl: victim outside the eligible mask");
+
+  // The early bypass flag matches the late compare
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p5_bypass_ok == (p5_valid && !init_active && p5_set == p4_set))
+  else $error("rl_repl: early bypass flag differs");
+
+  // One victim way, and one candidate a column
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid |-> $onehot(victim_ways))
+  else $error("rl_repl: victim mask not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && free_ways == '0 |-> (victim_ways & ~ways_t'(offer_ways)) == '0)
+  else $error("rl_repl: victim is neither free nor a candidate");
 
   // Only ways of the array are offered
   if (Ways < MaxWays) begin : g_upper_ways

@@ -42,6 +42,7 @@ module rl_snoop_filter
     // Write
     input  pipe_op_t     p5_op_i,
     input  pipe_action_t p5_action_i,
+    input  logic         p5_allow_i,
     input  mig_op_t      p5_mig_op_i,
     input  mig_row_t     p5_mig_row_i,
     output logic         binv_push_valid_o,
@@ -92,12 +93,6 @@ module rl_snoop_filter
 
   // Two flipped check bits make a syndrome that no single error gives
   localparam logic [CheckWidth-1:0] BadCheckPattern = CheckWidth'(2'b11);
-
-  // Passes with these statuses write nothing
-  function automatic logic status_writes(res_status_e status);
-    return (status != ResClosed) && (status != ResNoWay) && (status != ResNoBuffer) &&
-        (status < ResErrSlot);
-  endfunction
 
   // Each function below reads only some fields of its arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -176,6 +171,13 @@ module rl_snoop_filter
   logic   [        SetWidth-1:0] p3_set_q;
   write_t                        write_now;
   write_t                        write_last_q;
+  logic                          row_write;
+  logic                          fix_write;
+  ways_t                         p5_fix_ways_q;
+  entry_t                        p5_fix_entry_q;
+  ways_t                         write_mask;
+  ways_t                         write_bad;
+  row_t                          write_entries;
 
   rl_ram_1r1w #(
       .Depth(Sets),
@@ -268,8 +270,14 @@ module rl_snoop_filter
     end
   end
 
+  // Compare the set of the write at P5 with the set at P4 a cycle early
+  logic p5_same_set_q;
+  logic p5_mig_same_set_q;
+
   always_ff @(posedge clk_i) begin
     p4_set_q    <= p3_set_q;
+    p5_same_set_q <= p4_set_q == p3_set_q;
+    p5_mig_same_set_q <= p4_mig_op_i.set[SetWidth-1:0] == p3_set_q;
     p4_row_q    <= p3_row;
     p4_owned_q  <= p3_owned;
     p4_single_q <= p3_single & ~p3_covered;
@@ -288,9 +296,16 @@ module rl_snoop_filter
   logic  [ ChunkWidth-1:0] p4_lchunk;
   logic  [OffsetWidth-1:0] p4_offset;
 
-  assign p4_row = apply_write(p4_row_q, p4_set_q, write_now);
-  assign p4_covered = covered_ways(p4_set_q, write_now);
-  assign p4_bad = apply_bad(p4_bad_q, p4_set_q, write_now);
+  assign p4_covered = (!sweep_active_q && (row_write ? p5_mig_same_set_q : p5_same_set_q))
+      ? write_mask : '0;
+  assign p4_bad = (p4_bad_q & ~p4_covered) | (p4_covered & write_bad);
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      p4_row[way] = p4_covered[way] ? write_entries[way] : p4_row_q[way];
+    end
+  end
+
   assign p4_tag = p4_op_i.addr[SetWidth+:TagWidth];
   assign p4_lchunk = p4_op_i.addr[OffsetWidth+:ChunkWidth];
   assign p4_offset = p4_set_q[OffsetWidth-1:0];
@@ -300,20 +315,30 @@ module rl_snoop_filter
   assign p4_fixable = p4_single_q & ~p4_covered & p4_scope & {Ways{p4_valid_q || p4_row_read_q}};
   assign p4_broken = p4_double_q & ~p4_covered & p4_scope & {Ways{p4_valid_q || p4_row_read_q}};
 
-  // Compare the stored and the newly written entry of each way side by side, so that the
-  // bypass select of the write at P5 comes after the compare and not before it
+  // Compare the stored entries and each entry that the write at P5 may carry side by side, so
+  // that the bypass select comes after the compares and not before them
   ways_t p4_match_stored;
+  ways_t p4_match_moved;
   ways_t p4_match_written;
+  logic  p4_match_new;
+  logic  p4_match_fixed;
   ways_t p4_match;
   ways_t p4_eligible;
   ways_t p4_free;
+
+  assign p4_match_new = p5_action_i.sf_new_valid && (p5_op_i.addr[SetWidth+:TagWidth] == p4_tag) &&
+      (p5_op_i.addr[OffsetWidth+:ChunkWidth] == p4_lchunk);
+  assign p4_match_fixed = p5_fix_entry_q.valid && (p5_fix_entry_q.tag == p4_tag) &&
+      (p5_fix_entry_q.lchunk == p4_lchunk);
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
       p4_match_stored[way] = p4_row_q[way].valid && (p4_row_q[way].tag == p4_tag) &&
           (p4_row_q[way].lchunk == p4_lchunk);
-      p4_match_written[way] = write_now.entries[way].valid &&
-          (write_now.entries[way].tag == p4_tag) && (write_now.entries[way].lchunk == p4_lchunk);
+      p4_match_moved[way] = p5_mig_row_i[way].valid && (TagWidth'(p5_mig_row_i[way].tag) == p4_tag)
+          && (p5_mig_row_i[way].lchunk[ChunkWidth-1:0] == p4_lchunk);
+      p4_match_written[way] = row_write ? p4_match_moved[way]
+          : ((fix_write && p5_fix_ways_q[way]) ? p4_match_fixed : p4_match_new);
       p4_match[way] = p4_owned_q[way] && !p4_bad[way] &&
           (p4_covered[way] ? p4_match_written[way] : p4_match_stored[way]);
       p4_eligible[way] = p4_owned_q[way] && !p4_bad[way];
@@ -351,11 +376,12 @@ module rl_snoop_filter
   assign p4_hit_sharers_o = sharers_t'(hit_sharers);
 
   // Pick the victim with the filter's own replacement state
-  logic     victim_ok;
-  way_idx_t victim_way;
-  logic     repl_touch;
-  way_idx_t repl_touch_way;
-  logic     repl_step;
+  logic      victim_ok;
+  way_idx_t  victim_way;
+  way_mask_t victim_mask;
+  logic      repl_touch;
+  way_idx_t  repl_touch_way;
+  logic      repl_step;
 
   rl_repl #(
       .Cfg (Cfg),
@@ -372,22 +398,31 @@ module rl_snoop_filter
       .pick_free_i    (way_mask_t'(p4_free)),
       .victim_ok_o    (victim_ok),
       .victim_way_o   (victim_way),
+      .victim_ways_o  (victim_mask),
       .touch_valid_i  (repl_touch),
       .touch_way_i    (repl_touch_way),
       .step_valid_i   (repl_step),
       .step_domain_i  (p5_op_i.domain)
   );
 
+  ways_t  victim_ways;
   entry_t p4_victim;
 
-  assign p4_victim = p4_row[victim_way[WayWidth-1:0]];
+  assign victim_ways = victim_mask[Ways-1:0];
+
+  always_comb begin
+    p4_victim = '0;
+    for (int way = 0; way < Ways; way++) begin
+      p4_victim |= victim_ways[way] ? p4_row[way] : '0;
+    end
+  end
 
   // Refuse a valid victim whose line has an active tracker, so that no shared entry waits for one
   assign p4_victim_ok_o = p4_valid_q && victim_ok && !(p4_victim.valid && p4_victim_busy_i);
   assign p4_victim_way_o = victim_way;
   assign p4_victim_valid_o = p4_victim.valid;
   assign p4_victim_excl_o = p4_victim.excl;
-  assign p4_victim_addr_o = {p4_victim.tag, p4_victim.lchunk, p4_offset};
+  assign p4_victim_addr_o = line_addr_t'({p4_victim.tag, p4_victim.lchunk, p4_offset});
   assign p4_victim_sharers_o = sharers_t'(p4_victim.sharers);
 
   // Uncorrectable marks of each domain and chunk offset
@@ -477,18 +512,22 @@ module rl_snoop_filter
   logic       [   Cores-1:0] p5_victim_sharers_q;
   line_addr_t                p5_victim_addr_q;
   logic                      p5_fix_valid_q;
-  logic       [WayWidth-1:0] p5_fix_way_q;
-  entry_t                    p5_fix_entry_q;
+  logic                      p5_fix_hit_q;
+  logic                      p5_fix_victim_q;
+  ways_t                     p5_hit_ways_q;
+  ways_t                     p5_victim_ways_q;
   err_event_t                p5_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p5_valid_q     <= 1'b0;
       p5_fix_valid_q <= 1'b0;
+      row_write      <= 1'b0;
       p5_err_q       <= '0;
     end else begin
       p5_valid_q     <= p4_valid_q;
       p5_fix_valid_q <= p4_valid_q && (p4_fixable != '0);
+      row_write      <= p4_mig_op_i.valid && (p4_mig_op_i.kind == MigRowWrite) && p4_mig_op_i.sf;
       p5_err_q       <= '0;
       if (p4_broken != '0) begin
         p5_err_q <= '{
@@ -519,29 +558,32 @@ module rl_snoop_filter
     p5_victim_valid_q   <= p4_victim.valid;
     p5_victim_sharers_q <= p4_victim.sharers;
     p5_victim_addr_q    <= p4_victim_addr_o;
-    p5_fix_way_q        <= fix_way;
     p5_fix_entry_q      <= p4_row[fix_way];
+    p5_fix_hit_q        <= fix_way == hit_way;
+    p5_fix_victim_q     <= fix_way == victim_way[WayWidth-1:0];
+    p5_hit_ways_q       <= ways_t'(1) << hit_way;
+    p5_victim_ways_q    <= victim_ways;
+    p5_fix_ways_q       <= ways_t'(1) << fix_way;
   end
 
   assign err_o = p5_err_q;
 
-  // Decide what the pass writes
+  // Decide what the pass writes, with the ways carried one-hot from P4
   logic                  allowed;
   logic                  entry_write;
+  logic                  entry_hit;
   logic   [WayWidth-1:0] entry_way;
-  logic                  fix_write;
-  logic                  row_write;
+  ways_t                 entry_ways;
   entry_t                new_entry;
-  ways_t                 write_mask;
-  ways_t                 write_bad;
-  row_t                  write_entries;
   logic   [SetWidth-1:0] write_set;
 
-  assign allowed = p5_valid_q && status_writes(p5_action_i.status);
-  assign entry_way = (p5_action_i.sf_way_sel == WaySelHit) ? p5_hit_way_q : p5_victim_way_q;
+  assign allowed = p5_allow_i;
+  assign entry_hit = p5_action_i.sf_way_sel == WaySelHit;
+  assign entry_way = entry_hit ? p5_hit_way_q : p5_victim_way_q;
+  assign entry_ways = entry_hit ? p5_hit_ways_q : p5_victim_ways_q;
   assign entry_write = allowed && p5_action_i.sf_we && (p5_action_i.sf_way_sel != WaySelNone);
-  assign fix_write = allowed && p5_fix_valid_q && !(entry_write && (entry_way == p5_fix_way_q));
-  assign row_write = p5_mig_op_i.valid && (p5_mig_op_i.kind == MigRowWrite) && p5_mig_op_i.sf;
+  assign fix_write = allowed && p5_fix_valid_q
+      && !(entry_write && (entry_hit ? p5_fix_hit_q : p5_fix_victim_q));
 
   assign new_entry = '{
           valid: p5_action_i.sf_new_valid,
@@ -552,10 +594,12 @@ module rl_snoop_filter
       };
 
   always_comb begin
-    write_mask    = '0;
-    write_bad     = '0;
-    write_set     = p5_set_q;
-    write_entries = {Ways{new_entry}};
+    write_mask = '0;
+    write_bad  = '0;
+    write_set  = p5_set_q;
+    for (int way = 0; way < Ways; way++) begin
+      write_entries[way] = (fix_write && p5_fix_ways_q[way]) ? p5_fix_entry_q : new_entry;
+    end
     if (row_write) begin
       write_set = p5_mig_op_i.set[SetWidth-1:0];
       for (int way = 0; way < Ways; way++) begin
@@ -564,14 +608,7 @@ module rl_snoop_filter
         write_bad[way] = p5_mig_op_i.way_mask[way] && p5_mig_row_i[way].uncorrectable;
       end
     end else begin
-      if (fix_write) begin
-        write_mask[p5_fix_way_q]    = 1'b1;
-        write_entries[p5_fix_way_q] = p5_fix_entry_q;
-      end
-      if (entry_write) begin
-        write_mask[entry_way]    = 1'b1;
-        write_entries[entry_way] = new_entry;
-      end
+      write_mask = (fix_write ? p5_fix_ways_q : '0) | (entry_write ? entry_ways : '0);
     end
   end
 
@@ -667,6 +704,8 @@ module rl_snoop_filter
   // The pass at P5 is the one the lookup saw
   assert property (@(posedge clk_i) disable iff (!rst_ni) p5_op_i.valid |-> p5_valid_q)
   else $error("rl_snoop_filter: pass at P5 without a lookup");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p5_allow_i |-> p5_valid_q)
+  else $error("rl_snoop_filter: write allowed without a lookup");
 
   // A write goes to a way the domain owns and that the lookup could use
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(

@@ -312,6 +312,7 @@ module rl_tag_pipe
       .mig_row_o          (sf_mig_row),
       .p5_op_i            (p5_op),
       .p5_action_i        (p5_action),
+      .p5_allow_i         (p5_allow),
       .p5_mig_op_i        (p5_mig),
       .p5_mig_row_i       (mig_wrow_i),
       .binv_push_valid_o  (binv_push_valid_o),
@@ -351,13 +352,37 @@ module rl_tag_pipe
 
   assign sf_victim_addr_o = lookup.sf_victim_addr;
 
-  rl_pipe_decode #(
-      .Cfg(Cfg)
-  ) u_decode (
-      .op_i    (p4_op),
-      .lookup_i(lookup),
-      .action_o(action)
-  );
+  // Decode each outcome of the filter victim beside the pick, and select by the victim's ok and
+  // valid bits, which settle last. The valid bit counts only with a victim, because the decode
+  // never takes the victim way without one.
+  localparam int unsigned VictimOutcomes = 3;
+
+  pipe_action_t [VictimOutcomes-1:0] outcome_action;
+
+  for (genvar outcome = 0; outcome < VictimOutcomes; outcome++) begin : g_decode
+    pipe_lookup_t outcome_lookup;
+
+    always_comb begin
+      outcome_lookup = lookup;
+      outcome_lookup.sf_victim_ok = (outcome != 0);
+      outcome_lookup.sf_victim_valid = (outcome == 2);
+    end
+
+    rl_pipe_decode #(
+        .Cfg(Cfg)
+    ) u_decode (
+        .op_i    (p4_op),
+        .lookup_i(outcome_lookup),
+        .action_o(outcome_action[outcome])
+    );
+  end
+
+  always_comb begin
+    action = outcome_action[0];
+    if (lookup.sf_victim_ok) begin
+      action = lookup.sf_victim_valid ? outcome_action[2] : outcome_action[1];
+    end
+  end
 
   logic p4_allow;
 

@@ -92,6 +92,10 @@ module rl_tag_pipe_llc
     return mask & (~mask + 1'b1);
   endfunction
 
+  function automatic ways_t way_onehot(way_idx_t way);
+    return ways_t'(1) << way[WayWidth-1:0];
+  endfunction
+
   function automatic way_idx_t way_index(ways_t onehot);
     way_idx_t result;
     result = '0;
@@ -125,9 +129,18 @@ module rl_tag_pipe_llc
   logic       p4_valid;
   set_t       p4_set;
   row_state_t p4_row_q;
-  logic       p5_valid;
   logic       p5_lookup;
+  logic       p5_same_set;
   set_t       p5_set;
+  ways_t      p5_hit_ways;
+  ways_t      p5_victim_ways;
+  ways_t      p5_mig_way;
+  logic       mig_row_read;
+  logic       mig_move_read;
+  logic       mig_move_write;
+  logic       mig_row_write;
+  ways_t      new_ways;
+  ways_t      cleared;
   // Only the kind, target, entry and domain of a migration operation are used here
   /* verilator lint_off UNUSEDSIGNAL */
   mig_op_t    p5_mig;
@@ -201,7 +214,7 @@ module rl_tag_pipe_llc
 
   always_comb begin
     p4_row = p4_row_q;
-    if (write_valid && p5_set == p4_set) begin
+    if (write_valid && p5_same_set) begin
       p4_row = write_row;
     end
   end
@@ -210,24 +223,23 @@ module rl_tag_pipe_llc
     if (!rst_ni) begin
       p3_valid  <= 1'b0;
       p4_valid  <= 1'b0;
-      p5_valid  <= 1'b0;
       p5_lookup <= 1'b0;
       p6_write  <= 1'b0;
     end else begin
       p3_valid  <= p2_read_i;
       p4_valid  <= p3_valid;
-      p5_valid  <= p4_valid;
       p5_lookup <= p4_valid && p4_lookup_i;
       p6_write  <= write_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p3_set   <= p2_set_i[SetWidth-1:0];
-    p4_set   <= p3_set;
+    p3_set <= p2_set_i[SetWidth-1:0];
+    p4_set <= p3_set;
     p4_row_q <= p3_row;
-    p6_set   <= p5_set;
-    p6_row   <= write_row;
+    p5_same_set <= p4_set == p3_set;
+    p6_set <= p5_set;
+    p6_row <= write_row;
   end
 
   // Owner-masked compare on the widened tag
@@ -249,23 +261,63 @@ module rl_tag_pipe_llc
   assign p4_offset = p4_addr_i[OffsetWidth-1:0];
   assign owned     = column_ways(p4_columns_i);
 
+  // Compare the stored row, the row at P5 and the entry written at P5 side by side, and take
+  // the write at P5 after the compares
+  ways_t stored_match;
+  ways_t kept_match;
+  logic  pass_match;
+  logic  moved_match;
+  logic  new_match;
+  ways_t p4_new;
+  ways_t p4_cleared;
+
+  // The dirty bit, check bits and correction flag take no part in the compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic entry_match(way_state_t state, logic [TagWidth-1:0] tag,
+                                       logic [ChunkWidth-1:0] lchunk);
+    return state.entry.valid && !state.uncorrectable && state.entry.tag == tag
+        && state.entry.lchunk == lchunk;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pass_match = p5_addr[SetWidth+:TagWidth] == p4_tag
+      && p5_addr[OffsetWidth+:ChunkWidth] == p4_lchunk;
+  assign moved_match = p5_mig.entry.valid && !p5_mig.entry.uncorrectable
+      && p5_mig.entry.tag[TagWidth-1:0] == p4_tag
+      && p5_mig.entry.lchunk[ChunkWidth-1:0] == p4_lchunk;
+  assign new_match = mig_move_write ? moved_match : (p5_action_i.llc_new_valid && pass_match);
+  assign p4_new = p5_same_set ? new_ways : '0;
+  assign p4_cleared = p5_same_set ? cleared : '0;
+
   for (genvar way = 0; way < Ways; way++) begin : g_compare
     assign entry_valid[way] = p4_row[way].entry.valid;
     assign entry_bad[way] = p4_row[way].uncorrectable;
     assign entry_single[way] = p4_row[way].corrected;
-    assign match[way] = owned[way] && !entry_bad[way] && entry_valid[way]
-        && p4_row[way].entry.tag == p4_tag && p4_row[way].entry.lchunk == p4_lchunk;
+    assign stored_match[way] = entry_match(p4_row_q[way], p4_tag, p4_lchunk);
+    assign kept_match[way] = entry_match(p5_row[way], p4_tag, p4_lchunk);
+
+    always_comb begin
+      match[way] = stored_match[way];
+      if (write_valid && p5_same_set) begin
+        match[way] = kept_match[way];
+        if (p4_new[way]) begin
+          match[way] = new_match;
+        end else if (p4_cleared[way]) begin
+          match[way] = 1'b0;
+        end
+      end
+      match[way] = match[way] && owned[way];
+    end
   end
 
   // Ways allocated by the four older passes
-  ways_t       new_ways;
   logic        alloc;
   logic  [2:0] alloc_valid;
   set_t  [2:0] alloc_set;
   ways_t [2:0] alloc_way;
 
   always_comb begin
-    allocated = (alloc && p5_set == p4_set) ? new_ways : '0;
+    allocated = (alloc && p5_same_set) ? new_ways : '0;
     for (int older = 0; older < 3; older++) begin
       if (alloc_valid[older] && alloc_set[older] == p4_set) begin
         allocated = allocated | alloc_way[older];
@@ -280,6 +332,7 @@ module rl_tag_pipe_llc
   // Victim pick
   logic      pick_ok;
   way_idx_t  pick_way;
+  way_mask_t pick_ways;
   way_mask_t pick_eligible;
   way_mask_t pick_free;
 
@@ -306,6 +359,7 @@ module rl_tag_pipe_llc
       .pick_free_i    (pick_free),
       .victim_ok_o    (pick_ok),
       .victim_way_o   (pick_way),
+      .victim_ways_o  (pick_ways),
       .touch_valid_i  (touch_valid),
       .touch_way_i    (touch_way),
       .step_valid_i   (step_valid),
@@ -334,25 +388,35 @@ module rl_tag_pipe_llc
     end
   end
 
-  // Lookup results
+  // Lookup results, selected with one-hot ways
   way_idx_t hit_way;
   way_idx_t victim_way;
+  ways_t    hit_ways;
+  ways_t    victim_ways;
+  ways_t    entry_dirty;
+  entry_t   victim_entry;
 
-  assign hit_way = way_index(lowest(match));
+  assign hit_ways = (match == '0) ? ways_t'(1) : lowest(match);
+  assign hit_way = way_index(hit_ways);
+  assign victim_ways = pick_ways[Ways-1:0];
   assign victim_way = pick_way;
+
+  always_comb begin
+    victim_entry = '0;
+    for (int way = 0; way < Ways; way++) begin
+      entry_dirty[way] = p4_row[way].entry.dirty;
+      victim_entry |= victim_ways[way] ? p4_row[way].entry : '0;
+    end
+  end
 
   assign p4_hit_o = p4_lookup_i && |match;
   assign p4_hit_way_o = hit_way;
-  assign p4_hit_dirty_o = p4_row[hit_way[WayWidth-1:0]].entry.dirty;
+  assign p4_hit_dirty_o = |(hit_ways & entry_dirty);
   assign p4_victim_ok_o = pick_ok;
   assign p4_victim_way_o = victim_way;
-  assign p4_victim_valid_o = p4_row[victim_way[WayWidth-1:0]].entry.valid;
-  assign p4_victim_dirty_o = p4_row[victim_way[WayWidth-1:0]].entry.dirty;
-  assign p4_victim_addr_o = line_addr_t'({
-    p4_row[victim_way[WayWidth-1:0]].entry.tag,
-    p4_row[victim_way[WayWidth-1:0]].entry.lchunk,
-    p4_offset
-  });
+  assign p4_victim_valid_o = |(victim_ways & entry_valid);
+  assign p4_victim_dirty_o = |(victim_ways & entry_dirty);
+  assign p4_victim_addr_o = line_addr_t'({victim_entry.tag, victim_entry.lchunk, p4_offset});
   assign p4_marked_o = p4_lookup_i && (mark_q[p4_domain_i[DomainWidth-1:0]][p4_offset]
       || |(owned & entry_bad)
       || (mark_set && mark_domain == p4_domain_i && mark_offset == p4_offset));
@@ -377,36 +441,59 @@ module rl_tag_pipe_llc
 
   assign p4_mig_ways = p4_mig_i.way_mask[Ways-1:0];
 
+  // Decode the migration operation and find the row writes a stage early
+  logic  p4_mig_llc;
+  ways_t p4_watched;
+  logic  p5_scrub_any;
+  logic  p5_clear_any;
+
+  assign p4_mig_llc = p4_valid && p4_mig_i.valid && !p4_mig_i.sf;
+  assign p4_watched = (p4_valid && p4_lookup_i) ? owned
+      : ((p4_mig_llc && p4_mig_i.kind == MigRowRead) ? p4_mig_ways : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mig_row_read   <= 1'b0;
+      mig_move_read  <= 1'b0;
+      mig_move_write <= 1'b0;
+      mig_row_write  <= 1'b0;
+      p5_scrub_any   <= 1'b0;
+      p5_clear_any   <= 1'b0;
+    end else begin
+      mig_row_read   <= p4_mig_llc && p4_mig_i.kind == MigRowRead;
+      mig_move_read  <= p4_mig_llc && p4_mig_i.kind == MigMoveRead;
+      mig_move_write <= p4_mig_llc && p4_mig_i.kind == MigMoveWrite;
+      mig_row_write  <= p4_mig_llc && p4_mig_i.kind == MigRowWrite;
+      p5_scrub_any   <= |(p4_watched & entry_single & ~entry_bad);
+      p5_clear_any   <= p4_mig_llc && p4_mig_i.kind == MigRowWrite && |p4_mig_ways;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    p5_set        <= p4_set;
-    p5_row        <= p4_row;
-    p5_owned      <= p4_lookup_i ? owned : '0;
-    p5_hit_way    <= hit_way;
-    p5_victim_way <= victim_way;
-    p5_domain     <= p4_domain_i;
-    p5_addr       <= p4_addr_i;
-    p5_mig        <= p4_mig_i;
-    p5_mig_ways   <= p4_mig_ways;
-    p5_single     <= entry_single;
-    p5_bad        <= entry_bad;
+    p5_set         <= p4_set;
+    p5_row         <= p4_row;
+    p5_owned       <= p4_lookup_i ? owned : '0;
+    p5_hit_way     <= hit_way;
+    p5_victim_way  <= victim_way;
+    p5_hit_ways    <= hit_ways;
+    p5_victim_ways <= victim_ways;
+    p5_mig_way     <= way_onehot(p4_mig_i.way);
+    p5_domain      <= p4_domain_i;
+    p5_addr        <= p4_addr_i;
+    p5_mig         <= p4_mig_i;
+    p5_mig_ways    <= p4_mig_ways;
+    p5_single      <= entry_single;
+    p5_bad         <= entry_bad;
   end
 
   // Ways written at P5
-  logic     mig_row_read;
-  logic     mig_move_read;
-  logic     mig_move_write;
-  logic     mig_row_write;
   ways_t    watched;
   ways_t    scrub;
-  ways_t    cleared;
   way_idx_t tag_way;
+  logic     tag_write;
+  logic     tag_victim;
   entry_t   new_entry;
   logic     new_bad;
-
-  assign mig_row_read = p5_valid && p5_mig.valid && !p5_mig.sf && p5_mig.kind == MigRowRead;
-  assign mig_move_read = p5_valid && p5_mig.valid && !p5_mig.sf && p5_mig.kind == MigMoveRead;
-  assign mig_move_write = p5_valid && p5_mig.valid && !p5_mig.sf && p5_mig.kind == MigMoveWrite;
-  assign mig_row_write = p5_valid && p5_mig.valid && !p5_mig.sf && p5_mig.kind == MigRowWrite;
 
   // Errors count in the ways of the pass's own domain, or of the migrated blocks
   assign watched = p5_lookup ? p5_owned : (mig_row_read ? p5_mig_ways : '0);
@@ -414,24 +501,27 @@ module rl_tag_pipe_llc
   // A pass that may not write leaves its corrected ways for the next lookup
   assign scrub = watched & p5_single & ~p5_bad & ((p5_lookup && !p5_allow_i) ? '0 : '1);
 
-  assign tag_way = (p5_action_i.llc_way_sel == WaySelVictim) ? p5_victim_way : p5_hit_way;
+  assign tag_victim = p5_action_i.llc_way_sel == WaySelVictim;
+  assign tag_way = tag_victim ? p5_victim_way : p5_hit_way;
+  assign tag_write = p5_lookup && p5_allow_i && p5_action_i.llc_tag_we;
 
+  // Build the written ways from the one-hot ways carried from P4
   always_comb begin
     new_ways  = '0;
     cleared   = '0;
     new_entry = '0;
     new_bad   = 1'b0;
     alloc     = 1'b0;
-    if (p5_lookup && p5_allow_i && p5_action_i.llc_tag_we) begin
-      new_ways[tag_way[WayWidth-1:0]] = 1'b1;
+    if (tag_write) begin
+      new_ways = tag_victim ? p5_victim_ways : p5_hit_ways;
       new_entry.valid = p5_action_i.llc_new_valid;
       new_entry.dirty = p5_action_i.llc_new_dirty;
       new_entry.lchunk = p5_addr[OffsetWidth+:ChunkWidth];
       new_entry.tag = p5_addr[SetWidth+:TagWidth];
-      alloc = p5_action_i.llc_new_valid && p5_action_i.llc_way_sel == WaySelVictim;
+      alloc = p5_action_i.llc_new_valid && tag_victim;
     end
     if (mig_move_write) begin
-      new_ways[p5_mig.way[WayWidth-1:0]] = 1'b1;
+      new_ways = new_ways | p5_mig_way;
       new_entry.valid = p5_mig.entry.valid;
       new_entry.dirty = p5_mig.entry.dirty;
       new_entry.lchunk = p5_mig.entry.lchunk[ChunkWidth-1:0];
@@ -439,7 +529,7 @@ module rl_tag_pipe_llc
       new_bad = p5_mig.entry.uncorrectable;
     end
     if (mig_move_read) begin
-      cleared[p5_mig.way[WayWidth-1:0]] = 1'b1;
+      cleared = p5_mig_way;
     end
     if (mig_row_write) begin
       cleared = p5_mig_ways;
@@ -494,7 +584,9 @@ module rl_tag_pipe_llc
     end
   end
 
-  assign write_valid = p5_valid && (|new_ways || |cleared || |scrub);
+  // A tag write and a move always name a way, and the row writes are known from P4
+  assign write_valid = tag_write || mig_move_write || mig_move_read || p5_clear_any
+      || (p5_scrub_any && !(p5_lookup && !p5_allow_i));
 
   // Track allocations for the busy-way mask
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,6 +659,14 @@ module rl_tag_pipe_llc
 `ifndef SYNTHESIS
   // The reset only disables these assertions, so its synchronous use is intended
   // verilator lint_off SYNCASYNCNET
+
+  // The row writes found at P4 are the ones that P5 makes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(p5_lookup && !p5_allow_i) |-> p5_scrub_any == (scrub != '0))
+  else $error("rl_tag_pipe_llc: early scrub flag differs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p5_clear_any == (mig_row_write && p5_mig_ways != '0))
+  else $error("rl_tag_pipe_llc: early clear flag differs");
 
   // One tag write a way
   assert property (@(posedge clk_i) disable iff (!rst_ni) (new_ways & cleared) == '0)
