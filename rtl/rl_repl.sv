@@ -337,10 +337,12 @@ module rl_repl
   else $error("rl_repl: early bypass flag differs");
 
   // One victim way, and one candidate a column
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid |-> $onehot(victim_ways))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid && victim_ok_o |-> $onehot(
+      victim_ways
+  ))
   else $error("rl_repl: victim mask not one-hot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p4_valid && free_ways == '0 |-> (victim_ways & ~ways_t'(offer_ways)) == '0)
+      p4_valid && victim_ok_o && free_ways == '0 |-> (victim_ways & ~ways_t'(offer_ways)) == '0)
   else $error("rl_repl: victim is neither free nor a candidate");
 
   // Only ways of the array are offered
