@@ -53,7 +53,8 @@ script first. The units are the mesh port (with the link transmitter), domain
 translation, the tag pipeline, replacement, the data array, the home engine,
 the pipeline decode, the snoop filter, the back-invalidation buffer, the
 memory interface, the migration engine, profiling, the register file, and
-the primitives (FIFO, credit counters, SECDED and RAM wrappers).
+the primitives (FIFO, one-hot select, credit counters, SECDED and RAM
+wrappers).
 
 A candidate line is an ``if`` condition or a single assignment. Comments,
 declarations, port lists, instance connections, ``for`` headers, generate

@@ -1,9 +1,11 @@
 rtl/rl_pkg.sv
 rtl/rl_secded_pkg.sv
+rtl/rl_onehot_pkg.sv
 rtl/rl_ram_sp.sv
 rtl/rl_ram_1r1w.sv
 rtl/rl_secded_enc.sv
 rtl/rl_secded_dec.sv
+rtl/rl_onehot_mux.sv
 rtl/rl_fifo.sv
 rtl/rl_credit_tx.sv
 rtl/rl_credit_rx.sv

@@ -31,6 +31,7 @@ UNITS = [
     ("profile", ["rl_profile"], "top/large/random_multi"),
     ("regs", ["rl_regs*"], "top/large/reg_reject"),
     ("fifo", ["rl_fifo"], "unit/rl_fifo"),
+    ("onehot_mux", ["rl_onehot_mux"], "unit/rl_onehot_mux"),
     ("credit", ["rl_credit_rx"], "unit/rl_credit_rx"),
     ("credit", ["rl_credit_tx"], "unit/rl_credit_tx"),
     ("secded", ["rl_secded_enc", "rl_secded_dec"], "unit/rl_secded"),
