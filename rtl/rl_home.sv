@@ -2,6 +2,7 @@
 
 module rl_home
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
     localparam int unsigned Trackers = Cfg.NumTrackers,
@@ -164,17 +165,10 @@ module rl_home
   logic [TrackerWidth-1:0] free_index_next;
 
   assign tracker_idle_next = ~tracker_active & ~alloc;
-
-  always_comb begin
-    free_next       = 1'b0;
-    free_index_next = '0;
-    for (int t = Trackers - 1; t >= 0; t--) begin
-      if (tracker_idle_next[t]) begin
-        free_next       = 1'b1;
-        free_index_next = TrackerWidth'(t);
-      end
-    end
-  end
+  assign free_next = tracker_idle_next != '0;
+  assign free_index_next = rl_onehot#(Trackers)::index(
+      rl_onehot#(Trackers)::lowest(tracker_idle_next)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,14 +185,21 @@ module rl_home
   // Count a retirement in the reservations a cycle late, which only holds a tracker back
   logic                  resv_retire;
   logic [DomainBits-1:0] resv_retire_domain;
+  // Domain IDs are sized for the large build, and a smaller build uses only their low bits
+  /* verilator lint_off UNUSEDSIGNAL */
   domain_id_t            retire_domain;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    retire_domain = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      retire_domain |= retire_gnt[t] ? tracker_domain[t] : '0;
-    end
-  end
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (domain_id_t)
+  ) u_retire_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(retire_gnt),
+      .data_i  (tracker_domain),
+      .data_o  (retire_domain)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,13 +353,17 @@ module rl_home
       .index_o  (check_index)
   );
 
-  // Select the picked line with the one-hot pick
-  always_comb begin
-    check_addr = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      check_addr |= check_pick[t] ? tracker_addr[t] : '0;
-    end
-  end
+  // Select the picked line
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (line_addr_t)
+  ) u_check_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(check_pick),
+      .data_i  (tracker_addr),
+      .data_o  (check_addr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,12 +442,16 @@ module rl_home
   // Select the granted pass with the one-hot grant, which is shorter than a mux by index
   pipe_op_t issue_selected;
 
-  always_comb begin
-    issue_selected = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      issue_selected |= issue_grant[t] ? issue_op[t] : '0;
-    end
-  end
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (pipe_op_t)
+  ) u_issue_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(issue_grant),
+      .data_i  (issue_op),
+      .data_o  (issue_selected)
+  );
 
   // Alternate with the back-invalidation buffer when both wait
   assign binv_selected = binv_op_valid_i && (binv_turn || !issue_any);
@@ -469,172 +478,72 @@ module rl_home
   end
 
   // ---------------------------------------------------------------------------
-  // Snoops
+  // Snoops, completions and memory reads
   // ---------------------------------------------------------------------------
 
-  logic [    Trackers-1:0] snp_grant;
-  logic                    snp_any;
-  logic [TrackerWidth-1:0] snp_index;
-  logic                    snp_load;
+  mesh_snp_t     [Trackers-1:0] snp_offer;
+  mesh_cmp_out_t [Trackers-1:0] cmp_offer;
+  mem_rd_req_t   [Trackers-1:0] rd_offer;
 
-  rl_home_arbiter #(
-      .Count(Trackers)
-  ) u_snp_arbiter (
+  // Gather each tracker's offers
+  for (genvar t = 0; t < Trackers; t++) begin : gen_offer
+    assign snp_offer[t] = '{
+            op: snp_op[t],
+            addr: tracker_addr[t],
+            core: snp_core[t],
+            home_id: home_id_t'(t)
+        };
+    assign cmp_offer[t] = '{
+            op: cmp_op[t],
+            core: issue_op[t].core,
+            txn: issue_op[t].txn,
+            state: cmp_state[t],
+            home_id: home_id_t'(t)
+        };
+    assign rd_offer[t] = '{addr: tracker_addr[t], tracker: MaxTrackerWidth'(t)};
+  end
+
+  rl_home_channel #(
+      .Count(Trackers),
+      .T    (mesh_snp_t)
+  ) u_snp_channel (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(snp_req),
-      .advance_i(snp_load),
-      .grant_o  (snp_grant),
-      .valid_o  (snp_any),
-      .index_o  (snp_index)
+      .offer_i  (snp_offer),
+      .grant_o  (snp_gnt),
+      .valid_o  (snp_valid_o),
+      .ready_i  (snp_ready_i),
+      .data_o   (snp_o)
   );
 
-  assign snp_load = snp_any && (!snp_valid_o || snp_ready_i);
-  assign snp_gnt  = snp_load ? snp_grant : '0;
-
-  // Select the winner's snoop with its one-hot grant
-  logic [1:0] snp_op_bits;
-  line_addr_t snp_addr;
-  core_id_t   snp_core_sel;
-
-  always_comb begin
-    snp_op_bits  = '0;
-    snp_addr     = '0;
-    snp_core_sel = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      if (snp_grant[t]) begin
-        snp_op_bits  |= 2'(snp_op[t]);
-        snp_addr     |= tracker_addr[t];
-        snp_core_sel |= snp_core[t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_valid_o <= 1'b0;
-      snp_o       <= '0;
-    end else if (snp_load) begin
-      snp_valid_o   <= 1'b1;
-      snp_o.op      <= snp_op_e'(snp_op_bits);
-      snp_o.addr    <= snp_addr;
-      snp_o.core    <= snp_core_sel;
-      snp_o.home_id <= home_id_t'(snp_index);
-    end else if (snp_ready_i) begin
-      snp_valid_o <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Completions out
-  // ---------------------------------------------------------------------------
-
-  logic [    Trackers-1:0] cmp_grant;
-  logic                    cmp_any;
-  logic [TrackerWidth-1:0] cmp_index;
-  logic                    cmp_load;
-
-  rl_home_arbiter #(
-      .Count(Trackers)
-  ) u_cmp_arbiter (
+  rl_home_channel #(
+      .Count(Trackers),
+      .T    (mesh_cmp_out_t)
+  ) u_cmp_channel (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(cmp_req),
-      .advance_i(cmp_load),
-      .grant_o  (cmp_grant),
-      .valid_o  (cmp_any),
-      .index_o  (cmp_index)
+      .offer_i  (cmp_offer),
+      .grant_o  (cmp_gnt),
+      .valid_o  (cmp_valid_o),
+      .ready_i  (cmp_ready_i),
+      .data_o   (cmp_o)
   );
 
-  assign cmp_load = cmp_any && (!cmp_valid_o || cmp_ready_i);
-  assign cmp_gnt  = cmp_load ? cmp_grant : '0;
-
-  // Select the winner's completion with its one-hot grant
-  logic [1:0] cmp_op_bits;
-  logic [1:0] cmp_state_bits;
-  core_id_t   cmp_core;
-  txn_id_t    cmp_txn;
-
-  always_comb begin
-    cmp_op_bits    = '0;
-    cmp_state_bits = '0;
-    cmp_core       = '0;
-    cmp_txn        = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      if (cmp_grant[t]) begin
-        cmp_op_bits    |= 2'(cmp_op[t]);
-        cmp_state_bits |= 2'(cmp_state[t]);
-        cmp_core       |= issue_op[t].core;
-        cmp_txn        |= issue_op[t].txn;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmp_valid_o <= 1'b0;
-      cmp_o       <= '0;
-    end else if (cmp_load) begin
-      cmp_valid_o   <= 1'b1;
-      cmp_o.op      <= cmp_op_e'(cmp_op_bits);
-      cmp_o.core    <= cmp_core;
-      cmp_o.txn     <= cmp_txn;
-      cmp_o.state   <= mesi_e'(cmp_state_bits);
-      cmp_o.home_id <= home_id_t'(cmp_index);
-    end else if (cmp_ready_i) begin
-      cmp_valid_o <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Memory reads
-  // ---------------------------------------------------------------------------
-
-  logic [    Trackers-1:0] rd_grant;
-  logic                    rd_any;
-  // The read port uses the one-hot grant alone
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TrackerWidth-1:0] rd_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                    rd_load;
-
-  rl_home_arbiter #(
-      .Count(Trackers)
-  ) u_rd_arbiter (
+  rl_home_channel #(
+      .Count(Trackers),
+      .T    (mem_rd_req_t)
+  ) u_rd_channel (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(rd_req),
-      .advance_i(rd_load),
-      .grant_o  (rd_grant),
-      .valid_o  (rd_any),
-      .index_o  (rd_index)
+      .offer_i  (rd_offer),
+      .grant_o  (rd_gnt),
+      .valid_o  (rd_req_valid_o),
+      .ready_i  (rd_req_ready_i),
+      .data_o   (rd_req_o)
   );
-
-  assign rd_load = rd_any && (!rd_req_valid_o || rd_req_ready_i);
-  assign rd_gnt  = rd_load ? rd_grant : '0;
-
-  // Select the winner's line with its one-hot grant
-  line_addr_t rd_addr;
-
-  always_comb begin
-    rd_addr = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      rd_addr |= rd_grant[t] ? tracker_addr[t] : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_req_valid_o <= 1'b0;
-      rd_req_o       <= '0;
-    end else if (rd_load) begin
-      rd_req_valid_o   <= 1'b1;
-      rd_req_o.addr    <= rd_addr;
-      rd_req_o.tracker <= MaxTrackerWidth'(rd_index);
-    end else if (rd_req_ready_i) begin
-      rd_req_valid_o <= 1'b0;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Line buffers
@@ -721,37 +630,46 @@ module rl_home
       .index_o  (out_index)
   );
 
-  assign out_from_memory_sel = (out_from_memory & out_grant) != '0;
+  // Select the winner's fields
+  typedef struct packed {
+    core_id_t   core;
+    txn_id_t    txn;
+    mesi_e      state;
+    logic       poison;
+    logic       to_memory;
+    logic       from_memory;
+    line_addr_t addr;
+    domain_id_t domain;
+  } out_fields_t;
 
-  // Select the winner's fields with its one-hot grant
-  core_id_t   out_core;
-  txn_id_t    out_txn;
-  logic [1:0] out_state_bits;
-  logic       out_poison_sel;
-  logic       out_to_memory_sel;
-  line_addr_t out_addr;
-  domain_id_t out_domain;
+  out_fields_t [Trackers-1:0] out_offer;
+  out_fields_t                out_selected;
 
-  always_comb begin
-    out_core          = '0;
-    out_txn           = '0;
-    out_state_bits    = '0;
-    out_poison_sel    = 1'b0;
-    out_to_memory_sel = 1'b0;
-    out_addr          = '0;
-    out_domain        = '0;
-    for (int t = 0; t < Trackers; t++) begin
-      if (out_grant[t]) begin
-        out_core          |= issue_op[t].core;
-        out_txn           |= issue_op[t].txn;
-        out_state_bits    |= 2'(out_state[t]);
-        out_poison_sel    |= out_poison[t];
-        out_to_memory_sel |= out_to_memory[t];
-        out_addr          |= tracker_addr[t];
-        out_domain        |= tracker_domain[t];
-      end
-    end
+  for (genvar t = 0; t < Trackers; t++) begin : gen_out_offer
+    assign out_offer[t] = '{
+            core: issue_op[t].core,
+            txn: issue_op[t].txn,
+            state: out_state[t],
+            poison: out_poison[t],
+            to_memory: out_to_memory[t],
+            from_memory: out_from_memory[t],
+            addr: tracker_addr[t],
+            domain: tracker_domain[t]
+        };
   end
+
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (out_fields_t)
+  ) u_out_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(out_grant),
+      .data_i  (out_offer),
+      .data_o  (out_selected)
+  );
+
+  assign out_from_memory_sel = out_selected.from_memory;
   assign out_taken = hold_valid && (hold_to_memory ? wr_ready_i : fwd_ready_i);
   assign out_read = out_any && !pipe_read && !read_pending && (!hold_valid || out_taken);
   assign out_done = out_taken ? (Trackers'(1) << hold_index) : '0;
@@ -774,14 +692,14 @@ module rl_home
       read_pending <= out_read;
       if (out_read) begin
         read_index     <= out_index;
-        read_to_memory <= out_to_memory_sel;
-        fwd_o.core     <= out_core;
-        fwd_o.txn      <= out_txn;
-        fwd_o.state    <= mesi_e'(out_state_bits);
+        read_to_memory <= out_selected.to_memory;
+        fwd_o.core     <= out_selected.core;
+        fwd_o.txn      <= out_selected.txn;
+        fwd_o.state    <= out_selected.state;
         fwd_o.home_id  <= home_id_t'(out_index);
-        fwd_o.poison   <= out_poison_sel;
-        wr_o.addr      <= out_addr;
-        wr_o.domain    <= out_domain;
+        fwd_o.poison   <= out_selected.poison;
+        wr_o.addr      <= out_selected.addr;
+        wr_o.domain    <= out_selected.domain;
         wr_o.poison    <= 1'b0;
       end
 
@@ -844,21 +762,6 @@ module rl_home
   // verilator lint_off SYNCASYNCNET
 
   // Hold every offered flit until it is taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   snp_valid_o && !snp_ready_i |=> snp_valid_o && $stable(
-      snp_o
-  ))
-  else $error("rl_home: snoop dropped before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cmp_valid_o && !cmp_ready_i |=> cmp_valid_o && $stable(
-      cmp_o
-  ))
-  else $error("rl_home: completion dropped before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_o
-  ))
-  else $error("rl_home: memory read dropped before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(
       fwd_o

@@ -1,6 +1,8 @@
 // Round-robin arbiter
 
-module rl_home_arbiter #(
+module rl_home_arbiter
+  import rl_onehot_pkg::*;
+#(
     parameter int unsigned Count = 4,
     localparam int unsigned IndexWidth = (Count > 1) ? $clog2(Count) : 1
 ) (
@@ -19,34 +21,19 @@ module rl_home_arbiter #(
   logic [Count-1:0] request_first;
   logic [Count-1:0] above_grant;
 
-  // Bits above each set bit, by a prefix OR of logarithmic depth
-  function automatic logic [Count-1:0] above(logic [Count-1:0] bits);
-    logic [Count-1:0] result;
-    result = bits << 1;
-    for (int shift = 1; shift < Count; shift = shift * 2) begin
-      result = result | (result << shift);
-    end
-    return result;
-  endfunction
-
   // Prefer requests above the last winner, then wrap. Both lowest requests are found in
   // parallel and the choice between them comes last.
   assign masked = request_i & priority_mask;
-  assign masked_first = masked & ~above(masked);
-  assign request_first = request_i & ~above(request_i);
+  assign masked_first = rl_onehot#(Count)::lowest(masked);
+  assign request_first = rl_onehot#(Count)::lowest(request_i);
   assign grant_o = (masked != '0) ? masked_first : request_first;
   assign valid_o = (request_i != '0);
 
-  // Encode the one-hot grant with an OR tree
-  always_comb begin
-    index_o = '0;
-    for (int i = 0; i < Count; i++) begin
-      index_o |= grant_o[i] ? IndexWidth'(i) : '0;
-    end
-  end
+  // Encode the grant
+  assign index_o = rl_onehot#(Count)::index(grant_o);
 
   // Move the mask past the winner
-  assign above_grant = above(grant_o);
+  assign above_grant = rl_onehot#(Count)::above(grant_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

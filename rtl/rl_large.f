@@ -13,6 +13,7 @@ rtl/rl_binv_buf.sv
 rtl/rl_data_array.sv
 rtl/rl_home.sv
 rtl/rl_home_arbiter.sv
+rtl/rl_home_channel.sv
 rtl/rl_home_lbuf.sv
 rtl/rl_home_queue.sv
 rtl/rl_home_resv.sv
