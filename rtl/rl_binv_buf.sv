@@ -2,6 +2,7 @@
 
 module rl_binv_buf
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter  rl_cfg_t     Cfg        = RlCfgLarge,
     localparam int unsigned Entries    = Cfg.BinvShared + Cfg.BinvReserve,
@@ -84,49 +85,16 @@ module rl_binv_buf
     index_t   index;
   } pick_t;
 
-  // Lowest set bit, by a prefix OR of log depth rather than a chain of compares
-  function automatic entries_t lowest_entry(entries_t request);
-    entries_t covered;
-    covered = request;
-    for (int shift = 1; shift < Entries; shift = shift * 2) begin
-      covered = covered | (covered << shift);
-    end
-    return request & ~(covered << 1);
-  endfunction
+  // Fields read through the one-hot selects
+  typedef struct packed {
+    cores_t     to_send;
+    line_addr_t addr;
+  } serve_fields_t;
 
-  function automatic cores_t lowest_core(cores_t request);
-    cores_t covered;
-    covered = request;
-    for (int shift = 1; shift < Cores; shift = shift * 2) begin
-      covered = covered | (covered << shift);
-    end
-    return request & ~(covered << 1);
-  endfunction
-
-  // Index of a one-hot entry vector
-  function automatic index_t entry_index(entries_t onehot);
-    index_t index;
-    for (int bit_index = 0; bit_index < IndexWidth; bit_index++) begin
-      entries_t with_bit;
-      for (int entry = 0; entry < Entries; entry++) begin
-        with_bit[entry] = entry[bit_index];
-      end
-      index[bit_index] = |(onehot & with_bit);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [CoreWidth-1:0] core_index(cores_t onehot);
-    logic [CoreWidth-1:0] index;
-    for (int bit_index = 0; bit_index < CoreWidth; bit_index++) begin
-      cores_t with_bit;
-      for (int core = 0; core < Cores; core++) begin
-        with_bit[core] = core[bit_index];
-      end
-      index[bit_index] = |(onehot & with_bit);
-    end
-    return index;
-  endfunction
+  typedef struct packed {
+    line_addr_t addr;
+    domain_id_t domain;
+  } line_fields_t;
 
   // Lowest requester after the last one served, else the lowest of all. The mask depends only on
   // the register of the last pick, so the pick itself is the register's next value.
@@ -138,8 +106,9 @@ module rl_binv_buf
       above[entry] = entry > int'(last);
     end
     masked = request & above;
-    onehot = (masked != '0) ? lowest_entry(masked) : lowest_entry(request);
-    return '{found: request != '0, onehot: onehot, index: entry_index(onehot)};
+    onehot = (masked != '0) ? rl_onehot#(Entries)::lowest(masked) :
+        rl_onehot#(Entries)::lowest(request);
+    return '{found: request != '0, onehot: onehot, index: rl_onehot#(Entries)::index(onehot)};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -160,6 +129,8 @@ module rl_binv_buf
   entries_t                        wants_issue;
   entries_t                        wants_memory;
   entries_t                        answered;
+  serve_fields_t [Entries-1:0]     serve_fields;
+  line_fields_t  [Entries-1:0]     line_fields;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
@@ -186,11 +157,11 @@ module rl_binv_buf
     end
   end
 
-  assign shared_onehot = lowest_entry(is_free & shared_pool);
-  assign reserve_onehot = lowest_entry(is_free & ~shared_pool);
+  assign shared_onehot = rl_onehot#(Entries)::lowest(is_free & shared_pool);
+  assign reserve_onehot = rl_onehot#(Entries)::lowest(is_free & ~shared_pool);
   assign shared_found = (is_free & shared_pool) != '0;
   assign reserve_found = (is_free & ~shared_pool) != '0;
-  assign shared_index = entry_index(shared_onehot);
+  assign shared_index = rl_onehot#(Entries)::index(shared_onehot);
 
   logic [Shared-1:0] free_shared;
 
@@ -210,6 +181,7 @@ module rl_binv_buf
   index_t                    serve_index_q;
   entries_t                  serve_onehot_q;
   index_t                    serve_last_q;
+  serve_fields_t             serve_selected;
   cores_t                    serve_vector;
   line_addr_t                serve_addr;
   logic                      snp_valid_q;
@@ -220,15 +192,20 @@ module rl_binv_buf
   logic      [CoreWidth-1:0] send_core;
   pick_t                     serve_pick;
 
-  // Read the served entry through its one-hot select
-  always_comb begin
-    serve_vector = '0;
-    serve_addr   = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      serve_vector = serve_vector | (serve_onehot_q[entry] ? to_send_q[entry] : '0);
-      serve_addr   = serve_addr | (serve_onehot_q[entry] ? addr_q[entry] : '0);
-    end
-  end
+  // Read the served entry
+  rl_onehot_mux #(
+      .Count(Entries),
+      .T    (serve_fields_t)
+  ) u_serve_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(serve_onehot_q),
+      .data_i  (serve_fields),
+      .data_o  (serve_selected)
+  );
+
+  assign serve_vector = serve_selected.to_send;
+  assign serve_addr = serve_selected.addr;
 
   // Serve one entry until its last snoop is out, then take the next one in turn
   assign tracker_query_addr_o = serve_addr;
@@ -239,8 +216,8 @@ module rl_binv_buf
   assign send_now = serve_valid_q && !serve_blocked && (serve_vector != '0) &&
       (!snp_valid_q || snp_ready_i);
   assign serve_pick = pick_round_robin(wants_snoop, serve_last_q);
-  assign send_onehot = lowest_core(serve_vector);
-  assign send_core = core_index(send_onehot);
+  assign send_onehot = rl_onehot#(Cores)::lowest(serve_vector);
+  assign send_core = rl_onehot#(Cores)::index(send_onehot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,9 +266,8 @@ module rl_binv_buf
   entries_t   op_onehot_q;
   index_t     issue_last_q;
   pick_t      issue_pick;
-  logic       issue_load;
-  line_addr_t op_addr;
-  domain_id_t op_domain;
+  logic         issue_load;
+  line_fields_t op_line;
 
   assign issue_pick = pick_round_robin(wants_issue, issue_last_q);
   assign issue_load = !op_valid_q && issue_pick.found;
@@ -312,15 +288,17 @@ module rl_binv_buf
     end
   end
 
-  // Read the issued entry through its one-hot select
-  always_comb begin
-    op_addr   = '0;
-    op_domain = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      op_addr   = op_addr | (op_onehot_q[entry] ? addr_q[entry] : '0);
-      op_domain = op_domain | (op_onehot_q[entry] ? domain_q[entry] : '0);
-    end
-  end
+  // Read the issued entry
+  rl_onehot_mux #(
+      .Count(Entries),
+      .T    (line_fields_t)
+  ) u_op_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(op_onehot_q),
+      .data_i  (line_fields),
+      .data_o  (op_line)
+  );
 
   assign op_valid_o = op_valid_q;
   assign op_o = '{
@@ -328,8 +306,8 @@ module rl_binv_buf
           kind: PopBinvData,
           id: {1'b1, (HomeIdWidth - 1)'(op_index_q)},
           req: ReqWriteback,
-          addr: op_addr,
-          domain: op_domain,
+          addr: op_line.addr,
+          domain: op_line.domain,
           core: '0,
           txn: '0,
           first: 1'b0,
@@ -359,8 +337,7 @@ module rl_binv_buf
   entries_t                   memory_onehot_q;
   index_t                     memory_last_q;
   pick_t                      memory_pick;
-  line_addr_t                 memory_addr;
-  domain_id_t                 memory_domain;
+  line_fields_t               memory_line;
   beat_t                      beat0_rdata;
   beat_t                      beat1_rdata;
   logic                       din_take;
@@ -428,21 +405,23 @@ module rl_binv_buf
     end
   end
 
-  // Read the written entry through its one-hot select
-  always_comb begin
-    memory_addr   = '0;
-    memory_domain = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      memory_addr   = memory_addr | (memory_onehot_q[entry] ? addr_q[entry] : '0);
-      memory_domain = memory_domain | (memory_onehot_q[entry] ? domain_q[entry] : '0);
-    end
-  end
+  // Read the written entry
+  rl_onehot_mux #(
+      .Count(Entries),
+      .T    (line_fields_t)
+  ) u_memory_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(memory_onehot_q),
+      .data_i  (line_fields),
+      .data_o  (memory_line)
+  );
 
   always_ff @(posedge clk_i) begin
     if (memory_capture_q) begin
       wr_q <= '{
-          addr: memory_addr,
-          domain: memory_domain,
+          addr: memory_line.addr,
+          domain: memory_line.domain,
           poison: 1'b0,
           data: {beat1_rdata, beat0_rdata}
       };
@@ -494,6 +473,9 @@ module rl_binv_buf
         domain_q[entry] <= IsShared ? push_i.domain : mig_push_i.domain;
       end
     end
+
+    assign serve_fields[entry] = '{to_send: to_send_q[entry], addr: addr_q[entry]};
+    assign line_fields[entry] = '{addr: addr_q[entry], domain: domain_q[entry]};
 
     // Snoops to send and answers to collect
     always_ff @(posedge clk_i or negedge rst_ni) begin
