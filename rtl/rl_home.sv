@@ -87,6 +87,7 @@ module rl_home
     input  logic       [Cfg.NumDomains-1:0][MaxTrackerWidth-1:0] reservation_i,
     output logic       [Cfg.NumDomains-1:0]                      domain_busy_o,
     output logic       [      Trackers-1:0]                      tracker_active_o,
+    output line_addr_t [      Trackers-1:0]                      tracker_addr_o,
     output domain_id_t [      Trackers-1:0]                      tracker_domain_o,
     output logic       [      Trackers-1:0]                      tracker_retire_o,
     output err_event_t                                           err_event_o
@@ -213,6 +214,7 @@ module rl_home
 
   // Show the trackers to the migration engine, which waits for a flushed domain's own
   assign tracker_active_o = tracker_active;
+  assign tracker_addr_o = tracker_addr;
   assign tracker_domain_o = tracker_domain;
   assign tracker_retire_o = retire_gnt;
 

@@ -177,6 +177,10 @@ module rl_llc_top
   logic sf_blocks_closed;
   logic [Cfg.NumDomains-1:0] domain_busy;
   logic [Cfg.NumTrackers-1:0] tracker_active;
+  // No unit reads the tracker addresses yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_addr_t [Cfg.NumTrackers-1:0] tracker_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   domain_id_t [Cfg.NumTrackers-1:0] tracker_domain;
   logic [Cfg.NumTrackers-1:0] tracker_retire;
 
@@ -401,6 +405,7 @@ module rl_llc_top
       .reservation_i    (reservation),
       .domain_busy_o    (domain_busy),
       .tracker_active_o (tracker_active),
+      .tracker_addr_o   (tracker_addr),
       .tracker_domain_o (tracker_domain),
       .tracker_retire_o (tracker_retire),
       .err_event_o      (err_home)
