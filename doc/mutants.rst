@@ -305,7 +305,9 @@ by the next draw:
 
 The waiver of m16 was dropped as well, because ``unit/home`` now kills it:
 with the arbiter's index all ones and no grant, an assertion of the line
-buffer fires.
+buffer fires. Its line went later, when the arbiter's encode loop was
+replaced by the shared one-hot encode function of ``rl_onehot_pkg.sv``, so
+m16 is retired as ``line-gone`` and waits for the next draw to replace it.
 
 Final run
 ~~~~~~~~~
