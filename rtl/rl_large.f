@@ -2,6 +2,7 @@ rtl/rl_pkg.sv
 rtl/rl_secded_pkg.sv
 rtl/rl_ram_sp.sv
 rtl/rl_ram_1r1w.sv
+rtl/rl_ram_tiles.sv
 rtl/rl_secded_enc.sv
 rtl/rl_secded_dec.sv
 rtl/rl_fifo.sv

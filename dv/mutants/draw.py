@@ -34,7 +34,7 @@ UNITS = [
     ("credit", ["rl_credit_rx"], "unit/rl_credit_rx"),
     ("credit", ["rl_credit_tx"], "unit/rl_credit_tx"),
     ("secded", ["rl_secded_enc", "rl_secded_dec"], "unit/rl_secded"),
-    ("ram", ["rl_ram_sp", "rl_ram_1r1w"], "unit/rl_ram_macros"),
+    ("ram", ["rl_ram_sp", "rl_ram_1r1w", "rl_ram_tiles"], "unit/rl_ram_macros"),
 ]
 # Packages and the top-level wrappers are not units
 NOT_UNITS = ["rl_*pkg", "rl_llc_*"]

@@ -2,7 +2,7 @@
 
 // The behavioural RAM models hold the words unless the macros are built
 `ifdef RL_MACROS
-`define RL_TB_STORE g_macros
+`define RL_TB_STORE g_macros.u_tiles
 `else
 `define RL_TB_STORE g_behavioral
 `endif

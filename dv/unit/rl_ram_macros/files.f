@@ -13,6 +13,7 @@ dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_model.sv
 rtl/rl_ram_sp.sv
 rtl/rl_ram_1r1w.sv
+rtl/rl_ram_tiles.sv
 dv/unit/rl_ram_sp/ram_sp_checker.sv
 dv/unit/rl_ram_sp/ram_sp_suite.sv
 dv/unit/rl_ram_1r1w/ram_1r1w_checker.sv

@@ -39,18 +39,18 @@ module tb_rl_ram_macros;
 
     errors = 0;
     sp_mask = 40'h80_0000_0001;
-    u_sp_suite.u_600x40.u_ram.g_macros.peek(10'd300, sp_before);
-    u_sp_suite.u_600x40.u_ram.g_macros.flip_bits(10'd300, sp_mask);
-    u_sp_suite.u_600x40.u_ram.g_macros.peek(10'd300, sp_after);
+    u_sp_suite.u_600x40.u_ram.g_macros.u_tiles.peek(10'd300, sp_before);
+    u_sp_suite.u_600x40.u_ram.g_macros.u_tiles.flip_bits(10'd300, sp_mask);
+    u_sp_suite.u_600x40.u_ram.g_macros.u_tiles.peek(10'd300, sp_after);
     if ($isunknown(sp_before) || sp_after !== (sp_before ^ sp_mask)) begin
       $error("one-port flip: %h became %h", sp_before, sp_after);
       errors++;
     end
 
     dual_mask = 100'h8_0000_0000_0000_0001_0000_0001;
-    u_1r1w_suite.u_256x100.u_ram.g_macros.peek(8'd200, dual_before);
-    u_1r1w_suite.u_256x100.u_ram.g_macros.flip_bits(8'd200, dual_mask);
-    u_1r1w_suite.u_256x100.u_ram.g_macros.peek(8'd200, dual_after);
+    u_1r1w_suite.u_256x100.u_ram.g_macros.u_tiles.peek(8'd200, dual_before);
+    u_1r1w_suite.u_256x100.u_ram.g_macros.u_tiles.flip_bits(8'd200, dual_mask);
+    u_1r1w_suite.u_256x100.u_ram.g_macros.u_tiles.peek(8'd200, dual_after);
     if ($isunknown(dual_before) || dual_after !== (dual_before ^ dual_mask)) begin
       $error("register-file flip: %h became %h", dual_before, dual_after);
       errors++;

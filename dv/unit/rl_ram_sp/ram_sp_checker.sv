@@ -37,9 +37,11 @@ module ram_sp_checker #(
   // Check the macro that the wrapper picked
   if (MacroBits != 0) begin : g_macro_check
     initial begin
-      if (u_ram.g_macros.MacroWords != MacroWords || u_ram.g_macros.MacroBits != MacroBits) begin
+      if (u_ram.g_macros.u_tiles.MacroWords != MacroWords ||
+          u_ram.g_macros.u_tiles.MacroBits != MacroBits) begin
         $fatal(1, "%0dx%0d: built from %0dx%0d macros, expected %0dx%0d", Depth, Width,
-               u_ram.g_macros.MacroWords, u_ram.g_macros.MacroBits, MacroWords, MacroBits);
+               u_ram.g_macros.u_tiles.MacroWords, u_ram.g_macros.u_tiles.MacroBits, MacroWords,
+               MacroBits);
       end
       $display("ram_sp %0dx%0d: %0dx%0d macros", Depth, Width, MacroWords, MacroBits);
     end
