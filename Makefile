@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: lint-regs all lint test test-verilator elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint-regs all lint test test-verilator test-macros elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -18,6 +18,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every build"
 	@echo "make test     unit tests in the simulator and Verilator, top-level tests in the simulator"
 	@echo "make test-verilator  top-level tests in Verilator (outside CI)"
+	@echo "make test-macros     top-level tests in the simulator on the RAM macro models (outside CI)"
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
@@ -45,6 +46,12 @@ test-verilator:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
 	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
 	  --simulators none --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
+
+# Top-level tests with the RAM wrappers tiled from the macro models, as synthesis maps them
+test-macros:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
+	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
+	  --simulators none --top-simulators sim --ram-models macros --jobs $(JOBS) $(TEST_ARGS)
 
 elab: $(BUILDS:%=elab-%)
 

@@ -6,6 +6,33 @@ it against the reference model and the interface specification. Tests are
 listed by name, build and seed in ``dv/tests/tests.txt`` and run with
 ``make test`` or ``dv/run_tests.py``.
 
+RAM models
+----------
+
+By default the testbench is built with the behavioural arrays of the RAM
+wrappers. Synthesis reads the RTL with ``RL_MACROS`` defined, and every
+wrapper of more than 4,096 bits is then tiled from the platform's macros. You
+can run the top-level tests on that mapping with ``make test-macros``, or by
+giving ``dv/run_tests.py`` the option ``--ram-models macros``. The testbench is
+then built with ``RL_MACROS`` and the macro models of ``dv/macros/``, so each
+wrapper picks the same macro kind and tiling as in synthesis. Smaller arrays
+keep their behavioural model.
+
+With the macro models, every top-level test of ``dv/tests/tests.txt`` and
+``dv/tests/protocol.txt`` runs on the build of its row, and its job and log
+names carry the build as ``large-macros`` or ``small-macros``. The option
+``--ram-models behavioral,macros`` runs both kinds in one call. The default
+runs of ``make test`` and ``make test-verilator`` are unchanged. A failure seen
+only with the macro models is listed in ``dv/tests/known_failures.txt`` with
+the qualifier ``@macros``.
+
+The testbench's backdoor tasks reach the stored words through the macro models
+as well as through the behavioural arrays. ``backdoor_access`` and the
+error-injection tests (``ecc_*``, ``flush_uncorrectable_logged`` and
+``corrected_writeback_victim``) therefore flip the same bits with both kinds of
+model. Note that under ``RL_MACROS`` the backdoor expects the LLC tag, filter
+and data arrays to be tiled from macros, which holds on both builds.
+
 Hypervisor driver
 -----------------
 

@@ -17,6 +17,7 @@ PASS_LINE = re.compile(r"^PASS\b", re.M)
 FAIL_LINE = re.compile(r"^(FAIL\b|%Error|%Fatal|Error|Fatal)", re.M)
 MEASURE_LINE = re.compile(r"^MEASURE .*$", re.M)
 SIMULATORS = ("sim", "verilator")
+RAM_MODELS = ("behavioral", "macros")
 
 
 def read_list(path):
@@ -31,7 +32,8 @@ def read_list(path):
     return rows
 
 
-# A key is a test name, optionally narrowed by @build and @simulator (reg_id@small@verilator)
+# A key is a test name, optionally narrowed by @build, @simulator and @macros
+# (reg_id@small@verilator)
 def read_known(path):
     known = {}
     for row in read_list(path):
@@ -40,9 +42,9 @@ def read_known(path):
     return known
 
 
-def known_reason(known, test, build, simulator):
+def known_reason(known, test, build, simulator, ram_models):
     for name, qualifiers, reason in known.values():
-        if name == test and qualifiers <= {build, simulator}:
+        if name == test and qualifiers <= {build, simulator, ram_models}:
             return reason
     return None
 
@@ -80,13 +82,14 @@ def judge(code, text):
 
 class Job:
     def __init__(self, name, kind, weight=1, test="", build="", simulator="", cmd=None,
-                 model=None):
+                 model=None, ram_models="behavioral"):
         self.name = name
         self.kind = kind
         self.weight = weight
         self.test = test
         self.build = build
         self.simulator = simulator
+        self.ram_models = ram_models
         self.cmd = cmd or []
         self.model = model
         self.ok = False
@@ -141,27 +144,41 @@ def top_jobs(args, models):
     rows = []
     for list_name in ("tests.txt", "protocol.txt"):
         rows += read_list(os.path.join(ROOT, "dv", "tests", list_name))
-    for row in rows:
-        name, build, seed = row[0], row[1], row[2]
-        if args.only and not re.search(args.only, name):
-            continue
-        if build not in args.builds:
-            continue
-        defines = ["+define+RL_SMALL"] if build == "small" else []
-        plus = [f"+TEST={name}", f"+SEED={seed}"]
-        files = ["-f", f"rtl/rl_{build}.f", "-f", "dv/tb/files.f"]
-        if "sim" in args.simulators or "sim" in args.top_simulators:
-            jobs.append(Job(f"top/{build}/{name}/sim", "run", test=name, build=build,
-                            simulator="sim",
-                            cmd=[*args.sim_cmd, *defines, *files, "--top", "tb_top", "--seed",
-                                 seed, *args.sim_flags, *plus]))
-        if "verilator" in args.top_simulators:
-            key = f"top_{build}"
-            if key not in models:
-                models[key] = Model(key, files, "tb_top", defines, args.top_build_jobs)
-            jobs.append(Job(f"top/{build}/{name}/verilator", "run", test=name, build=build,
-                            simulator="verilator", model=models[key],
-                            cmd=[f"+verilator+seed+{verilator_seed(seed)}", *plus]))
+    for ram_models in args.ram_models:
+        for row in rows:
+            jobs += top_row_jobs(args, models, row, ram_models)
+    return jobs
+
+
+# The macro models replace the behavioural arrays of every wrapper that synthesis maps to macros.
+# Those runs carry the suffix -macros in their build label.
+def top_row_jobs(args, models, row, ram_models):
+    jobs = []
+    name, build, seed = row[0], row[1], row[2]
+    if args.only and not re.search(args.only, name):
+        return jobs
+    if build not in args.builds:
+        return jobs
+    defines = ["+define+RL_SMALL"] if build == "small" else []
+    files = ["-f", f"rtl/rl_{build}.f", "-f", "dv/tb/files.f"]
+    label = build
+    if ram_models == "macros":
+        defines.append("+define+RL_MACROS")
+        files += ["-f", "dv/macros/files.f"]
+        label = f"{build}-macros"
+    plus = [f"+TEST={name}", f"+SEED={seed}"]
+    if "sim" in args.simulators or "sim" in args.top_simulators:
+        jobs.append(Job(f"top/{label}/{name}/sim", "run", test=name, build=build,
+                        simulator="sim", ram_models=ram_models,
+                        cmd=[*args.sim_cmd, *defines, *files, "--top", "tb_top", "--seed",
+                             seed, *args.sim_flags, *plus]))
+    if "verilator" in args.top_simulators:
+        key = f"top_{label.replace('-', '_')}"
+        if key not in models:
+            models[key] = Model(key, files, "tb_top", defines, args.top_build_jobs)
+        jobs.append(Job(f"top/{label}/{name}/verilator", "run", test=name, build=build,
+                        simulator="verilator", model=models[key], ram_models=ram_models,
+                        cmd=[f"+verilator+seed+{verilator_seed(seed)}", *plus]))
     return jobs
 
 
@@ -264,6 +281,8 @@ def main():
     parser.add_argument("--top-simulators", default="",
                         help="top-level tests in these as well (verilator)")
     parser.add_argument("--builds", default="large,small")
+    parser.add_argument("--ram-models", default="behavioral",
+                        help="RAM models of the top-level tests (behavioral, macros or both)")
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
@@ -280,11 +299,16 @@ def main():
     args.simulators = [s for s in args.simulators.split(",") if s]
     args.top_simulators = [s for s in args.top_simulators.split(",") if s]
     args.builds = [b for b in args.builds.split(",") if b]
+    args.ram_models = [m for m in args.ram_models.split(",") if m]
     args.build_dir = os.path.abspath(args.build_dir)
     for name in args.simulators + args.top_simulators:
         if name not in SIMULATORS + ("none",):
             parser.error(f"unknown simulator {name}")
-    top_builds = len(args.builds) if "verilator" in args.top_simulators else 0
+    for name in args.ram_models:
+        if name not in RAM_MODELS:
+            parser.error(f"unknown RAM models {name}")
+    top_builds = (len(args.builds) * len(args.ram_models)
+                  if "verilator" in args.top_simulators else 0)
     if args.top_build_jobs <= 0:
         # Leave two cores to the simulator runs and unit builds while the top builds compile
         args.top_build_jobs = max(1, (args.jobs - 2) // top_builds) if top_builds else 1
@@ -348,7 +372,7 @@ def main():
 def status(job, known):
     if job.ok:
         return "PASS"
-    if known_reason(known, job.test, job.build, job.simulator) is not None:
+    if known_reason(known, job.test, job.build, job.simulator, job.ram_models) is not None:
         return "KNOWN-FAIL"
     return "FAIL"
 
