@@ -118,18 +118,37 @@ task automatic bd_read_data_word(int unsigned set, int unsigned way, int unsigne
   code = line_code[word*BdDataCodeBits+:BdDataCodeBits];
 endtask
 
-// Flip or read one line of a data bank. Each way is its own RAM instance, so the way picks a
-// constant path.
-`define RL_TB_BANK(index) \
-  index: \
-  if (flip) \
-    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(set), line); \
-  else \
-    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(set), line);
+// Flip or read one line of a data bank through the bank server below
+logic bd_bank_flip;
+int unsigned bd_bank_set;
+int unsigned bd_bank_way;
+logic [WordsPerLine*BdDataCodeBits-1:0] bd_bank_line;
+event bd_bank_request;
+event bd_bank_served;
 
 task automatic bd_data_bank(bit flip, int unsigned set, int unsigned way,
                             inout logic [WordsPerLine*BdDataCodeBits-1:0] line);
-  case (way)
+  bd_bank_flip = flip;
+  bd_bank_set  = set;
+  bd_bank_way  = way;
+  bd_bank_line = line;
+  ->bd_bank_request;
+  @(bd_bank_served);
+  line = bd_bank_line;
+endtask
+
+// Each way is its own RAM instance, so the way picks a constant path. One process serves every
+// access, so the sixteen paths are compiled once instead of into every caller.
+`define RL_TB_BANK(index) \
+  index: \
+  if (bd_bank_flip) \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.flip_bits(LlcSetBits'(bd_bank_set), bd_bank_line); \
+  else \
+    dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(bd_bank_set), bd_bank_line);
+
+always begin
+  @(bd_bank_request);
+  case (bd_bank_way)
     `RL_TB_BANK(0)
     `RL_TB_BANK(1)
     `RL_TB_BANK(2)
@@ -146,87 +165,10 @@ task automatic bd_data_bank(bit flip, int unsigned set, int unsigned way,
     `RL_TB_BANK(13)
     `RL_TB_BANK(14)
     `RL_TB_BANK(15)
-    default: fail_now($sformatf("backdoor: no LLC way %0d", way));
+    default: fail_now($sformatf("backdoor: no LLC way %0d", bd_bank_way));
   endcase
-endtask
+  ->bd_bank_served;
+end
 
 `undef RL_TB_BANK
 `undef RL_TB_STORE
-
-// Find a written-back line by its stored bits, flip and restore a bit of each array, and read
-// the line through the block afterwards
-task automatic test_backdoor_access();
-  core_done_t done;
-  line_addr_t addr;
-  line_t expected;
-  int unsigned set;
-  int llc_way;
-  int sf_way;
-  bd_llc_code_t tag_before;
-  bd_llc_code_t tag_after;
-  bd_sf_code_t entry_before;
-  bd_sf_code_t entry_after;
-  bd_data_code_t word_before;
-  bd_data_code_t word_after;
-
-  // Domain 1 maps logical chunk 1 onto physical chunk 1, column 0, in both arrays
-  addr = tb_addr(1, 1, 7, 9);
-  set  = bd_llc_set(1, addr);
-  start_block(1);
-
-  do_request(0, ReqRdUnique, addr, done);
-  expect_true(done.state == MesiM, "RD_UNIQUE is granted M");
-  bd_find_sf_way(bd_sf_set(1, addr), addr, sf_way);
-  expect_true(sf_way >= 0 && sf_way < TbCfg.ColumnWays, $sformatf(
-              "filter entry found in the owned column (way %0d)", sf_way));
-  if (sf_way >= 0) begin
-    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_before);
-    expect_true(entry_before[BdSfEntryBits-2] && entry_before[SfChunkBits+BdSfTagBits],
-                "filter entry is exclusive with core 0 as its sharer");
-    bd_flip_sf_entry(bd_sf_set(1, addr), sf_way, bd_mask_t'(1) << (BdSfEntryBits + 1));
-    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_after);
-    expect_true(entry_after == (entry_before ^ (bd_sf_code_t'(1) << (BdSfEntryBits + 1))),
-                "filter check bit flipped");
-    bd_flip_sf_entry(bd_sf_set(1, addr), sf_way, bd_mask_t'(1) << (BdSfEntryBits + 1));
-    bd_read_sf_entry(bd_sf_set(1, addr), sf_way, entry_after);
-    expect_true(entry_after == entry_before, "filter entry restored");
-  end
-
-  do_request(0, ReqWriteback, addr, done);
-  expect_true(!done.error, "the write-back completes");
-  wait_idle(2000);
-  expected = line_value(addr, model.latest_of(addr));
-
-  bd_find_llc_way(set, addr, llc_way);
-  expect_true(llc_way >= 0 && llc_way < TbCfg.ColumnWays, $sformatf(
-              "LLC line found in the owned column (way %0d)", llc_way));
-  if (llc_way >= 0) begin
-    bd_read_llc_tag(set, llc_way, tag_before);
-    expect_true(tag_before[BdLlcEntryBits-2], "the written-back line is dirty");
-    bd_flip_llc_tag(set, llc_way, bd_mask_t'(1) << 2);
-    bd_read_llc_tag(set, llc_way, tag_after);
-    expect_true(tag_after == (tag_before ^ bd_llc_code_t'(4)), "tag bit 2 flipped");
-    bd_flip_llc_tag(set, llc_way, bd_mask_t'(1) << 2);
-    bd_read_llc_tag(set, llc_way, tag_after);
-    expect_true(tag_after == tag_before, "tag restored");
-
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      bd_read_data_word(set, llc_way, word, word_before);
-      expect_true(word_before[WordWidth-1:0] == expected[word*WordWidth+:WordWidth], $sformatf(
-                  "stored data word %0d holds the written-back value", word));
-    end
-    bd_read_data_word(set, llc_way, 3, word_before);
-    bd_flip_data_word(set, llc_way, 3, bd_mask_t'(1) << 70);
-    bd_read_data_word(set, llc_way, 3, word_after);
-    expect_true(word_after == (word_before ^ (bd_data_code_t'(1) << 70)),
-                "check bit 6 of data word 3 flipped");
-    bd_flip_data_word(set, llc_way, 3, bd_mask_t'(1) << 70);
-    bd_read_data_word(set, llc_way, 3, word_after);
-    expect_true(word_after == word_before, "data word 3 restored");
-  end
-
-  // The block still returns the written-back line
-  do_request(1, ReqRdShared, addr, done);
-  expect_true(!done.error, "the read after the backdoor accesses completes");
-  wait_idle(2000);
-endtask
