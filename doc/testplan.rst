@@ -33,6 +33,31 @@ error-injection tests (``ecc_*``, ``flush_uncorrectable_logged`` and
 model. Note that under ``RL_MACROS`` the backdoor expects the LLC tag, filter
 and data arrays to be tiled from macros, which holds on both builds.
 
+The table gives two runs of the 139 top-level tests of both builds in the
+simulator, on the same tree and with two jobs each. The behavioural run was
+started with ``dv/run_tests.py --simulators none --top-simulators sim --jobs
+2``, and the macro run with ``make test-macros JOBS=2``. The machine's 8 cores
+were shared with other work at a load average of 40 to 85, so the times are
+high and their ratio is approximate. A test took about 1.3 times as long with
+the macro models, and the longest one (``hv_resize`` on the large build) took 91
+seconds. All 166 ``MEASURE`` figures of the two runs are identical.
+
+.. list-table:: Top-level suite in the simulator
+   :header-rows: 1
+
+   * - RAM models
+     - Passed
+     - Sum of test times (s)
+     - Wall time (s)
+   * - behavioural
+     - 139 of 139
+     - 2,024
+     - 1,012
+   * - macros
+     - 139 of 139
+     - 2,663
+     - 1,332
+
 Hypervisor driver
 -----------------
 
