@@ -10,13 +10,14 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: lint-regs all lint test coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint-regs all lint test test-macros coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
 	@echo "make test     unit and top-level tests in the simulator and Verilator"
+	@echo "make test-macros  top-level tests in the simulator on the RAM macro models (outside CI)"
 	@echo "make coverage every test in Verilator with line and branch coverage (outside CI)"
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
@@ -50,6 +51,12 @@ coverage:
 	$(PYTHON) dv/coverage.py --data $(BUILD_DIR)/coverage/data \
 	  --out $(BUILD_DIR)/coverage/report || status=1; \
 	exit $$status
+
+# Top-level tests with the RAM wrappers tiled from the macro models, as synthesis maps them
+test-macros:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
+	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
+	  --simulators none --top-simulators sim --ram-models macros --jobs $(JOBS) $(TEST_ARGS)
 
 elab: $(BUILDS:%=elab-%)
 
