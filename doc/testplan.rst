@@ -194,9 +194,10 @@ Hypervisor tests
        logical set. The roles swap after the third of six intervals, which
        follow one warm-up interval. Every step is recomputed for both arrays
        as in ``hv_resize``, with the filter counts that the driver read and
-       their group sums checked. After the third step domains 3 and 4 hold
-       fewer filter blocks than at the start and domains 1 and 2 more, and
-       after the sixth step the filter blocks have moved back. A filter
+       their group sums checked. After the third step domains 3 and 4 must
+       each hold fewer filter blocks than at the start, and domains 1 and 2
+       more between them. After the sixth step domains 3 and 4 must each hold
+       more than after the third, and domains 1 and 2 fewer between them. A filter
        donation forced with a zero budget must be rejected with
        ``CmdErrBudget``, logged at offset 0x0050 and change nothing. Each
        window of either array must last its constant. At the end another core
