@@ -6,6 +6,58 @@ it against the reference model and the interface specification. Tests are
 listed by name, build and seed in ``dv/tests/tests.txt`` and run with
 ``make test`` or ``dv/run_tests.py``.
 
+RAM models
+----------
+
+By default the testbench is built with the behavioural arrays of the RAM
+wrappers. Synthesis reads the RTL with ``RL_MACROS`` defined, and every
+wrapper of more than 4,096 bits is then tiled from the platform's macros. You
+can run the top-level tests on that mapping with ``make test-macros``, or by
+giving ``dv/run_tests.py`` the option ``--ram-models macros``. The testbench is
+then built with ``RL_MACROS`` and the macro models of ``dv/macros/``, so each
+wrapper picks the same macro kind and tiling as in synthesis. Smaller arrays
+keep their behavioural model.
+
+With the macro models, every top-level test of ``dv/tests/tests.txt`` and
+``dv/tests/protocol.txt`` runs on the build of its row, and its job and log
+names carry the build as ``large-macros`` or ``small-macros``. The option
+``--ram-models behavioral,macros`` runs both kinds in one call. The default
+runs of ``make test`` and ``make coverage`` are unchanged. A failure seen
+only with the macro models is listed in ``dv/tests/known_failures.txt`` with
+the qualifier ``@macros``.
+
+The testbench's backdoor tasks reach the stored words through the macro models
+as well as through the behavioural arrays. ``backdoor_access`` and the
+error-injection tests (``ecc_*``, ``flush_uncorrectable_logged`` and
+``corrected_writeback_victim``) therefore flip the same bits with both kinds of
+model. Note that under ``RL_MACROS`` the backdoor expects the LLC tag, filter
+and data arrays to be tiled from macros, which holds on both builds.
+
+The table gives two runs of the 139 top-level tests of both builds in the
+simulator, on the same tree and with two jobs each. The behavioural run was
+started with ``dv/run_tests.py --simulators none --top-simulators sim --jobs
+2``, and the macro run with ``make test-macros JOBS=2``. The machine's 8 cores
+were shared with other work at a load average of 40 to 85, so the times are
+high and their ratio is approximate. A test took about 1.3 times as long with
+the macro models, and the longest one (``hv_resize`` on the large build) took 91
+seconds. All 166 ``MEASURE`` figures of the two runs are identical.
+
+.. list-table:: Top-level suite in the simulator
+   :header-rows: 1
+
+   * - RAM models
+     - Passed
+     - Sum of test times (s)
+     - Wall time (s)
+   * - behavioural
+     - 139 of 139
+     - 2,024
+     - 1,012
+   * - macros
+     - 139 of 139
+     - 2,663
+     - 1,332
+
 Hypervisor driver
 -----------------
 
@@ -194,9 +246,10 @@ Hypervisor tests
        logical set. The roles swap after the third of six intervals, which
        follow one warm-up interval. Every step is recomputed for both arrays
        as in ``hv_resize``, with the filter counts that the driver read and
-       their group sums checked. After the third step domains 3 and 4 hold
-       fewer filter blocks than at the start and domains 1 and 2 more, and
-       after the sixth step the filter blocks have moved back. A filter
+       their group sums checked. After the third step domains 3 and 4 must
+       each hold fewer filter blocks than at the start, and domains 1 and 2
+       more between them. After the sixth step domains 3 and 4 must each hold
+       more than after the third, and domains 1 and 2 fewer between them. A filter
        donation forced with a zero budget must be rejected with
        ``CmdErrBudget``, logged at offset 0x0050 and change nothing. Each
        window of either array must last its constant. At the end another core
