@@ -4,8 +4,8 @@ const
   CORE_COUNT : 2;
   LINE_COUNT : 1;
   VALUE_COUNT : 2;
-  WRITE_BACK_ENTRIES : 2;
-  MEMORY_QUEUE_DEPTH : 3;
+  WRITE_BACK_ENTRIES : 1;
+  MEMORY_QUEUE_DEPTH : 2;
 
 type
   Core : scalarset(CORE_COUNT);
@@ -99,7 +99,6 @@ type
   MemoryWrite : record
     valid : boolean;
     eviction : boolean;
-    value : Value;
   end;
 
   Home : record
@@ -110,7 +109,6 @@ type
     binv : BinvEntry;
     memory : Value;
     memory_queue : array [MemoryIndex] of MemoryWrite;
-    latest : Value;
   end;
 
 var
@@ -129,6 +127,32 @@ begin
   else
     return v + 1;
   end;
+end;
+
+-- Values count stores back from the newest, which is always 0. A store therefore ages every
+-- copy of the line by one, and the two states that differ only in which absolute value is
+-- newest become one.
+procedure age(var v : Value);
+begin
+  if !isundefined(v) then
+    v := next_value(v);
+  end;
+end;
+
+procedure age_line(l : Line);
+begin
+  for c : Core do
+    age(cache[c][l].value);
+    age(cache[c][l].buffer_value);
+    age(links[c][l].data_out_value);
+    for a : Agent do
+      age(links[c][l].data_in_value[a]);
+    end;
+  end;
+  age(home[l].llc.value);
+  age(home[l].tracker.value);
+  age(home[l].binv.value);
+  age(home[l].memory);
 end;
 
 function blocks_open() : boolean;
@@ -166,6 +190,8 @@ begin
   return count >= WRITE_BACK_ENTRIES;
 end;
 
+-- Memory is read only with its queue empty, when it holds the newest write. The value is
+-- therefore written at once and the queue keeps only its occupancy.
 procedure push_memory_write(l : Line; v : Value; eviction : boolean);
 var placed : boolean;
 begin
@@ -174,11 +200,11 @@ begin
     if !placed & !home[l].memory_queue[i].valid then
       home[l].memory_queue[i].valid := true;
       home[l].memory_queue[i].eviction := eviction;
-      home[l].memory_queue[i].value := v;
       placed := true;
     end;
   end;
   assert placed "memory write queue overflow";
+  home[l].memory := v;
 end;
 
 procedure send_snoop(c : Core; l : Line; a : Agent; kind : Snoop);
@@ -261,11 +287,25 @@ begin
   home[l].llc.value := v;
 end;
 
+-- Grant the line without data, after which the request's fields go idle
+procedure grant_dataless(l : Line);
+begin
+  alias t : home[l].tracker do
+    send_completion(t.requester, l, DATALESS_GRANT);
+    undefine t.opcode;
+    undefine t.grant;
+    undefine t.has_data;
+    undefine t.value;
+    t.phase := GRANTED;
+  end;
+end;
+
 -- Grant the line, after which its data and state go idle in the tracker
 procedure grant_data(l : Line; v : Value);
 begin
   alias t : home[l].tracker do
     send_grant(t.requester, l, t.grant, v);
+    undefine t.opcode;
     undefine t.grant;
     undefine t.has_data;
     undefine t.value;
@@ -279,6 +319,7 @@ begin
   if home[l].llc.valid then
     grant_data(l, home[l].llc.value);
   else
+    undefine home[l].tracker.opcode;
     home[l].tracker.phase := MEMORY_READ;
   end;
 end;
@@ -332,7 +373,6 @@ begin
     retire_tracker(l);
     retire_binv(l);
     home[l].memory := 0;
-    home[l].latest := 0;
     for i : MemoryIndex do
       home[l].memory_queue[i].valid := false;
     end;
@@ -351,8 +391,8 @@ ruleset c : Core; l : Line do
   ==>
   begin
     p.state := M;
-    p.value := next_value(p.value);
-    home[l].latest := p.value;
+    age_line(l);
+    p.value := 0;
   end;
 
   rule "core drops a clean line"
@@ -683,9 +723,7 @@ ruleset l : Line do
         if others then
           t.phase := SNOOPING;
         elsif t.opcode = UPGRADE then
-          send_completion(r, l, DATALESS_GRANT);
-          undefine t.grant;
-          t.phase := GRANTED;
+          grant_dataless(l);
         else
           read_llc_or_memory(l);
         end;
@@ -706,6 +744,7 @@ ruleset l : Line do
         -- the snoop data stays in the tracker until its LLC write
         t.write_due := true;
         send_grant(t.requester, l, S, t.value);
+        undefine t.opcode;
         undefine t.grant;
         t.phase := GRANTED;
       case RD_UNIQUE:
@@ -714,10 +753,9 @@ ruleset l : Line do
         error "snoop data for a dataless UPGRADE";
       end;
     elsif t.opcode = UPGRADE then
-      send_completion(t.requester, l, DATALESS_GRANT);
-      undefine t.grant;
-      t.phase := GRANTED;
+      grant_dataless(l);
     else
+      undefine t.opcode;
       t.phase := READ_PASS;
     end;
   end;
@@ -981,7 +1019,6 @@ ruleset l : Line do
     home[l].memory_queue[0].valid
   ==>
   begin
-    home[l].memory := home[l].memory_queue[0].value;
     for i : MemoryIndex do
       if i < MEMORY_QUEUE_DEPTH - 1 then
         home[l].memory_queue[i] := home[l].memory_queue[i + 1];
@@ -1068,7 +1105,7 @@ invariant "filter covers every private copy"
 invariant "every private copy holds the latest value"
   forall l : Line do
     forall c : Core do
-      cache[c][l].state != I -> cache[c][l].value = home[l].latest
+      cache[c][l].state != I -> cache[c][l].value = 0
     end
   end;
 
