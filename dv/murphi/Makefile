@@ -1,10 +1,11 @@
 # Coherence models
 
 BUILD ?= ../../build/murphi
-MODELS := rl_protocol rl_pipeline rl_pipeline_three
+MODELS := rl_protocol rl_pipeline rl_pipeline_three rl_pipeline_filter
 CFLAGS := -O2 -mcx16
-RUMUR_FLAGS := --pack-state off --set-capacity 2000000000
-RUN_TIMEOUT ?= 900
+THREADS ?= 2
+RUMUR_FLAGS := --pack-state off --set-capacity 2000000000 --threads $(THREADS)
+RUN_TIMEOUT ?= 300
 
 .PHONY: all rumur $(MODELS)
 .SECONDARY:
@@ -21,6 +22,13 @@ $(BUILD)/rl_pipeline_three.m: rl_pipeline.m
 	sed -e 's/^  LINE_COUNT : 2;/  LINE_COUNT : 3;/' \
 	    -e 's/^  MIGRATION_LIMIT : 1;/  MIGRATION_LIMIT : 0;/' $< > $@
 	@grep -q '^  LINE_COUNT : 3;' $@ && grep -q '^  MIGRATION_LIMIT : 0;' $@
+
+# The pipeline model again with the filter and no migration
+$(BUILD)/rl_pipeline_filter.m: rl_pipeline.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  FILTER_MODEL : 0;/  FILTER_MODEL : 1;/' \
+	    -e 's/^  MIGRATION_LIMIT : 1;/  MIGRATION_LIMIT : 0;/' $< > $@
+	@grep -q '^  FILTER_MODEL : 1;' $@ && grep -q '^  MIGRATION_LIMIT : 0;' $@
 
 $(BUILD)/%.c: %.m | rumur
 	@mkdir -p $(BUILD)

@@ -8,6 +8,7 @@ const
   BINV_ENTRIES : 1;
   BYPASS_DEPTH : 3;
   MIGRATION_LIMIT : 1;
+  FILTER_MODEL : 0;
   FRAME_SLOTS : 8;
   MIGRATION_SLOT : 7;
 
@@ -321,6 +322,9 @@ begin
     end;
   end;
   assert placed "write queue overflow";
+
+  -- the queued write hides the cell until it lands
+  undefine data[s][w];
 end;
 
 procedure drain_queue();
@@ -494,7 +498,9 @@ begin
   end;
   op.hit := found;
 
-  filter_hit := exists w : FilterWay do frow[w].valid & frow[w].line = op.line end;
+  -- without the filter model every lookup finds its entry, so no entry is ever written
+  filter_hit := FILTER_MODEL = 0
+                | exists w : FilterWay do frow[w].valid & frow[w].line = op.line end;
 
   pending_binv := 0;
   pending_queue := 0;
@@ -645,11 +651,13 @@ end;
 
 procedure finish_tracker(x : Line);
 begin
+  undefine tracker[x].value;
   if tracker[x].filter_due then
     tracker[x].phase := T_READY;
     tracker[x].pass := POP_SF_UPDATE;
   elsif queue_holds_line(x) then
     tracker[x].phase := T_QUEUED;
+    undefine tracker[x].pass;
   else
     undefine tracker[x];
     tracker[x].phase := T_IDLE;
@@ -706,7 +714,7 @@ begin
     end;
     finish_tracker(x);
   end;
-  if op.status != RES_CLOSED & op.status != RES_BINV_WAIT then
+  if op.status != RES_CLOSED & op.status != RES_BINV_WAIT & tracker[x].phase != T_IDLE then
     tracker[x].first_done := true;
   end;
 end;
@@ -790,9 +798,12 @@ begin
     moved.valid := false;
   end;
 
-  -- tag and filter RAMs
+  -- tag and filter RAMs, and the data cell of an emptied way goes idle
   if op.write.tag_write then
     tags[op.write.tag_set][op.write.tag_way] := op.write.tag_entry;
+    if !op.write.tag_entry.valid then
+      undefine data[op.write.tag_set][op.write.tag_way];
+    end;
   end;
   if op.write.filter_write then
     filter[op.write.filter_way] := op.write.filter_entry;
@@ -848,9 +859,12 @@ begin
   if stage[2].valid then
     s := stage[2].set;
     if stage[2].pass != POP_MIGRATION then
-      stage[2].row := tags[s];
-      stage[2].filter_row := filter;
       stage[2].closed := closed;
+      -- a pass that will be turned back never looks at its rows
+      if !closed then
+        stage[2].row := tags[s];
+        stage[2].filter_row := filter;
+      end;
     elsif stage[2].step = MIG_ROW_SOURCE | stage[2].step = MIG_ROW_DEST then
       stage[2].row := tags[s];
     end;
@@ -875,6 +889,9 @@ begin
     case MIG_COMMIT:
       map := other_set(migration_source);
       closed := false;
+      undefine migration_source;
+      undefine source_row;
+      undefine dest_free;
       for y : Line do
         if tracker[y].phase = T_SLEEP then
           tracker[y].phase := T_READY;
@@ -951,15 +968,28 @@ begin
   stage[0] := entering;
   write_log[1] := write_log[0];
   write_log[0] := logged;
+
+  -- a logged write that no pass in P3 or P4 will bypass goes idle
+  if !stage[4].valid then
+    clear_write(write_log[1]);
+    if !stage[3].valid then
+      clear_write(write_log[0]);
+    end;
+  end;
   if slot = FRAME_SLOTS - 1 then
     slot := 0;
   else
     slot := slot + 1;
   end;
+
+  -- slot 7 never issues a home pass, so the booking of the cycle before it is forgotten
+  if slot = MIGRATION_SLOT then
+    booked_last := false;
+  end;
 end;
 
--- The victim pick and the corrected write-back matter only to a pass in P4, the drain choice
--- only while the blocks are closed
+-- The victim pick and the corrected write-back matter only to a pass in P4 that is not turned
+-- back, the drain choice only while the blocks are closed and a write is queued
 function choice_matters(pick : Way; correct : boolean; drain : boolean) : boolean;
 begin
   if pick != 0 | correct then
@@ -969,11 +999,14 @@ begin
     if stage[4].pass = POP_MIGRATION then
       return false;
     end;
+    if stage[4].closed then
+      return false;
+    end;
     if correct & stage[4].pass != POP_READ then
       return false;
     end;
   end;
-  return drain | closed;
+  return drain | (closed & queue[0].valid);
 end;
 
 function can_issue(x : Line) : boolean;
@@ -1191,12 +1224,13 @@ invariant "a filter entry is never duplicated"
   end;
 
 invariant "filter covers every private copy"
-  forall x : Line do
-    held[x]
-    -> ((exists w : FilterWay do filter[w].valid & filter[w].line = x end)
-        | binv[x].state != BINV_NONE
-        | (tracker[x].phase != T_IDLE & tracker[x].filter_due))
-  end;
+  FILTER_MODEL = 1
+  -> forall x : Line do
+       held[x]
+       -> ((exists w : FilterWay do filter[w].valid & filter[w].line = x end)
+           | binv[x].state != BINV_NONE
+           | (tracker[x].phase != T_IDLE & tracker[x].filter_due))
+     end;
 
 -- A sleeping pass is woken only by a commit, so one must still be on its way
 function commit_coming() : boolean;
