@@ -165,11 +165,6 @@ def top_jobs(args, models):
     return jobs
 
 
-# Compile files of over 4 MB without optimization. The testbench's tests are inlined into one
-# coroutine that no split can divide, and the C++ compiler takes many minutes on it at -Os.
-BIG_SOURCE = 4 << 20
-
-
 def verilator_build(args, model):
     mdir = os.path.join(args.build_dir, "verilator", model.key)
     os.makedirs(mdir, exist_ok=True)
@@ -177,16 +172,11 @@ def verilator_build(args, model):
     model.exe = os.path.join(mdir, f"V{model.top}")
     if os.path.exists(model.exe):
         os.remove(model.exe)
-    with open(os.path.join(mdir, "big.mk"), "w") as out:
-        # The precompiled header fits only -Os, so these files include the plain header
-        out.write(f"BIG_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
-                  f"-size +{BIG_SOURCE >> 10}k))\n"
-                  "$(BIG_OBJECTS): private OPT_FAST := -O0\n"
-                  "$(BIG_OBJECTS): private VK_PCH_I_FAST := -include $(VK_PCH_H)\n")
+    coverage = ["--coverage-line", "--coverage-user"] if args.coverage else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2",
+           "-Wno-style", "--x-initial", "unique", "--x-assign", "unique", "-O2", *coverage,
            "--top-module", model.top, "-Mdir", mdir, "-j", str(model.threads),
-           "-MAKEFLAGS", "-f big.mk", *model.defines, *model.files]
+           *model.defines, *model.files]
     code, text, secs = run(cmd, ROOT, model.log, args.build_timeout)
     model.ok = code == 0 and os.path.exists(model.exe)
     reason = "" if model.ok else ("wall-clock time-out" if code == "timeout"
@@ -207,6 +197,10 @@ def execute(args, job):
                 out.write(job.reason + "\n")
             return
         cmd = [job.model.exe, "+verilator+rand+reset+2", *job.cmd]
+        if args.coverage:
+            os.makedirs(args.coverage, exist_ok=True)
+            data = os.path.join(args.coverage, job.name.replace("/", "_") + ".dat")
+            cmd.append(f"+verilator+coverage+file+{data}")
     else:
         cmd = job.cmd
     code, job.text, job.secs = run(cmd, ROOT, log, args.timeout)
@@ -265,6 +259,9 @@ def main():
                         help="top-level tests in these as well (verilator)")
     parser.add_argument("--builds", default="large,small")
     parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", default="",
+                        help="build the Verilator models with line, branch and user coverage "
+                             "and write each run's data into this folder")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
@@ -281,13 +278,20 @@ def main():
     args.top_simulators = [s for s in args.top_simulators.split(",") if s]
     args.builds = [b for b in args.builds.split(",") if b]
     args.build_dir = os.path.abspath(args.build_dir)
+    args.coverage = os.path.abspath(args.coverage) if args.coverage else ""
+    if args.coverage and os.path.isdir(args.coverage):
+        # Start from no data, so that a report never counts an earlier run
+        for name in os.listdir(args.coverage):
+            if name.endswith(".dat"):
+                os.remove(os.path.join(args.coverage, name))
     for name in args.simulators + args.top_simulators:
         if name not in SIMULATORS + ("none",):
             parser.error(f"unknown simulator {name}")
     top_builds = len(args.builds) if "verilator" in args.top_simulators else 0
     if args.top_build_jobs <= 0:
         # Leave two cores to the simulator runs and unit builds while the top builds compile
-        args.top_build_jobs = max(1, (args.jobs - 2) // top_builds) if top_builds else 1
+        # and never fewer than two, because one make job compiles the whole model as one file
+        args.top_build_jobs = max(2, (args.jobs - 2) // top_builds) if top_builds else 2
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_failures.txt"))
 
     models = {}
