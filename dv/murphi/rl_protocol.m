@@ -109,6 +109,7 @@ type
     binv : BinvEntry;
     memory : Value;
     memory_queue : array [MemoryIndex] of MemoryWrite;
+    memory_newest : Value;
   end;
 
 var
@@ -153,6 +154,7 @@ begin
   age(home[l].tracker.value);
   age(home[l].binv.value);
   age(home[l].memory);
+  age(home[l].memory_newest);
 end;
 
 function blocks_open() : boolean;
@@ -190,8 +192,9 @@ begin
   return count >= WRITE_BACK_ENTRIES;
 end;
 
--- Memory is read only with its queue empty, when it holds the newest write. The value is
--- therefore written at once and the queue keeps only its occupancy.
+-- Memory is read only with its queue empty, when it holds the newest write. The queue
+-- therefore keeps only its occupancy and the newest value, which memory takes when the last
+-- write drains.
 procedure push_memory_write(l : Line; v : Value; eviction : boolean);
 var placed : boolean;
 begin
@@ -204,7 +207,7 @@ begin
     end;
   end;
   assert placed "memory write queue overflow";
-  home[l].memory := v;
+  home[l].memory_newest := v;
 end;
 
 procedure send_snoop(c : Core; l : Line; a : Agent; kind : Snoop);
@@ -1026,6 +1029,10 @@ ruleset l : Line do
     end;
     undefine home[l].memory_queue[MEMORY_QUEUE_DEPTH - 1];
     home[l].memory_queue[MEMORY_QUEUE_DEPTH - 1].valid := false;
+    if memory_queue_empty(l) then
+      home[l].memory := home[l].memory_newest;
+      undefine home[l].memory_newest;
+    end;
   end;
 
   end;
