@@ -15,17 +15,42 @@ Running the models
 
 Run ``make model`` from the top, or ``make -C dv/murphi``. The makefile
 installs the Debian package ``rumur`` if it is missing, generates each
-verifier in ``build/murphi`` (set ``BUILD`` to move it), compiles it with
-``-O2 -mcx16`` and runs it. Each run prints its state count, its wall time
-and rumur's verdict. The target fails if a verifier finds an error, gives no
-verdict, or runs past ``RUN_TIMEOUT`` seconds (900 by default). The full log,
-with the error trace of a failure, is in ``build/murphi/<model>.log``.
+verifier in ``build/murphi`` (set ``BUILD`` to move it) for two threads (set
+``THREADS``), compiles it with ``-O2 -mcx16`` and runs it. Each run prints its
+state count, its wall time and rumur's verdict. The target fails if a
+verifier finds an error, gives no verdict, or runs past ``RUN_TIMEOUT``
+seconds. The limit is 300 by default, because a model that needs more than
+five minutes must be cut down further. The full log, with the error trace of
+a failure, is in ``build/murphi/<model>.log``.
 
-The pipeline model runs twice. ``rl_pipeline`` has two lines of a set and one
-migration. ``rl_pipeline_three`` is the same file with three lines and no
-migration, made by the makefile from two constants.
+The pipeline model runs three times. The makefile makes each run from
+``rl_pipeline.m`` by changing its constants.
 
-.. list-table:: Results of ``make model``, 8 threads, machine shared with other jobs
+.. list-table:: Pipeline runs
+   :header-rows: 1
+
+   * - Run
+     - Lines
+     - Migrations
+     - Filter
+     - Checks mainly
+   * - ``rl_pipeline``
+     - 2
+     - 1
+     - not modelled
+     - the migration window against home passes
+   * - ``rl_pipeline_three``
+     - 3
+     - 0
+     - not modelled
+     - three home passes in flight in one set
+   * - ``rl_pipeline_filter``
+     - 2
+     - 0
+     - one way
+     - filter victims and back-invalidation order
+
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 45 to 60)
    :header-rows: 1
 
    * - Run
@@ -34,36 +59,31 @@ migration, made by the makefile from two constants.
      - Check time
      - Result
    * - ``rl_protocol``
-     - 4,514,644
-     - 20,341,644
-     - 1,218 s (see below)
+     - 638,300
+     - 2,905,772
+     - 72 s
      - no error
    * - ``rl_pipeline``
-     - 7,663,376
-     - 19,589,110
-     - 58 s
+     - 236,324
+     - 432,448
+     - 13 s
      - no error
    * - ``rl_pipeline_three``
-     - 7,041,567
-     - 21,496,660
-     - 80 s
+     - 483,801
+     - 1,554,140
+     - 47 s
+     - no error
+   * - ``rl_pipeline_filter``
+     - 91,093
+     - 206,553
+     - 8 s
      - no error
 
-The whole target took 6 min 25 s from an empty build folder, including code
-generation and compilation, and used 19 CPU minutes. A second run took 167 s,
-59 s and 82 s, because check times follow the machine's load. Most of the
-message model's time goes on its liveness proof, which rumur runs on one
-thread. The models were not timed on a machine with fewer cores.
-
-The message model was changed for the one-pass write-back and checked again
-with ``make -C dv/murphi rl_protocol RUN_TIMEOUT=2400`` on a machine with a
-load average above 100 on 8 cores, which is why it took 1,218 s. Its state
-count grew by about a tenth. It was not cut down, because its earlier version
-of nearly the same size took 148 s on a quieter machine, but it has not been
-timed on one since. The pipeline models were not changed. In the same loaded
-run ``rl_pipeline`` again found no error with the state count above (487 s),
-and ``rl_pipeline_three`` reached the 900 s limit with no verdict, so its row
-above is from the earlier run.
+Check times follow the machine's load. In an earlier run of the same pipeline
+runs at a load average of 55 to 73, they took 22 s, 106 s and 7 s. Most of
+the message model's time goes on its liveness proof, which rumur runs on one
+thread after the search. The whole target took 6 minutes from an empty build
+folder, most of it in generating and compiling the verifiers.
 
 Message model
 -------------
@@ -93,9 +113,9 @@ entry as a victim at any time.
        a back-invalidation entry, and every pass of the interface
        specification's coherence tables
    * - memory
-     - a value, behind an ordered queue of writes (the write-back buffer with
-       two entries and the eviction buffer). A read waits while the queue
-       holds a write of the line.
+     - a value, behind an ordered queue of writes (one write-back buffer
+       entry and the eviction buffer). A read waits while the queue holds a
+       write of the line.
    * - migration
      - the line's blocks close with no drain, the window moves the LLC line or
        filter entry or displaces it, then the commit opens the blocks. Every
@@ -108,9 +128,10 @@ can appear after the pull. The one pass of the write-back waits while an entry
 is active or the blocks are closed, and then keeps the data if the filter
 shows the requester as exclusive owner and drops it otherwise.
 
-A data value is 0 or 1, and every store flips it. A copy that is one store
-behind always differs from the latest value, so a stale copy shows on the
-paths that have a single store in between.
+A data value is 0 or 1 and counts stores back from the newest, which is
+always 0. A store ages every other copy of the line by one, so a copy one
+store behind holds 1 and a copy two stores behind holds 0 again. A stale copy
+therefore shows on the paths that have a single store in between.
 
 Links and ordering
 ~~~~~~~~~~~~~~~~~~
@@ -177,6 +198,30 @@ Properties
      - liveness: from every state, a state with no request, tracker or entry
        outstanding can be reached. Rumur's stutter check also runs.
 
+Reductions
+~~~~~~~~~~
+
+Before these reductions the message model had 4,514,644 states and took
+291 s with two threads. Three of them merge states that differ only in data
+that nothing reads again, so the model checks exactly what it checked before.
+
+* Values count back from the newest store, as described above. States that
+  differed only in which absolute value was newest are now one state.
+* The queue to memory keeps which entries are full, which is the eviction,
+  and only the newest value queued. Memory keeps its old value until the last
+  write drains and then takes the newest. A read waits until the queue holds
+  no write of the line, so it finds the value that it would find with a value
+  in every entry, and a read that did not wait would still see an old value.
+* A tracker drops its opcode once its snoops are done, and its grant and data
+  once it has granted.
+
+One reduction leaves behaviour out. The write-back buffer has one entry
+instead of two, so at most one write-back and one eviction of the line wait
+for memory. A second LLC victim or back-invalidation write of the line waits
+until the first has drained. Two writes of the line waiting together would
+only delay the next memory read, because memory takes them in order and the
+read waits for both.
+
 Left out
 ~~~~~~~~
 
@@ -223,8 +268,9 @@ migration engine.
 
 The rows are one LLC set of two ways in each of two blocks (source and
 destination of a migration), each with a foreign clean line in way 0, and one
-filter set of one way. The data array, a write queue of two entries, one
-back-invalidation entry and memory complete the state. The passes are a read
+filter set of one way, which only ``rl_pipeline_filter`` models. The data
+array, a write queue of two entries, one back-invalidation entry and memory
+complete the state. The passes are a read
 (first pass of a read), a fill, a write-back data pass, a filter update, a
 back-invalidation data pass and the migration operations (close, source row
 read, destination row read, move read and move write for each way, commit).
@@ -244,7 +290,45 @@ duplicated, and every private copy is covered as in the message model. A read
 hit, a dirty victim, a moved line and a memory read must all return current
 data. A queued write must land on a way that still holds its line, and a victim
 read must find no queued write. A pass that sleeps on a closed block must have
-a commit still to come.
+a commit still to come. The filter invariants can fail only in
+``rl_pipeline_filter``.
+
+Reductions
+~~~~~~~~~~
+
+Before these reductions the pipeline model had 7,663,376 states with two
+lines and one migration, and 7,041,567 states with three lines, and the
+three-line run did not finish in 900 s on the loaded machine. The following
+merge states that differ only in data that nothing reads again.
+
+* The data cell of a way goes idle when the window empties the way or a
+  queued write hides the cell.
+* A logged P5 write goes idle once no pass in P3 or P4 can bypass it.
+* A pass that finds its blocks closed at P2 keeps no rows, because it is
+  turned back at P4.
+* The window's registers go idle at the commit, a tracker's data after its
+  last data pass, its pass kind while it waits for a queued write, and the
+  booking of the cycle before slot 7, in which no home pass issues.
+
+A victim pick, a corrected write-back or an undrained write queue is offered
+only when it can change the outcome, which saves rule firings but no states.
+
+The filter is the one reduction that leaves behaviour out. With the filter,
+the two-line run with a migration still had 1,086,293 states and took 271 s
+with two threads on the loaded machine, and the three-line run was stopped
+after 427 s at 1,630,000 states with 94,000 more still queued. The filter is
+therefore modelled only in ``rl_pipeline_filter``, which has no migration. In the other two runs every
+lookup finds its filter entry, so no entry is written or pushed and nothing is
+back-invalidated. These cases are no longer checked cycle by cycle:
+
+* a back-invalidation data pass turned back by a closed block and asleep until
+  the commit. The message model checks the same wait between messages, and
+  ``rl_pipeline`` checks the tracker's sleep, which follows the same rule.
+* a first pass that meets a back-invalidation push while a window closes or
+  opens. ``rl_pipeline_filter`` checks the push against a first pass outside
+  a window.
+* filter victims among three lines. Victim choice and the push at P5 are
+  checked with two lines.
 
 Left out
 ~~~~~~~~
@@ -257,9 +341,10 @@ invariant on sleeping passes. Also left out are the filter window, MIGRATE
 with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
 age limit and bubble, and the pull of a WRITEBACK, which comes before its one
-pass and is modelled as data that the tracker already holds. PLRU and LFSR become a free choice of victim. Memory answers a
-miss at once, and a fill issues any number of cycles later. The two-line run
-has at most two home passes in flight, and three passes collide only with the
+pass and is modelled as data that the tracker already holds. PLRU and LFSR
+become a free choice of victim. Memory answers a miss at once, and a fill
+issues any number of cycles later. The two-line runs have at most two home
+passes in flight, and in ``rl_pipeline`` three passes collide only with the
 migration operation in slot 7. The three-line run has no migration.
 
 Rules
@@ -454,27 +539,47 @@ and ``wb_pulled_binv.txt`` tests it.
 Checks of the models
 --------------------
 
-To show that the models can fail, each of these plan rules was removed in
-turn, and the model named found the fault.
+To show that the cut models can still fail, each of these rules was removed
+in turn from a copy of the model, and the run named found the fault.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule removed
-     - Model
+     - Run
      - Error reported
    * - tracker holds the line until CompAck
-     - message
+     - ``rl_protocol``
      - snoop sent while a grant is in flight
    * - stale WRITEBACK data discarded
-     - message
+     - ``rl_protocol``
      - a private copy lost the latest value
    * - stale UPGRADE handled as RD_UNIQUE
-     - message
+     - ``rl_protocol``
      - dataless grant to a core with no copy
    * - memory read waits for a queued write
-     - message
+     - ``rl_protocol``
      - a private copy lost the latest value
+   * - rule 3, a first pass turned back by a push of its line (case 6)
+     - ``rl_pipeline_filter``
+     - write-back completes while its line waits for back-invalidation
+   * - rule 9, a pass turned back after the commit replays (case 8)
+     - ``rl_pipeline``
+     - a pass turned back by a closed block has no commit coming
+   * - rule 10, bypass of three writers (case 9)
+     - ``rl_pipeline`` and ``rl_pipeline_three``
+     - read hit returns a stale value
+   * - settled decision 1, the move read takes a queued write (case 11)
+     - ``rl_pipeline``
+     - read of an undefined value, the data cell that the queued write hides
+   * - settled decision 2, in-flight allocations in the busy-way mask (case 12)
+     - ``rl_pipeline_three``
+     - victim read of a way with a queued write
+
+For the first row the home also ignored a CompAck that finds no tracker,
+because otherwise the early retirement shows first as a CompAck with no
+tracker. For the second row the owner test still decided whether the filter
+entry is dropped.
 
 These runs are not part of ``make model``, which runs only the models as
 written. Six faults in the models themselves were fixed while writing them,
