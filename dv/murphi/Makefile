@@ -1,7 +1,7 @@
 # Coherence models
 
 BUILD ?= ../../build/murphi
-MODELS := rl_protocol rl_pipeline rl_pipeline_three rl_pipeline_filter
+MODELS := rl_protocol rl_pipeline rl_pipeline_three rl_pipeline_filter rl_pipeline_filter_window
 CFLAGS := -O2 -mcx16
 THREADS ?= 2
 RUMUR_FLAGS := --pack-state off --set-capacity 2000000000 --threads $(THREADS)
@@ -29,6 +29,13 @@ $(BUILD)/rl_pipeline_filter.m: rl_pipeline.m
 	sed -e 's/^  FILTER_MODEL : 0;/  FILTER_MODEL : 1;/' \
 	    -e 's/^  MIGRATION_LIMIT : 1;/  MIGRATION_LIMIT : 0;/' $< > $@
 	@grep -q '^  FILTER_MODEL : 1;' $@ && grep -q '^  MIGRATION_LIMIT : 0;' $@
+
+# The pipeline model again with the filter and a migration, and no write-backs
+$(BUILD)/rl_pipeline_filter_window.m: rl_pipeline.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  FILTER_MODEL : 0;/  FILTER_MODEL : 1;/' \
+	    -e 's/^  WRITEBACKS : 1;/  WRITEBACKS : 0;/' $< > $@
+	@grep -q '^  FILTER_MODEL : 1;' $@ && grep -q '^  WRITEBACKS : 0;' $@
 
 $(BUILD)/%.c: %.m | rumur
 	@mkdir -p $(BUILD)

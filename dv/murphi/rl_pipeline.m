@@ -9,6 +9,7 @@ const
   BYPASS_DEPTH : 3;
   MIGRATION_LIMIT : 1;
   FILTER_MODEL : 0;
+  WRITEBACKS : 1;
   FRAME_SLOTS : 8;
   MIGRATION_SLOT : 7;
 
@@ -1134,7 +1135,7 @@ ruleset x : Line do
   end;
 
   rule "core writes the line back"
-    tracker[x].phase = T_IDLE & binv[x].state = BINV_NONE & held[x]
+    WRITEBACKS = 1 & tracker[x].phase = T_IDLE & binv[x].state = BINV_NONE & held[x]
   ==>
   begin
     tracker[x].phase := T_READY;
