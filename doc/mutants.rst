@@ -53,7 +53,8 @@ script first. The units are the mesh port (with the link transmitter), domain
 translation, the tag pipeline, replacement, the data array, the home engine,
 the pipeline decode, the snoop filter, the back-invalidation buffer, the
 memory interface, the migration engine, profiling, the register file, and
-the primitives (FIFO, credit counters, SECDED and RAM wrappers).
+the primitives (FIFO, one-hot select, credit counters, SECDED and RAM
+wrappers).
 
 A candidate line is an ``if`` condition or a single assignment. Comments,
 declarations, port lists, instance connections, ``for`` headers, generate
@@ -311,7 +312,9 @@ by the next draw:
 
 The waiver of m16 was dropped as well, because ``unit/home`` now kills it:
 with the arbiter's index all ones and no grant, an assertion of the line
-buffer fires.
+buffer fires. Its line went later, when the arbiter's encode loop was
+replaced by the shared one-hot encode function of ``rl_onehot_pkg.sv``, so
+m16 is retired as ``line-gone`` and waits for the next draw to replace it.
 
 Final run
 ~~~~~~~~~

@@ -1,9 +1,12 @@
 rtl/rl_pkg.sv
 rtl/rl_secded_pkg.sv
+rtl/rl_onehot_pkg.sv
 rtl/rl_ram_sp.sv
 rtl/rl_ram_1r1w.sv
+rtl/rl_ram_tiles.sv
 rtl/rl_secded_enc.sv
 rtl/rl_secded_dec.sv
+rtl/rl_onehot_mux.sv
 rtl/rl_fifo.sv
 rtl/rl_credit_tx.sv
 rtl/rl_credit_rx.sv
@@ -11,6 +14,7 @@ rtl/rl_binv_buf.sv
 rtl/rl_data_array.sv
 rtl/rl_home.sv
 rtl/rl_home_arbiter.sv
+rtl/rl_home_channel.sv
 rtl/rl_home_lbuf.sv
 rtl/rl_home_queue.sv
 rtl/rl_home_resv.sv
