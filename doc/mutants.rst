@@ -621,3 +621,41 @@ remains the only waiver, so the register file was added to
 ``dv/mutants/ci.txt``. ``make mutants`` then ran the 33 rows of the CI units
 with an empty ``HOME`` and passed: 28 killed, m22 waived, m19 equivalent and
 the three retired rows skipped.
+
+Third draw
+~~~~~~~~~~
+
+Two more rows left the table because their lines are gone. m06 (the owned
+compare in ``rl_tag_pipe_llc.sv``) went when the LLC compare was rebuilt to
+shorten the paths into the P4 action, and m16 went with the home engine's
+encode loop (above). ``dv/mutants/draw.py`` then added m34 and m35 with the
+same seed, both data rows, because the live control rows already filled their
+class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Operator
+     - Test
+     - Result
+   * - m34
+     - ``rl_migrate.sv``
+     - ``invert-value``
+     - ``top/large/reg_reject``
+     - killed
+   * - m35
+     - ``rl_snoop_filter.sv``
+     - ``invert-value``
+     - ``unit/tag_pipe``
+     - survived, waived
+
+m35 changes the default of ``fix_way``, the filter way that a correctable
+error rewrites. The default is used only when no way of the row is
+correctable, and then nothing reads ``fix_way``, because the correction write,
+the error log and its address all wait for a correctable way. No test can
+tell the two apart. An equivalence run of the snoop filter alone would need
+its RAM wrapper, SECDED decoder and replacement submodules, which the proof
+hook does not take, so the row is waived in ``dv/mutants/waivers.txt``. It is
+the second and last waiver that the rules allow, beside m22.
