@@ -203,12 +203,161 @@ task automatic test_reset_in_window();
   wait_idle(5000);
 endtask
 
+// Clear the log of one error kind
+task automatic cover_clear_log(err_kind_e kind);
+  bit error;
+  reg_write(reg_err(kind, 0), 32'd0, error);
+endtask
+
+// Expect one refused write, logged once at its own offset
+task automatic cover_refused_write(logic [ApbAddrWidth-1:0] addr, logic [31:0] data, string what);
+  int unsigned count;
+  line_addr_t logged;
+  bit error;
+  cover_clear_log(ErrRegister);
+  reg_write(addr, data, error);
+  expect_true(error, $sformatf("%s refused with PSLVERR", what));
+  cover_error_log(ErrRegister, count, logged);
+  expect_true(count == 1 && logged == line_addr_t'(addr), $sformatf(
+              "%s logged %0d times at 0x%0h", what, count, logged));
+endtask
+
+// Refusals of TBL_INDEX and CMD_CTRL, the full command queue included
+task automatic test_reg_refusals();
+  longint unsigned ready;
+  logic [31:0] value;
+  logic [31:0] result;
+  int unsigned accepted;
+  int unsigned count;
+  line_addr_t logged;
+  bit error;
+
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Table selects past the last table
+  for (int unsigned sel = 5; sel < 8; sel++)
+    cover_refused_write(RegTblIndex, 32'(sel), $sformatf("TBL_INDEX with SEL %0d", sel));
+
+  // Slot past the build's slots, where the field can name one
+  if (NumSlots < 16)
+    cover_refused_write(RegTblIndex, tbl_index_value(TblCam, NumSlots, 0, 0),
+                        $sformatf("TBL_INDEX of slot %0d", NumSlots));
+
+  // Command kind 3
+  cover_refused_write(RegCmdCtrl, 32'h0000_0103, "CMD_CTRL with KIND 3");
+  reg_read(RegCmdStatus, value, error);
+  expect_true(value == 32'd0, $sformatf("CMD_STATUS 0x%0h after the refused push", value));
+
+  // Fill the result FIFO and then the queue with commands that fail their slot check
+  tb_info("pushing FLUSH_DOMAIN of a domain without a slot until the queue is full");
+  cover_clear_log(ErrRegister);
+  accepted = 0;
+  for (int push = 0; push < 20; push++) begin
+    reg_write(RegCmdCtrl, cmd_ctrl_value(CmdFlushDomain, 1'b0, 1'b0, 3, 0, 0), error);
+    if (error) break;
+    accepted++;
+    tick(40);
+  end
+  expect_true(accepted == 16, $sformatf("%0d pushes accepted, expected 8 results and 8 queued",
+                                        accepted));
+  reg_read(RegStatus, value, error);
+  expect_true(value[3] && value[4], $sformatf("STATUS 0x%0h shows a full queue and a result",
+                                              value));
+  reg_read(RegCmdStatus, value, error);
+  expect_true(value[3:0] == 4'd8 && value[11:8] == 4'd8 && value[23:16] == 8'd16, $sformatf(
+              "CMD_STATUS 0x%0h, expected 8 queued, 8 results and tag 16", value));
+  cover_error_log(ErrRegister, count, logged);
+  expect_true(count == 9, $sformatf(
+              "%0d ErrRegister events, expected 8 rejected commands and the refused push", count));
+
+  // Drain the results in tag order
+  for (int unsigned tag = 0; tag < 16; tag++) begin
+    wait_result(result);
+    expect_true(result[2:0] == CmdErrSlot && result[5:4] == 2'(CmdFlushDomain) &&
+                    result[13:8] == 6'd3 && result[23:16] == 8'(tag), $sformatf(
+                "result 0x%0h, expected slot rejection of FLUSH_DOMAIN tag %0d", result, tag));
+  end
+  reg_read(RegCmdStatus, value, error);
+  expect_true(value == 32'h0010_0000, $sformatf("CMD_STATUS 0x%0h after the drain", value));
+endtask
+
+// Push one command, wait for its result and check its status
+task automatic cover_command(cmd_kind_e kind, bit sf, bit free_src, int unsigned domain,
+                             int unsigned new_owner, int unsigned lchunk, int unsigned src_chunk,
+                             int unsigned src_column, int unsigned dst_chunk,
+                             int unsigned dst_column, cmd_status_e expected, string what);
+  logic [31:0] result;
+  bit error;
+  mig_push(kind, sf, free_src, domain, new_owner, 0, lchunk, src_chunk, src_column, dst_chunk,
+           dst_column, error);
+  expect_true(!error, $sformatf("%s: pushed", what));
+  wait_result(result);
+  expect_true(result[2:0] == expected, $sformatf("%s %s: status %0d, expected %0d",
+                                                 sf ? "filter" : "LLC", what, result[2:0],
+                                                 expected));
+endtask
+
+// Each command check of each array, then commits with and without release
+task automatic test_cmd_checks();
+  longint unsigned ready;
+  logic [31:0] value;
+  bit error;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+  cover_window_partition();
+  mig_give(1'b0, 4, 0, 1);
+  mig_give(1'b1, 4, 0, 1);
+  reg_write(RegBudgetBase + 12, 32'd4, error);
+  expect_true(!error, "budget of domain 3 written");
+
+  for (int sf = 0; sf < 2; sf++) begin
+    tb_info($sformatf("command checks of the %s", sf ? "filter" : "LLC"));
+    cover_command(CmdMigrate, sf, 0, 2, 0, 0, 2, 0, 3, 0, CmdErrBudget, "domain without budget");
+    cover_command(CmdMigrate, sf, 0, 3, 0, 0, 0, 0, 0, 1, sf ? CmdErrSlot : CmdErrOwner,
+                  "domain without a slot");
+    cover_command(CmdMigrate, sf, 0, 1, 0, 0, 0, 0, 5, 0, CmdErrOwner, "destination not owned");
+    cover_command(CmdMigrate, sf, 0, 1, 0, 0, 0, 0, 0, 0, CmdErrRule, "source is destination");
+    cover_command(CmdMigrate, sf, 0, 1, 0, 0, 0, 0, 4, 0, CmdErrColumns,
+                  "another chunk while two columns are owned");
+    cover_command(CmdMigrate, sf, 0, 1, 0, 1, 0, 0, 0, 1, CmdErrRule, "invalid map entry");
+    if (NumDomains < 64)
+      cover_command(CmdMigrateRelease, sf, 0, 1, NumDomains, 0, 0, 0, 0, 1, CmdErrRule,
+                    "new owner out of range");
+
+    // Commit, release freeing the source, and release giving it away
+    cover_command(CmdMigrate, sf, 0, 1, 0, 0, 0, 0, 0, 1, CmdOk, "move inside the chunk");
+    cover_command(CmdMigrateRelease, sf, 1, 1, 0, 0, 0, 1, 0, 0, CmdOk, "release freeing");
+    table_read(sf ? TblSfOwner : TblLlcOwner, 0, 0, 1, value);
+    expect_true(value[6], "released block is free");
+    mig_give(sf, 0, 1, 1);
+    cover_command(CmdMigrateRelease, sf, 0, 1, 2, 0, 0, 0, 0, 1, CmdOk, "release giving");
+    table_read(sf ? TblSfOwner : TblLlcOwner, 0, 0, 0, value);
+    expect_true(!value[6] && value[5:0] == 6'd2, $sformatf(
+                "released block given to domain 2 (0x%0h)", value));
+  end
+
+  // FLUSH_DOMAIN checks and commit
+  cover_command(CmdFlushDomain, 0, 0, 3, 0, 0, 0, 0, 0, 0, CmdErrSlot, "flush without a slot");
+  if (NumDomains < 64)
+    cover_command(CmdFlushDomain, 0, 0, NumDomains, 0, 0, 0, 0, 0, 0, CmdErrRule,
+                  "flush of a domain out of range");
+  cover_command(CmdFlushDomain, 0, 0, 1, 0, 0, 0, 0, 0, 0, CmdOk, "flush");
+  table_read(TblCam, 0, 0, 0, value);
+  expect_true(!value[6], "flushed domain has no slot");
+  wait_idle(5000);
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "axi_error_response": test_axi_error_response();
     "axi_read_interleave": test_axi_read_interleave();
     "reset_in_window": test_reset_in_window();
+    "reg_refusals": test_reg_refusals();
+    "cmd_checks": test_cmd_checks();
     default: found = 1'b0;
   endcase
 endtask
