@@ -604,3 +604,22 @@ These tests reach cover points that the other tests leave open.
        owner entry and ``irq_o`` are back at their reset values, and the
        same partition and MIGRATE then give a window of the build's
        constant. Every line reads back through the reference model.
+   * - ``reg_refusals``
+     - ``TBL_INDEX`` with ``SEL`` 5 to 7 and, on the small build, a slot past
+       the build's 8, and ``CMD_CTRL`` with ``KIND`` 3. Each is refused with
+       PSLVERR and logged once at its own offset, and the refused push
+       leaves ``CMD_STATUS`` at zero. FLUSH_DOMAIN commands of a domain
+       without a slot are then pushed until one is refused. Exactly 16 must
+       be accepted (8 results and 8 queued), ``STATUS`` shows the full
+       queue, 9 ``ErrRegister`` events are counted, and the 16 results come
+       back in tag order with ``CmdErrSlot``.
+   * - ``cmd_checks``
+     - every command check of each array with the status that the check
+       order gives: no budget, no slot (owner check for an LLC MIGRATE),
+       destination not owned, source equal to destination, another chunk
+       while two columns of the source chunk are owned, an invalid map entry
+       and, on the small build, a new owner out of range. Then a MIGRATE
+       inside the chunk, a release that frees the source and a release that
+       gives it to domain 2 must commit, with the owner table read back.
+       FLUSH_DOMAIN of a domain without a slot and, on the small build, out
+       of range is rejected, and FLUSH_DOMAIN of domain 1 commits.
