@@ -522,12 +522,14 @@ report. A cross is used only where the pair itself matters.
      - each status that a check can give to each kind of command
      - the same read
    * - ``cg_window.kind``, ``cg_window.traffic``, ``cg_window.kind_traffic``
-     - LLC and filter windows, with and without release, and the LLC and
-       filter sweeps of FLUSH_DOMAIN, each with and without passes of other
-       domains during the window
+     - LLC and filter windows, with and without release, and FLUSH_DOMAIN,
+       each with and without passes of other domains during it
      - the end of ``llc_blocks_closed`` or ``sf_blocks_closed`` on
-       ``obs_o``, with the kind taken from the oldest open command of that
-       array
+       ``obs_o``, with the kind taken from the oldest open MIGRATE of that
+       array. A flush sweep leaves its block open, so it shows no window on
+       ``obs_o``. A flush is therefore sampled when its committed result is
+       read, and it counts as having traffic if another domain's pass was
+       issued between its push and that read.
    * - ``cg_register.cause``
      - each row of the refused accesses table, with the table writes split
        by table and the owner write split into a domain out of range and an
@@ -623,3 +625,8 @@ These tests reach cover points that the other tests leave open.
        gives it to domain 2 must commit, with the owner table read back.
        FLUSH_DOMAIN of a domain without a slot and, on the small build, out
        of range is rejected, and FLUSH_DOMAIN of domain 1 commits.
+   * - ``link_credit_starve``
+     - random traffic of two domains, with lines shared among the cores,
+       while the mesh stop hands out one snoop credit, one completion credit
+       and two data-out credits. The reference model checks every grant,
+       and all lines read back at the end.

@@ -79,8 +79,7 @@ localparam int unsigned CovWinLlc = 0;
 localparam int unsigned CovWinLlcRelease = 1;
 localparam int unsigned CovWinSf = 2;
 localparam int unsigned CovWinSfRelease = 3;
-localparam int unsigned CovWinFlushLlc = 4;
-localparam int unsigned CovWinFlushSf = 5;
+localparam int unsigned CovWinFlush = 4;
 
 covergroup cg_coherence with function sample (int unsigned code);
   row: coverpoint code {
@@ -181,8 +180,7 @@ covergroup cg_window with function sample (int unsigned kind_code, bit busy);
     bins llc_release = {CovWinLlcRelease};
     bins sf = {CovWinSf};
     bins sf_release = {CovWinSfRelease};
-    bins flush_llc = {CovWinFlushLlc};
-    bins flush_sf = {CovWinFlushSf};
+    bins flush = {CovWinFlush};
   }
   traffic: coverpoint busy {
     bins quiet = {0};
@@ -358,6 +356,10 @@ bit cov_window_traffic;
 int unsigned cov_window_domain;
 bit cov_window_known;
 
+// Flushes from their push to their result, by tag
+int unsigned cov_flush_domain[int unsigned];
+bit cov_flush_traffic[int unsigned];
+
 // R beats of one burst
 bit cov_r_open;
 axi_id_t cov_r_id;
@@ -380,6 +382,8 @@ function automatic void cov_clear();
   cov_llc_window = 1'b0;
   cov_sf_window = 1'b0;
   cov_window_known = 1'b0;
+  cov_flush_domain.delete();
+  cov_flush_traffic.delete();
   cov_r_open = 1'b0;
 endfunction
 
@@ -401,7 +405,7 @@ function automatic int unsigned cov_key(int unsigned core, int unsigned txn);
   return core * 256 + txn;
 endfunction
 
-// Oldest open command of one array, as the model keeps them by tag
+// Oldest open MIGRATE of one array, as the model keeps them by tag
 function automatic bit cov_running(bit sf, output model_cmd_t command);
   int unsigned best;
   bit found;
@@ -410,7 +414,7 @@ function automatic bit cov_running(bit sf, output model_cmd_t command);
   foreach (model.cmds[tag]) begin
     int unsigned age;
     age = (model.cmd_tag + 256 - tag) % 256;
-    if (model.cmds[tag].kind != CmdFlushDomain && model.cmds[tag].sf != sf) continue;
+    if (model.cmds[tag].kind == CmdFlushDomain || model.cmds[tag].sf != sf) continue;
     if (!found || age > best) begin
       best = age;
       command = model.cmds[tag];
@@ -722,6 +726,8 @@ function automatic void cov_windows();
       if (cov_reqs[key].issued) cov_meet.sample(CovMeetReissue);
       cov_reqs[key].issued = 1'b1;
     end
+    foreach (cov_flush_domain[tag])
+    if (int'(obs_o.issue_domain) != cov_flush_domain[tag]) cov_flush_traffic[tag] = 1'b1;
     if (closed && cov_window_known) begin
       if (int'(obs_o.issue_domain) == cov_window_domain) cov_meet.sample(CovMeetOwnWindow);
       else begin
@@ -738,8 +744,7 @@ function automatic void cov_windows();
     sf = cov_sf_window && !obs_o.sf_blocks_closed;
     if (cov_running(sf, command)) begin
       int unsigned kind;
-      if (command.kind == CmdFlushDomain) kind = sf ? CovWinFlushSf : CovWinFlushLlc;
-      else if (sf) kind = command.kind == CmdMigrateRelease ? CovWinSfRelease : CovWinSf;
+      if (sf) kind = command.kind == CmdMigrateRelease ? CovWinSfRelease : CovWinSf;
       else kind = command.kind == CmdMigrateRelease ? CovWinLlcRelease : CovWinLlc;
       cov_window.sample(kind, cov_window_traffic);
     end
@@ -818,7 +823,13 @@ function automatic void cov_register_port();
     case (offset)
       RL_LLC_TBL_DATA_OFFSET:
       if (cov_tbl_index[2:0] == 3'd0 && cov_reqs.size() > 0) cov_meet.sample(CovMeetCamTraffic);
-      RL_LLC_CMD_CTRL_OFFSET: if (model.cmds.size() > 0) cov_meet.sample(CovMeetCommandQueued);
+      RL_LLC_CMD_CTRL_OFFSET: begin
+        if (model.cmds.size() > 0) cov_meet.sample(CovMeetCommandQueued);
+        if (data[1:0] == 2'(CmdFlushDomain)) begin
+          cov_flush_domain[model.cmd_tag] = int'(data[13:8]);
+          cov_flush_traffic[model.cmd_tag] = 1'b0;
+        end
+      end
       RL_LLC_PROF_CTRL_OFFSET: begin
         if (data[0] && !cov_prof_enable) begin
           cov_prof_cycles = cov_prof_next_cycles;
@@ -848,6 +859,11 @@ function automatic void cov_register_port();
       else if (command.kind == CmdMigrate) kind = command.sf ? 3 : 0;
       else kind = (command.sf ? 4 : 1) + (command.free_src ? 0 : 1);
       cov_command.sample(kind, int'(apb_rsp_o.prdata[2:0]));
+    end
+    if (cov_flush_domain.exists(tag)) begin
+      if (apb_rsp_o.prdata[2:0] == CmdOk) cov_window.sample(CovWinFlush, cov_flush_traffic[tag]);
+      cov_flush_domain.delete(tag);
+      cov_flush_traffic.delete(tag);
     end
   end
   if (offset >= RL_LLC_ERR_COUNT_OFFSET(0) && offset < RL_LLC_ERR_COUNT_OFFSET(11) &&

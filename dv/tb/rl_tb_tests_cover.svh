@@ -350,6 +350,40 @@ task automatic test_cmd_checks();
   wait_idle(5000);
 endtask
 
+// Random traffic while the mesh stop hands out the fewest outbound credits
+// that the links allow: one snoop, one completion and two data-out credits
+task automatic test_link_credit_starve();
+  int unsigned domains;
+  int unsigned snoops;
+  domains = 2;
+  watchdog_limit = 400000;
+  mesh.out_limit[LinkSnp] = 1;
+  mesh.out_limit[LinkCmp] = 1;
+  mesh.out_limit[LinkDout] = 2;
+  start_block(domains);
+  foreach (cores[core]) begin
+    cores[core].keep_percent = 50;
+    cores[core].snoop_delay_max = 4;
+    cores[core].keep_log = 1'b0;
+  end
+  make_pool(domains, 32);
+  snoops = mesh.flits_in[LinkSnp];
+  traffic_mix = MixRandom;
+  traffic_percent = 30;
+  traffic_limit = 1500;
+  traffic_issued = 0;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  tb_info($sformatf("random traffic sent %0d requests, %0d snoops", traffic_issued,
+                    mesh.flits_in[LinkSnp] - snoops));
+  wait_idle(40000);
+  expect_true(mesh.flits_in[LinkSnp] > snoops, "snoops sent with one snoop credit");
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  final_check(domains);
+  wait_idle(5000);
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -358,6 +392,7 @@ task automatic run_cover_test(input string name, output bit found);
     "reset_in_window": test_reset_in_window();
     "reg_refusals": test_reg_refusals();
     "cmd_checks": test_cmd_checks();
+    "link_credit_starve": test_link_credit_starve();
     default: found = 1'b0;
   endcase
 endtask
