@@ -630,3 +630,8 @@ These tests reach cover points that the other tests leave open.
        while the mesh stop hands out one snoop credit, one completion credit
        and two data-out credits. The reference model checks every grant,
        and all lines read back at the end.
+   * - ``wb_map_invalid``
+     - a core holds a line modified, and the domain is then made resident
+       again with the line's LLC map entry invalid. Its WRITEBACK must be
+       pulled, answered with ERROR and logged once as ``ErrRequest`` with
+       the line address.

@@ -384,6 +384,36 @@ task automatic test_link_credit_starve();
   wait_idle(5000);
 endtask
 
+// WRITEBACK of a modified line whose map entry was made invalid while the
+// domain was not resident: pulled, refused and logged
+task automatic test_wb_map_invalid();
+  core_done_t done;
+  line_addr_t addr;
+  line_addr_t logged;
+  int unsigned count;
+
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  addr = tb_addr(1, 0, 4, 3);
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(!done.error && done.state == MesiM, "RD_UNIQUE granted M");
+  void'(cores[0].store(addr));
+
+  // Restore the domain with its map entry invalid
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b0, 1), "CAM entry cleared");
+  table_write_ok(TblLlcMap, 0, 0, 0, map_value(0, 0, 1'b0, 1), "LLC map entry invalid");
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM entry restored");
+
+  cover_clear_log(ErrRequest);
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(done.error, "WRITEBACK through an invalid map entry answered with ERROR");
+  expect_true(cores[0].pulls > 0, "the refused write-back was pulled first");
+  cover_error_log(ErrRequest, count, logged);
+  expect_true(count == 1 && logged == addr, $sformatf(
+              "ErrRequest counted %0d times at 0x%0h, expected once at 0x%0h", count, logged, addr));
+  wait_idle(2000);
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -393,6 +423,7 @@ task automatic run_cover_test(input string name, output bit found);
     "reg_refusals": test_reg_refusals();
     "cmd_checks": test_cmd_checks();
     "link_credit_starve": test_link_credit_starve();
+    "wb_map_invalid": test_wb_map_invalid();
     default: found = 1'b0;
   endcase
 endtask
