@@ -526,7 +526,7 @@ report. A cross is used only where the pair itself matters.
        each with and without passes of other domains during it
      - the end of ``llc_blocks_closed`` or ``sf_blocks_closed`` on
        ``obs_o``, with the kind taken from the oldest open MIGRATE of that
-       array. A flush sweep leaves its block open, so it shows no window on
+       array that has had no window yet. A flush sweep leaves its block open, so it shows no window on
        ``obs_o``. A flush is therefore sampled when its committed result is
        read, and it counts as having traffic if another domain's pass was
        issued between its push and that read.

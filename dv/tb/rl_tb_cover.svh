@@ -355,6 +355,8 @@ bit cov_sf_window;
 bit cov_window_traffic;
 int unsigned cov_window_domain;
 bit cov_window_known;
+model_cmd_t cov_window_command;
+bit cov_window_tags[int unsigned];
 
 // Flushes from their push to their result, by tag
 int unsigned cov_flush_domain[int unsigned];
@@ -382,6 +384,7 @@ function automatic void cov_clear();
   cov_llc_window = 1'b0;
   cov_sf_window = 1'b0;
   cov_window_known = 1'b0;
+  cov_window_tags.delete();
   cov_flush_domain.delete();
   cov_flush_traffic.delete();
   cov_r_open = 1'b0;
@@ -405,19 +408,22 @@ function automatic int unsigned cov_key(int unsigned core, int unsigned txn);
   return core * 256 + txn;
 endfunction
 
-// Oldest open MIGRATE of one array, as the model keeps them by tag
-function automatic bit cov_running(bit sf, output model_cmd_t command);
+// Oldest open MIGRATE of one array that has had no window yet. A rejected
+// command whose result is still unread can be taken for the running one.
+function automatic bit cov_running(bit sf, output model_cmd_t command, output int unsigned tag);
   int unsigned best;
   bit found;
   found = 1'b0;
   best = 0;
-  foreach (model.cmds[tag]) begin
+  foreach (model.cmds[number]) begin
     int unsigned age;
-    age = (model.cmd_tag + 256 - tag) % 256;
-    if (model.cmds[tag].kind == CmdFlushDomain || model.cmds[tag].sf != sf) continue;
+    age = (model.cmd_tag + 256 - number) % 256;
+    if (model.cmds[number].kind == CmdFlushDomain || model.cmds[number].sf != sf) continue;
+    if (cov_window_tags.exists(number)) continue;
     if (!found || age > best) begin
       best = age;
-      command = model.cmds[tag];
+      command = model.cmds[number];
+      tag = number;
       found = 1'b1;
     end
   end
@@ -711,13 +717,18 @@ endfunction
 // Pipeline issues and migration windows
 function automatic void cov_windows();
   model_cmd_t command;
+  int unsigned tag;
   bit closed;
   closed = obs_o.llc_blocks_closed || obs_o.sf_blocks_closed;
 
   if (closed && !(cov_llc_window || cov_sf_window)) begin
     cov_window_traffic = 1'b0;
-    cov_window_known = cov_running(obs_o.sf_blocks_closed, command);
+    cov_window_known = cov_running(obs_o.sf_blocks_closed, command, tag);
     cov_window_domain = cov_window_known ? command.domain : 0;
+    if (cov_window_known) begin
+      cov_window_tags[tag] = 1'b1;
+      cov_window_command = command;
+    end
   end
   if (obs_o.issue_valid && obs_o.issue_first) begin
     int unsigned key;
@@ -742,10 +753,12 @@ function automatic void cov_windows();
   begin
     bit sf;
     sf = cov_sf_window && !obs_o.sf_blocks_closed;
-    if (cov_running(sf, command)) begin
+    if (cov_window_known) begin
       int unsigned kind;
-      if (sf) kind = command.kind == CmdMigrateRelease ? CovWinSfRelease : CovWinSf;
-      else kind = command.kind == CmdMigrateRelease ? CovWinLlcRelease : CovWinLlc;
+      bit release_src;
+      release_src = cov_window_command.kind == CmdMigrateRelease;
+      if (sf) kind = release_src ? CovWinSfRelease : CovWinSf;
+      else kind = release_src ? CovWinLlcRelease : CovWinLlc;
       cov_window.sample(kind, cov_window_traffic);
     end
   end
@@ -853,6 +866,7 @@ function automatic void cov_register_port();
     int unsigned kind;
     model_cmd_t command;
     tag = int'(apb_rsp_o.prdata[23:16]);
+    cov_window_tags.delete(tag);
     if (model.cmds.exists(tag)) begin
       command = model.cmds[tag];
       if (command.kind == CmdFlushDomain) kind = 6;
