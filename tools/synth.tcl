@@ -64,6 +64,11 @@ set rtl_options [list -top $top]
 foreach define [need_env SYNTH_DEFINES] {
   lappend rtl_options -define $define
 }
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend rtl_options -parameter $parameter
+  }
+}
 read_rtl {*}$rtl_options $sources
 
 # Keep every register in the polarity of the text, for equivalence checks
@@ -80,8 +85,13 @@ set_layout_estimate -figures {pin_trees 16}
 set_thread_count [need_env SYNTH_THREADS]
 read_sdc $sdc_file
 
+# Keep the stage files where an equivalence check will want them as hints
+set synth_options [list -effort [need_env SYNTH_EFFORT]]
+if {[info exists ::env(SYNTH_STAGES)] && [string trim $::env(SYNTH_STAGES)] ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
 say "synthesizing $top"
-synthesize -effort [need_env SYNTH_EFFORT]
+synthesize {*}$synth_options
 
 # Write the netlist and reports
 write_netlist $out_dir/$top.v

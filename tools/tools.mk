@@ -83,4 +83,31 @@ $(BUILDS:%=synth-%): synth-%:
 	  $(SYNTH_DIR)/$*/slack.rpt || failed=1; \
 	exit $$failed
 
+
+# ---------------------------------------------------------------------------
+# Layout of each unit (make pnr): synthesis, the stock flow under laypnr, and an
+# equivalence proof of the routed netlist against the unit's RTL
+
+PNR_UNITS     ?= syn/pnr_units.txt
+PNR_DIR       ?= $(or $(BUILD_DIR),build)/pnr
+PNR_CORES     ?= 3
+PNR_ONLY      ?=
+PNR_ROUTER    ?= /usr/local/bin/laypnr
+PNR_FLOW_CMD  ?= make -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER)
+PNR_EQUIV_CMD ?= tools/equiv_netlist.sh
+PNR_WALL      ?= 1800
+
+# Equivalence compares the macros at their pins, so their Liberty files go in too
+PNR_ENV        = $(SYNTH_ENV) SYNTH_THREADS=$(PNR_CORES) \
+                 EQUIV_LIBS='$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))' \
+                 EQUIV_THREADS=$(PNR_CORES) PROOF_WALL=$(PNR_WALL)
+
+.PHONY: pnr
+
+pnr:
+	@echo "== pnr $(PNR_UNITS) ($(PNR_CORES) cores)"
+	@$(PNR_ENV) $(PYTHON) syn/pnr.py --units $(PNR_UNITS) --work $(PNR_DIR) --cores $(PNR_CORES) \
+	  --synth-cmd "$(SYNTH_CMD)" --flow-cmd "$(PNR_FLOW_CMD)" --equiv-cmd "$(PNR_EQUIV_CMD)" \
+	  $(if $(PNR_ONLY),--only '$(PNR_ONLY)')
+
 .DEFAULT_GOAL := $(synth_saved_goal)
