@@ -2,21 +2,23 @@
 
 RL_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RL_BUILD  ?= small
+RL_UNIT   ?= rl_llc_$(RL_BUILD)
 RL_SYNTH  ?= $(RL_ROOT)/build/synth/$(RL_BUILD)
 
-export PLATFORM    = asap7
-export DESIGN_NAME = rl_llc_$(RL_BUILD)
+export PLATFORM     = asap7
+export DESIGN_NAME  = $(RL_UNIT)
+export FLOW_VARIANT = $(RL_BUILD)
 
 # Start from the synthesized netlist; the sources are listed for reference only
 export VERILOG_FILES       = $(addprefix $(RL_ROOT)/,$(shell cat $(RL_ROOT)/rtl/rl_$(RL_BUILD).f))
 export SYNTH_NETLIST_FILES = $(RL_SYNTH)/$(DESIGN_NAME).v
 export SDC_FILE            = $(RL_ROOT)/syn/rl_llc.sdc
 
-# Macros picked by the RAM wrappers for each build
+# Macros picked by the RAM wrappers for each build; a unit passes its own list
 RL_MACROS_small = fakeram_256x64 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 \
                   fakeregfile_32x46
 RL_MACROS_large = fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-RL_MACROS       = $(RL_MACROS_$(RL_BUILD))
+RL_MACROS      ?= $(RL_MACROS_$(RL_BUILD))
 
 export ADDITIONAL_LEFS = $(RL_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(RL_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
@@ -27,13 +29,16 @@ export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Pad hold by 20 ps before routing, because routed wires at BC took up to 4 ps of it back
+export HOLD_SLACK_MARGIN = 20
+
 # Size the small build's die for its macros, about 262,000 um2 or 375,000 um2 with their halos,
 # and about 43,000 um2 of standard cells at 60 % density
-ifeq ($(RL_BUILD),small)
+ifeq ($(RL_UNIT),rl_llc_small)
 export DIE_AREA         = 0 0 800 800
 export CORE_AREA        = 5 5 795 795
 else
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(RL_UTILIZATION),40)
 endif
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,82 @@
+# Routed layout checks
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Read the extracted parasitics of the final step
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  puts "check: no $spef"
+  exit 1
+}
+read_spef $spef
+
+set results [list]
+proc record {name value} {
+  global results
+  lappend results "$name $value"
+  puts "check: $name $value"
+}
+
+# Count cells and area without fill and tap cells
+set block [ord::get_db_block]
+set microns [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
+}
+record cells $cells
+record macros $macros
+record area [format %.1f $area]
+
+# Count signal nets of two or more pins that carry no wire
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+record signal_nets $signal_nets
+record unrouted_nets $unrouted
+
+# Count the router's DRC violations
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {![file exists $drc_report]} {
+  puts "check: no $drc_report"
+  exit 1
+}
+set drc_channel [open $drc_report r]
+set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
+close $drc_channel
+record drc $violations
+
+# Take the worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  record setup_$corner [format %.1f [worst_slack -corner $corner -max]]
+  record hold_$corner [format %.1f [worst_slack -corner $corner -min]]
+}
+
+set channel [open $::env(REPORTS_DIR)/rl_check.rpt w]
+puts $channel [join $results "\n"]
+close $channel
+puts "check: done"
+exit 0
