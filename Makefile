@@ -22,6 +22,8 @@ help:
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
 	@echo "make formal   proofs at the proof size (outside CI)"
+	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
+	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
 
 lint: $(BUILDS:%=lint-%) lint-regs
 

@@ -31,6 +31,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Pad hold by 20 ps before routing, because routed wires at BC took up to 4 ps of it back
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL      = $(RL_ROOT)/syn/pnr_hold.tcl
 
 # Size the small build's die for its macros, about 262,000 um2 or 375,000 um2 with their halos,
 # and about 43,000 um2 of standard cells at 60 % density
@@ -41,6 +42,10 @@ else
 export CORE_UTILIZATION = $(or $(RL_UTILIZATION),40)
 endif
 export PLACE_DENSITY    = 0.60
+
+# Let pins take every track, because the mesh port's 256-bit channels give it more pins than
+# a die of its cell area has positions for at every second track
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO = 2 2
 
 # The macros have abstract views only

@@ -28,9 +28,11 @@ def read_units(path):
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
-            if len(line) != 2 or line[1] not in CONFIGS:
-                sys.exit(f"pnr: {path}:{number}: expected 'unit build', got {' '.join(line)}")
-            units.append((line[0], line[1]))
+            if len(line) not in (2, 3) or line[1] not in CONFIGS:
+                sys.exit(f"pnr: {path}:{number}: expected 'unit build [utilization]', got {' '.join(line)}")
+            if len(line) == 3 and not line[2].isdigit():
+                sys.exit(f"pnr: {path}:{number}: utilization '{line[2]}' is not a percentage")
+            units.append((line[0], line[1], line[2] if len(line) == 3 else ""))
     return units
 
 
@@ -49,7 +51,7 @@ def tail(log, lines=15):
             print("    " + line.rstrip())
 
 
-def lay_out(unit, build, args):
+def lay_out(unit, build, utilization, args):
     work = os.path.join(args.work, build, unit)
     os.makedirs(work, exist_ok=True)
     synth_dir = os.path.join(work, "synth")
@@ -84,7 +86,7 @@ def lay_out(unit, build, args):
     flow = shlex.split(args.flow_cmd) + [
         f"DESIGN_CONFIG={CONFIG}", f"WORK_HOME={os.path.abspath(work)}/flow",
         f"RL_BUILD={build}", f"RL_UNIT={unit}", f"RL_SYNTH={os.path.abspath(synth_dir)}",
-        f"RL_MACROS={' '.join(macros)}", f"NUM_CORES={args.cores}"]
+        f"RL_MACROS={' '.join(macros)}", f"RL_UTILIZATION={utilization}", f"NUM_CORES={args.cores}"]
     say(f"{unit} ({build}): placing and routing")
     log = os.path.join(work, "flow.log")
     if run(flow + ["finish"], log) != 0:
@@ -150,9 +152,9 @@ def main():
         sys.exit("pnr: no unit selected")
 
     rows = []
-    for unit, build in units:
+    for unit, build, utilization in units:
         start = time.time()
-        row = lay_out(unit, build, args)
+        row = lay_out(unit, build, utilization, args)
         row["minutes"] = f"{(time.time() - start) / 60:.1f}"
         rows.append(row)
         say(f"{unit} ({build}): {'FAIL ' + ', '.join(row['failed']) if row['failed'] else 'pass'}"
