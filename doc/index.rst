@@ -16,6 +16,8 @@ interface specification if you integrate or verify the block.
   their fixes and the tests that cover them.
 * `Synthesis <synthesis.rst>`_ gives the constraints and the timing and area
   results.
+* `Layout <layout.rst>`_ describes how the units are placed and routed and
+  gives their timing, DRC and equivalence results.
 * `Test plan <testplan.rst>`_ describes the testbench's hypervisor driver
   and what the hypervisor tests check.
 * `Mutation check <mutants.rst>`_ lists the one-line RTL faults and the tests
