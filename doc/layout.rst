@@ -157,6 +157,18 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 0
      - proved
      - 3.4
+   * - ``rl_regs``
+     - 12,358
+     - 23,019
+     - 0
+     - 2,959.2
+     - 921.5
+     - 44.0
+     - 1,035.8
+     - 16.7
+     - 0
+     - proved
+     - 5.6
    * - ``rl_mem_if``
      - 18,629
      - 44,832
@@ -170,7 +182,9 @@ routed design, which adds the clock tree, hold buffers and repair.
      - proved
      - 9.7
 
-Every net of these units is routed. Each equivalence proof compares the
+Every net of these units is routed. The first attempt at ``rl_regs``, with
+the flow's single hold pass, ended at -8.4 ps of hold slack at BC, and the
+second hold pass closed it. Each equivalence proof compares the
 routed netlist with the unit's RTL, with the macros compared at their pins,
 and passed in under a minute.
 
@@ -184,11 +198,6 @@ figures and its reason.
      - Cells, synthesized
      - Attempt
      - Result
-   * - ``rl_regs``
-     - 12,358
-     - 40 % utilization, hold margin 20 ps, before the second hold pass
-     - hold slack -8.4 ps at BC, setup 969.7 ps at WC, no DRC, routed
-       netlist proved equal on the first attempt
    * - ``rl_migrate``
      - 25,718
      - 40 % utilization
