@@ -181,10 +181,24 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 0
      - proved
      - 9.7
+   * - ``rl_migrate``
+     - 25,718
+     - 56,105
+     - 9
+     - 8,776.9
+     - 402.5
+     - 48.7
+     - 787.0
+     - 17.9
+     - 0
+     - proved
+     - 6.7
 
 Every net of these units is routed. The first attempt at ``rl_regs``, with
 the flow's single hold pass, ended at -8.4 ps of hold slack at BC, and the
-second hold pass closed it. Each equivalence proof compares the
+second hold pass closed it. At 40 % utilization global routing of
+``rl_migrate`` stopped on congestion after about 21,000 hold buffers had
+been added, so its row sets 25 %. Each equivalence proof compares the
 routed netlist with the unit's RTL, with the macros compared at their pins,
 and passed in under a minute.
 
@@ -198,11 +212,6 @@ figures and its reason.
      - Cells, synthesized
      - Attempt
      - Result
-   * - ``rl_migrate``
-     - 25,718
-     - 40 % utilization
-     - global routing stopped on congestion after 21,000 hold buffers were
-       added
    * - ``rl_binv_buf``
      - 35,649
      - 40 % utilization
