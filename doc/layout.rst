@@ -193,30 +193,29 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 0
      - proved
      - 6.7
+   * - ``rl_binv_buf``
+     - 35,649
+     - 65,923
+     - 8
+     - 9,862.0
+     - 243.4
+     - 62.3
+     - 727.4
+     - 17.6
+     - 0
+     - proved
+     - 4.7
 
 Every net of these units is routed. The first attempt at ``rl_regs``, with
 the flow's single hold pass, ended at -8.4 ps of hold slack at BC, and the
 second hold pass closed it. At 40 % utilization global routing of
 ``rl_migrate`` stopped on congestion after about 21,000 hold buffers had
-been added, so its row sets 25 %. Each equivalence proof compares the
-routed netlist with the unit's RTL, with the macros compared at their pins,
-and passed in under a minute.
-
-The units below did not pass. The table gives the attempt with the best
-figures and its reason.
-
-.. list-table:: Units that do not pass yet
-   :header-rows: 1
-
-   * - Unit
-     - Cells, synthesized
-     - Attempt
-     - Result
-   * - ``rl_binv_buf``
-     - 35,649
-     - 40 % utilization
-     - 505 DRC violations left by the router, and extraction refused the
-       layout
+been added, so its row sets 25 %. At 40 % the router left 505 DRC
+violations in ``rl_binv_buf``, and extraction then refused the layout, so
+its row sets 25 % as well. ``rl_profile`` was laid out before pins were
+allowed on every track, and the other units with the settings as they
+stand. Each equivalence proof compares the routed netlist with the unit's
+RTL, with the macros compared at their pins, and passed in under a minute.
 
 What was not run
 ----------------
