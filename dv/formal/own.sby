@@ -6,7 +6,7 @@ depth 80
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top rl_fv_own rl_pkg.sv rl_xlate.sv rl_migrate.sv rl_migrate_check.sv rl_migrate_evict.sv rl_migrate_window.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_fifo.sv rl_check_own.sv rl_fv_own.sv
+read_slang -D FORMAL -D SYNTHESIS --top rl_fv_own rl_pkg.sv rl_xlate.sv rl_migrate.sv rl_migrate_check.sv rl_migrate_evict.sv rl_migrate_window.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_fifo.sv rl_check_own.sv rl_fv_engine.sv rl_fv_own.sv
 prep -top rl_fv_own
 
 [files]
@@ -20,4 +20,5 @@ rtl/rl_ram_1r1w.sv
 rtl/rl_ram_sp.sv
 rtl/rl_fifo.sv
 dv/formal/rl_check_own.sv
+dv/formal/rl_fv_engine.sv
 dv/formal/rl_fv_own.sv

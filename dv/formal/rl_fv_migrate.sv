@@ -32,58 +32,28 @@ module rl_fv_migrate
     input line_addr_t evb_query_addr_i
 );
 
-  // Hold reset in the first cycle only
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  always_comb assume (rst_ni == !init_q);
-
-  // Free-running slot frame, as in the tag pipeline
-  logic [2:0] frame_q = 3'd0;
-  always_ff @(posedge clk_i) frame_q <= frame_q + 3'd1;
-
+  logic [2:0]  frame;
   logic        cmd_ready;
   logic        cmd_done;
   cmd_status_e cmd_status;
-  logic        tbl_ready;
-  tbl_rsp_t    tbl_rsp;
-  logic        busy;
-  logic        window_active;
-  logic        window_sf;
-  logic [15:0] hold_cycles;
   mig_op_t     mig_op;
-  mig_line_t   mig_line;
-  mig_row_t    mig_wrow;
   chunk_idx_t  owner_query_chunk;
   logic        owner_query_sf;
-  logic        mig_push_valid;
-  binv_push_t  mig_push;
-  logic        wr_valid;
-  mem_wr_req_t wr;
-  logic        evb_query_hit;
-  err_event_t  err_event;
 
-  rl_migrate #(
+  rl_fv_engine #(
       .Cfg(Cfg)
-  ) u_migrate (
+  ) u_engine (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .init_done_i        (init_done_i),
+      .frame_o            (frame),
       .cmd_valid_i        (cmd_valid_i),
-      .cmd_ready_o        (cmd_ready),
       .cmd_i              (cmd_i),
+      .cmd_ready_o        (cmd_ready),
       .cmd_done_o         (cmd_done),
       .cmd_status_o       (cmd_status),
       .tbl_req_i          (tbl_req_i),
-      .tbl_ready_o        (tbl_ready),
-      .tbl_rsp_o          (tbl_rsp),
-      .busy_o             (busy),
-      .window_active_o    (window_active),
-      .window_sf_o        (window_sf),
-      .hold_cycles_o      (hold_cycles),
-      .frame_count_i      (frame_q),
       .mig_op_o           (mig_op),
-      .mig_line_o         (mig_line),
-      .mig_wrow_o         (mig_wrow),
       .mig_row_valid_i    (mig_row_valid_i),
       .mig_row_i          (mig_row_i),
       .mig_line_valid_i   (mig_line_valid_i),
@@ -97,15 +67,9 @@ module rl_fv_migrate
       .tracker_active_i   (tracker_active_i),
       .tracker_domain_i   (tracker_domain_i),
       .tracker_retire_i   (tracker_retire_i),
-      .mig_push_valid_o   (mig_push_valid),
-      .mig_push_o         (mig_push),
       .reserve_free_i     (reserve_free_i),
-      .wr_valid_o         (wr_valid),
       .wr_ready_i         (wr_ready_i),
-      .wr_o               (wr),
-      .evb_query_addr_i   (evb_query_addr_i),
-      .evb_query_hit_o    (evb_query_hit),
-      .err_event_o        (err_event)
+      .evb_query_addr_i   (evb_query_addr_i)
   );
 
   rl_check_window #(
@@ -113,7 +77,7 @@ module rl_fv_migrate
   ) u_check_window (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .frame_count_i(frame_q),
+      .frame_count_i(frame),
       .op_i         (mig_op)
   );
 

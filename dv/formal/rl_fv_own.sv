@@ -34,37 +34,64 @@ module rl_fv_own
     input line_addr_t evb_query_addr_i
 );
 
-  localparam int unsigned Chunks = llc_chunks(Cfg);
-  localparam int unsigned Columns = llc_columns(Cfg);
-  localparam int unsigned ChunkWidth = llc_chunk_width(Cfg);
-  localparam int unsigned ColumnWidth = (Columns > 1) ? $clog2(Columns) : 1;
-  localparam int unsigned SlotWidth = slot_width(Cfg);
+  // Frame, engine and P1 registers, as in the tag pipeline
+  logic        [2:0]              frame;
+  logic                           init_done;
+  logic                           cmd_ready;
+  logic                           cmd_done;
+  cmd_status_e                    cmd_status;
+  mig_op_t                        mig_op;
+  mig_op_t                        p1_mig_q;
+  logic                           p1_valid_q;
+  domain_id_t                     p1_domain_q;
+  chunk_idx_t                     p1_llc_lchunk_q;
+  chunk_idx_t                     p1_sf_lchunk_q;
+  tbl_rsp_t                       xlate_tbl_rsp;
+  chunk_idx_t                     owner_query_chunk;
+  logic                           owner_query_sf;
+  owner_entry_t [MaxColumns-1:0]  owner_query_row;
+  cam_entry_t   [Cfg.NumSlots-1:0] cam_entries;
 
-  // Hold reset in the first cycle only
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  always_comb assume (rst_ni == !init_q);
-
-  // Slot frame and P1 registers, as in the tag pipeline. The frame skips counts 3 to 6, which
-  // the engine does not use, so that a window takes half the steps.
-  logic       [2:0] frame_q;
-  logic             init_done;
-  mig_op_t          mig_op;
-  mig_op_t          p1_mig_q;
-  logic             p1_valid_q;
-  domain_id_t       p1_domain_q;
-  chunk_idx_t       p1_llc_lchunk_q;
-  chunk_idx_t       p1_sf_lchunk_q;
+  rl_fv_engine #(
+      .Cfg       (Cfg),
+      .ShortFrame(1'b1)
+  ) u_engine (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done),
+      .frame_o            (frame),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_i              (cmd_i),
+      .cmd_ready_o        (cmd_ready),
+      .cmd_done_o         (cmd_done),
+      .cmd_status_o       (cmd_status),
+      .tbl_req_i          (tbl_req_i),
+      .mig_op_o           (mig_op),
+      .mig_row_valid_i    (mig_row_valid_i),
+      .mig_row_i          (mig_row_i),
+      .mig_line_valid_i   (mig_line_valid_i),
+      .mig_line_i         (mig_line_i),
+      .tbl_rsp_i          (xlate_tbl_rsp),
+      .owner_query_chunk_o(owner_query_chunk),
+      .owner_query_sf_o   (owner_query_sf),
+      .owner_query_row_i  (owner_query_row),
+      .cam_entries_i      (cam_entries),
+      .domain_busy_i      (domain_busy_i),
+      .tracker_active_i   (tracker_active_i),
+      .tracker_domain_i   (tracker_domain_i),
+      .tracker_retire_i   (tracker_retire_i),
+      .reserve_free_i     (reserve_free_i),
+      .wr_ready_i         (wr_ready_i),
+      .evb_query_addr_i   (evb_query_addr_i)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q    <= '0;
       p1_mig_q   <= '0;
       p1_valid_q <= 1'b0;
     end else begin
-      frame_q    <= (frame_q == 3'd2) ? 3'(MigrationSlot) : frame_q + 3'd1;
-      p1_mig_q   <= ((frame_q == 3'(MigrationSlot)) && init_done) ? mig_op : '0;
-      p1_valid_q <= home_valid_i && init_done && (frame_q != 3'(MigrationSlot));
+      p1_mig_q   <= ((frame == 3'(MigrationSlot)) && init_done) ? mig_op : '0;
+      p1_valid_q <= home_valid_i && init_done && (frame != 3'(MigrationSlot));
     end
   end
 
@@ -73,21 +100,6 @@ module rl_fv_own
     p1_llc_lchunk_q <= home_llc_lchunk_i;
     p1_sf_lchunk_q  <= home_sf_lchunk_i;
   end
-
-  // Register-port requests stay up until taken
-  logic     tbl_ready;
-  tbl_req_t tbl_req_q;
-  logic     tbl_wait_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_wait_q <= 1'b0;
-      tbl_req_q  <= '0;
-    end else begin
-      tbl_wait_q <= tbl_req_i.valid && !tbl_ready;
-      tbl_req_q  <= tbl_req_i;
-    end
-  end
-  always_comb assume (!tbl_wait_q || (tbl_req_i == tbl_req_q));
 
   // Owner writes name a domain of the build, because neither the register file nor the tables
   // refuse one outside it
@@ -98,32 +110,11 @@ module rl_fv_own
               ((tbl_req_i.sel == TblLlcOwner) || (tbl_req_i.sel == TblSfOwner))) ||
             tbl_owner.free || (int'(tbl_owner.domain) < Cfg.NumDomains));
 
-  logic                                         cmd_ready;
-  logic                                         cmd_done;
-  cmd_status_e                                  cmd_status;
-  tbl_rsp_t                                     tbl_rsp;
-  tbl_rsp_t                                     xlate_tbl_rsp;
-  chunk_idx_t                                   owner_query_chunk;
-  logic                                         owner_query_sf;
-  owner_entry_t [MaxColumns-1:0]                owner_query_row;
-  cam_entry_t   [Cfg.NumSlots-1:0]              cam_entries;
-  chunk_idx_t                                   p2_llc_pchunk;
-  chunk_idx_t                                   p2_sf_pchunk;
-  xlate_res_t                                   p3_res;
-  logic                                         llc_blocks_closed;
-  logic                                         sf_blocks_closed;
-  logic                                         busy;
-  logic                                         window_active;
-  logic                                         window_sf;
-  logic         [15:0]                          hold_cycles;
-  mig_line_t                                    mig_line;
-  mig_row_t                                     mig_wrow;
-  logic                                         mig_push_valid;
-  binv_push_t                                   mig_push;
-  logic                                         wr_valid;
-  mem_wr_req_t                                  wr;
-  logic                                         evb_query_hit;
-  err_event_t                                   err_event;
+  chunk_idx_t p2_llc_pchunk;
+  chunk_idx_t p2_sf_pchunk;
+  xlate_res_t p3_res;
+  logic       llc_blocks_closed;
+  logic       sf_blocks_closed;
 
   rl_xlate #(
       .Cfg(Cfg)
@@ -148,52 +139,6 @@ module rl_fv_own
       .cam_entries_o      (cam_entries),
       .llc_blocks_closed_o(llc_blocks_closed),
       .sf_blocks_closed_o (sf_blocks_closed)
-  );
-
-  rl_migrate #(
-      .Cfg(Cfg)
-  ) u_migrate (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .init_done_i        (init_done),
-      .cmd_valid_i        (cmd_valid_i),
-      .cmd_ready_o        (cmd_ready),
-      .cmd_i              (cmd_i),
-      .cmd_done_o         (cmd_done),
-      .cmd_status_o       (cmd_status),
-      .tbl_req_i          (tbl_req_i),
-      .tbl_ready_o        (tbl_ready),
-      .tbl_rsp_o          (tbl_rsp),
-      .busy_o             (busy),
-      .window_active_o    (window_active),
-      .window_sf_o        (window_sf),
-      .hold_cycles_o      (hold_cycles),
-      .frame_count_i      (frame_q),
-      .mig_op_o           (mig_op),
-      .mig_line_o         (mig_line),
-      .mig_wrow_o         (mig_wrow),
-      .mig_row_valid_i    (mig_row_valid_i),
-      .mig_row_i          (mig_row_i),
-      .mig_line_valid_i   (mig_line_valid_i),
-      .mig_line_i         (mig_line_i),
-      .tbl_rsp_i          (xlate_tbl_rsp),
-      .owner_query_chunk_o(owner_query_chunk),
-      .owner_query_sf_o   (owner_query_sf),
-      .owner_query_row_i  (owner_query_row),
-      .cam_entries_i      (cam_entries),
-      .domain_busy_i      (domain_busy_i),
-      .tracker_active_i   (tracker_active_i),
-      .tracker_domain_i   (tracker_domain_i),
-      .tracker_retire_i   (tracker_retire_i),
-      .mig_push_valid_o   (mig_push_valid),
-      .mig_push_o         (mig_push),
-      .reserve_free_i     (reserve_free_i),
-      .wr_valid_o         (wr_valid),
-      .wr_ready_i         (wr_ready_i),
-      .wr_o               (wr),
-      .evb_query_addr_i   (evb_query_addr_i),
-      .evb_query_hit_o    (evb_query_hit),
-      .err_event_o        (err_event)
   );
 
   rl_check_own #(
