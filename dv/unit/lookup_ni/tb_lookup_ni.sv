@@ -1,0 +1,236 @@
+// Lookup-path non-interference testbench
+
+// The stimulus fills packed structs from $urandom and int loop counters
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_lookup_ni;
+  import rl_pkg::*;
+
+  localparam rl_cfg_t Cfg = RlCfgProof;
+  localparam int unsigned Chunks = llc_chunks(Cfg);
+  localparam int unsigned Columns = llc_columns(Cfg);
+  localparam int unsigned SetWidth = llc_set_width(Cfg);
+  localparam int unsigned AddrBits = SetWidth + 2;
+  localparam int unsigned Rounds = 20;
+  localparam int unsigned RoundCycles = 2000;
+  localparam int unsigned MinHits = 200;
+  localparam domain_id_t DomainA = 0;
+  localparam domain_id_t DomainB = 1;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Harness ports
+  logic                      setup_done;
+  mig_op_t                   setup_op;
+  logic                      a_valid;
+  pipe_op_t                  a_op;
+  logic         [1:0]        b_valid;
+  pipe_op_t     [1:0]        b_op;
+  pipe_lookup_t              a_outside;
+  pipe_lookup_t [1:0]        b_outside;
+  line_t                     a_data;
+  line_t        [1:0]        b_data;
+  logic                      init_done;
+  logic                      setup;
+  logic                      diverged;
+  logic         [1:0]        a_hit;
+  logic         [1:0]        a_line;
+
+  rl_fv_lookup_ni #(
+      .Cfg(Cfg)
+  ) u_harness (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .setup_done_i(setup_done),
+      .setup_op_i  (setup_op),
+      .a_valid_i   (a_valid),
+      .a_op_i      (a_op),
+      .b_valid_i   (b_valid),
+      .b_op_i      (b_op),
+      .a_outside_i (a_outside),
+      .b_outside_i (b_outside),
+      .a_data_i    (a_data),
+      .b_data_i    (b_data),
+      .a_queued_i  ('0),
+      .b_queued_i  ('0),
+      .a_wq_avail_i(1'b0),
+      .b_wq_avail_i('0),
+      .init_done_o (init_done),
+      .setup_o     (setup),
+      .diverged_o  (diverged),
+      .a_hit_o     (a_hit),
+      .a_line_o    (a_line)
+  );
+
+  // Count what the checker compared
+  int unsigned hits;
+  int unsigned lines;
+  int unsigned restarts;
+
+  always @(posedge clk) begin
+    if (rst_n && !diverged) begin
+      if (a_hit[0]) hits++;
+      if (a_line[0]) lines++;
+    end
+  end
+
+  // Table requests of the setup phase
+  function automatic mig_op_t owner_write(logic sf, int chunk, int column, domain_id_t domain);
+    mig_op_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.kind = MigOwnerWrite;
+    op.block_a.sf = sf;
+    op.block_a.pchunk = chunk;
+    op.block_a.column = column;
+    op.owner_a = '{free: 1'b0, domain: domain};
+    return op;
+  endfunction
+
+  function automatic mig_op_t map_write(tbl_sel_e sel, int slot, int lchunk, int pchunk,
+                                        domain_id_t domain);
+    mig_op_t    op;
+    map_entry_t entry;
+    entry = '{valid: 1'b1, group: 2'(lchunk), pchunk: pchunk};
+    op = '0;
+    op.tbl.valid = 1'b1;
+    op.tbl.write = 1'b1;
+    op.tbl.sel = sel;
+    op.tbl.slot = slot;
+    op.tbl.index = lchunk;
+    op.tbl.wdata = 16'({domain, entry});
+    return op;
+  endfunction
+
+  function automatic mig_op_t cam_write(int slot, domain_id_t domain);
+    mig_op_t op;
+    op = '0;
+    op.tbl.valid = 1'b1;
+    op.tbl.write = 1'b1;
+    op.tbl.sel = TblCam;
+    op.tbl.slot = slot;
+    op.tbl.wdata = 16'(cam_entry_t'{valid: 1'b1, domain: domain});
+    return op;
+  endfunction
+
+  task automatic issue(mig_op_t op);
+    setup_op <= op;
+    @(posedge clk);
+  endtask
+
+  // Give A column 0 and B column 1 of every chunk, with B's map rotated by one chunk
+  task automatic set_tables();
+    for (int array = 0; array < 2; array++) begin
+      for (int chunk = 0; chunk < Chunks; chunk++) begin
+        issue(owner_write(array == 1, chunk, 0, DomainA));
+        issue(owner_write(array == 1, chunk, 1, DomainB));
+      end
+    end
+    for (int lchunk = 0; lchunk < Chunks; lchunk++) begin
+      issue(map_write(TblLlcMap, 0, lchunk, lchunk, DomainA));
+      issue(map_write(TblSfMap, 0, lchunk, lchunk, DomainA));
+      issue(map_write(TblLlcMap, 1, lchunk, (lchunk + 1) % Chunks, DomainB));
+      issue(map_write(TblSfMap, 1, lchunk, (lchunk + 1) % Chunks, DomainB));
+    end
+    issue(cam_write(0, DomainA));
+    issue(cam_write(1, DomainB));
+    setup_op <= '0;
+  endtask
+
+  function automatic pipe_op_t random_op(domain_id_t domain, logic clean);
+    pipe_op_t op;
+    op = '0;
+    op.kind = clean ? ($urandom_range(1) ? PopRead : PopFill)
+                    : pipe_kind_e'($urandom_range(int'(PopFlushData), int'(PopRead)));
+    op.id = $urandom;
+    op.req = req_op_e'($urandom_range(3));
+    op.addr = $urandom_range((1 << AddrBits) - 1);
+    op.domain = domain;
+    op.core = $urandom_range(Cfg.NumCores - 1);
+    op.txn = $urandom;
+    op.first = $urandom_range(1);
+    op.books_data = 1'b1;
+    op.dirty = clean ? 1'b0 : 1'($urandom_range(1));
+    op.data_src = data_src_e'($urandom_range(2));
+    op.flags = clean ? 8'h00 : 8'($urandom) & 8'hfe;
+    return op;
+  endfunction
+
+  function automatic pipe_lookup_t random_outside();
+    pipe_lookup_t lookup;
+    lookup = '0;
+    lookup.sf_hit = $urandom_range(1);
+    lookup.sf_hit_way = $urandom_range(Cfg.SfWays - 1);
+    lookup.sf_hit_excl = $urandom_range(1);
+    lookup.sf_hit_sharers = $urandom_range(3);
+    lookup.sf_victim_ok = $urandom_range(3) != 0;
+    lookup.sf_victim_way = $urandom_range(Cfg.SfWays - 1);
+    lookup.sf_victim_valid = $urandom_range(1);
+    lookup.binv_avail = $urandom_range(3) != 0;
+    lookup.wbb_avail = $urandom_range(3) != 0;
+    return lookup;
+  endfunction
+
+  // Drive A's passes into both copies and B's clean reads and fills into each
+  always @(posedge clk) begin
+    a_valid   <= $urandom_range(2) == 0;
+    a_op      <= random_op(DomainA, 1'b0);
+    a_outside <= random_outside();
+    a_data    <= line_t'($urandom);
+    for (int copy = 0; copy < 2; copy++) begin
+      b_valid[copy]   <= $urandom_range(3) != 0;
+      b_op[copy]      <= random_op(DomainB, 1'b1);
+      b_outside[copy] <= random_outside();
+      b_data[copy]    <= line_t'($urandom);
+    end
+  end
+
+  initial begin
+    setup_done = 1'b0;
+    setup_op   = '0;
+    hits       = 0;
+    lines      = 0;
+    restarts   = 0;
+
+    for (int round = 0; round < Rounds; round++) begin
+      // Reset and set the tables
+      rst_n      = 1'b0;
+      setup_done = 1'b0;
+      repeat (2) @(posedge clk);
+      rst_n = 1'b1;
+      wait (init_done);
+      @(posedge clk);
+      set_tables();
+      setup_done <= 1'b1;
+      @(posedge clk);
+
+      // Run traffic until the write queue turns A back in one copy only
+      for (int cycle = 0; cycle < RoundCycles; cycle++) begin
+        @(posedge clk);
+        if (diverged) begin
+          restarts++;
+          break;
+        end
+      end
+      $display("tb_lookup_ni: round %0d, %0d hits and %0d lines of A compared", round, hits,
+               lines);
+    end
+
+    $display("tb_lookup_ni: %0d rounds, %0d ended early on the write queue", Rounds, restarts);
+    if (hits < MinHits || lines == 0) begin
+      $error("tb_lookup_ni: too few hits (%0d) or lines (%0d) of A compared", hits, lines);
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule
