@@ -16,12 +16,18 @@ Each job writes its folder and log to ``build/formal/``. The target fails
 when any job ends in anything but a pass, so a failed, undecided or timed-out
 proof and a proof that cannot run all fail it.
 
+The harnesses of the window and ownership proofs share ``rl_fv_engine``,
+which holds reset for the first cycle, counts the slot frame, keeps a
+register-port request stable until it is taken and drives ``rl_migrate`` with
+the free inputs of its harness.
+
 Every checker is written twice. The proof form, under ``FORMAL``, is one
 clocked expression per property, because the proof tool reads no sequences or
 implications. The simulation form is a concurrent assertion. The top-level
 testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
 binds them into ``rl_migrate`` and ``rl_llc_top`` of the large and small
-builds.
+builds. The lookup-path checker compares two copies, so its simulation form
+runs in a unit testbench of its own instead.
 
 Proofs
 ------
@@ -35,38 +41,153 @@ Proofs
      - Engine
      - Result
      - Run time
-   * - ``window.sby``
-     - constant window
-     - ``rl_fv_migrate``, ``rl_check_window``
-     - abc pdr
-     - proved unbounded
-     - 45 s, 52 s
-   * - ``own.sby``
-     - block ownership
-     - ``rl_fv_own``, ``rl_check_own``
-     - abc bmc3
-     - bounded to 80 steps
-     - 2 min 50 s, 4 min 31 s
-   * - ``moves.sby``
-     - line conservation
-     - ``rl_fv_window``, ``rl_check_moves``
-     - abc bmc3
-     - bounded to 40 steps
-     - 2 min 35 s, 6 min 12 s
+   * - ``lookup_ni.sby``
+     - non-interference of the lookup path
+     - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
+     - smtbmc (yices)
+     - bounded to 28 steps
+     - 4 min 24 s
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
      - abc pdr
      - proved unbounded
-     - 2 min 5 s, 29 s
+     - 1 min 2 s
+   * - ``own.sby``
+     - block ownership
+     - ``rl_fv_own``, ``rl_check_own``
+     - abc bmc3
+     - bounded to 80 steps
+     - 6 min 32 s
+   * - ``regs_owner.sby``
+     - owner writes of the register file
+     - ``rl_fv_regs``
+     - abc pdr
+     - proved unbounded
+     - 7 s
+   * - ``moves.sby``
+     - line conservation
+     - ``rl_fv_window``, ``rl_check_moves``
+     - abc bmc3
+     - bounded to 40 steps
+     - 1 min 13 s
+   * - ``window.sby``
+     - constant window
+     - ``rl_fv_migrate``, ``rl_check_window``
+     - abc pdr
+     - proved unbounded
+     - 2 min 54 s
 
-Run times are wall-clock times of two runs each on a shared machine, the
-second by ``make formal`` at a load average of about 150, which took 12
-minutes for all four jobs. A step is
-one clock cycle from reset. The two bounded proofs use the bit-level bounded
-engine of abc, because the SMT engines had not passed 70 steps (ownership)
-and 33 steps (conservation) after five minutes, and abc pdr had not
-converged on either after four.
+Run times are wall-clock times of one ``make formal`` run on a shared machine
+at a load average of 40 to 75, which took 16 minutes 20 seconds for all six
+jobs. A step is one clock cycle from reset.
+
+The ownership and conservation proofs use the bit-level bounded engine of
+abc, because the SMT engines had not passed 70 steps (ownership) and 33
+steps (conservation) after five minutes. abc pdr had not converged on the
+ownership proof after 5 minutes 38 seconds of engine time (13 minutes of
+wall-clock time, at frame 77), nor on either proof in earlier runs of four
+minutes. With the bound of the ownership proof raised to 110 steps, abc bmc3
+passed 86 steps in 8 minutes 39 seconds and had not finished step 87 three
+minutes later.
+
+The lookup-path proof uses the SMT bounded engine, because it takes every
+assertion as proved at the steps it has passed, and the harness asserts
+lemmas that keep each step short. Without them abc bmc3 took 90 seconds for
+step 27 and three to four times as long for each further step, and abc pdr
+had not converged after 7 minutes 40 seconds of engine time on a form of the
+harness with free table writes.
+
+Non-interference of the lookup path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``rl_fv_lookup_ni`` holds two copies of the LLC lookup path:
+``rl_xlate``, ``rl_tag_pipe_llc`` with its tag array and ``rl_repl``,
+``rl_pipe_decode`` and ``rl_data_array``. They are wired from P0 to P7 as
+``rl_tag_pipe`` wires them. The proof runs the harness without the data array
+(``WithData`` set to 0), and the write queue's busy ways and room are then
+free inputs, the same for A's pass in both copies. With the data array the
+proof had not finished step 27 after 14 minutes, so that variant runs in
+simulation only. Domain A is domain 0, and domain
+B stands for every other domain. In each slot either a pass of domain A
+enters both copies, the same in each, or each copy takes its own free pass of
+domain B, or nothing enters. A pass of A enters only in a slot where both
+copies are ready. The kind, address, flags, requester and written line of
+every pass are free.
+
+After the sweeps the harness writes the tables of both copies with ten owner
+and register-port table writes, always the same, and then lets the passes
+in. It gives the translation unit one table write a cycle, where the tag
+pipeline gives it one a frame, to keep the run short. Domains 0 and 1 are
+resident in slots 0 and 1, each owns one column of chunk 0 in both arrays,
+and each maps its logical chunk 0 there. Both sets of that chunk therefore
+hold ways of both domains, and every row that a pass of one domain reads
+holds the other domain's ways too. Passes of other B domains end in an
+error.
+
+``rl_check_lookup_ni`` asserts for every pass of domain A:
+
+* at P4, the same hit, and on a hit the same way and dirty bit,
+* at P4, the same victim flag, and with a victim the same way, valid and
+  dirty bits and address,
+* at P4, the same decoded action (status, tag and data writes, touch, LFSR
+  step, grant and filter write),
+* at P7, the same line and poison bit for a core read or a victim write-back
+  (with the data array only),
+* the same stages in both copies.
+
+The harness also asserts, once the sweeps have ended, that both copies hold
+the same tables, that A's columns of the tag and replacement arrays, A's
+LFSR and A's error marks are the same in both, and, with the data array,
+that every valid line of A reads the same through the write queue in both.
+These are aids to the engine and hold by themselves. With way 0 made
+visible to every domain in a copy of ``rl_tag_pipe_llc``, the proof fails at
+step 25.
+
+These parts are left out or narrowed:
+
+* The filter and the shared buffers. The filter's answers and the room in
+  the back-invalidation and write-back buffers at P4 are free inputs, the
+  same for A's pass in both copies. The filter's own isolation is not
+  proved.
+* The write queue's room. B's queued writes and B's reads, which delay the
+  drain, can leave the queue full in one copy only, and A's pass is then
+  turned back in that copy. The interface specification lists this among the
+  limits of isolation, and the proof assumes that the queue answers A's pass
+  alike in both copies.
+* When a pass enters. The migration slot and the data array's bubbles hold
+  P0, and a bubble can come from B's queued writes. The property covers
+  outcomes, and A's pass waits for a slot where both copies are ready.
+* Migrations and table writes during traffic, and other table layouts.
+* Address bits above the two-bit tag, logical chunks other than 0, and line
+  data above one byte. The fields that the pipeline only carries (home ID,
+  transaction ID) are zero.
+
+The sweeps end at step 9, the table writes take steps 9 to 18, and the first
+pass enters at step 19. A pass is compared at P4 four steps after it enters
+and at P7 seven steps after. The migration slot of the first frame is at
+step 24.
+
+At 28 steps the proof covers the passes that enter in the five slots from
+step 19 to step 23, each compared at P4. These include fills into free ways,
+hits on lines filled in the same run (reached at step 25), touches and LFSR
+steps of both domains. No pass evicts a valid line within the bound, because
+a way that a pass allocates stays busy for the next four passes, and the
+first eviction can reach P4 at step 29. The required bound is one frame of
+slots, the pipeline and a fill, which is 36 steps. Step 28 had not finished
+after nine minutes when the longest run was stopped, so the proof falls
+short of that bound.
+
+The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
+the simulator and in Verilator. The testbench drives the same harness, with
+the data array, for 20 rounds of 2,000 cycles, so it also compares A's lines
+at P7. It writes the tables through the same slot
+operations (A owns column 0 and B column 1 of every chunk in both arrays,
+and B's map is rotated by one chunk), then sends passes of every kind for A
+and clean reads and fills for B, which leave no dirty victims in B's ways.
+The checker is disabled from the first pass of A for which the write queue
+answers differ between the copies, and the round ends there. The testbench
+fails when fewer than 200 hits of A were compared or no line of A.
 
 Constant window
 ~~~~~~~~~~~~~~~
@@ -84,8 +205,8 @@ close and asserts three things:
 Because the frame has eight cycles and the migration slot is the last, the
 hold from close to commit is the same number of cycles for every window of
 an array. The harness drives ``rl_migrate`` with a free-running frame count
-and leaves every other input free: commands, register-port requests, the
-rows and lines that the pipeline returns, owner rows, CAM entries, trackers,
+and leaves every other input free: commands, register-port requests (held
+until taken), the rows and lines that the pipeline returns, owner rows, CAM entries, trackers,
 the back-invalidation reserve and memory backpressure. The property therefore
 holds for empty, full-clean, full-dirty and destination-full blocks and for
 any traffic.
@@ -120,10 +241,12 @@ completes from reset needs more steps, because the domain must first get
 both blocks by owner writes and the window then takes 14 slots, so the
 second property is checked in simulation only.
 
-The harness assumes that a register-port owner write names a domain of the
-build or FREE. The RTL does not refuse such a write today, and without the
-assumption the proof finds an owner write that gives a block to domain 8 of
-a two-domain build.
+The harness drives the register-port requests itself and assumes that an
+owner write names a domain of the build or FREE. The register file refuses
+any other owner write with PSLVERR and never sends it to the tables, and
+``regs_owner.sby`` proves that of ``rl_regs`` (see `Owner writes of the
+register file`_). Without the assumption the proof finds an owner write that
+gives a block to domain 8 of a two-domain build.
 
 The proof leaves out the chunk maps. That every map entry points to a chunk
 that its domain owns rests on software rules (restore a map as it was saved,
@@ -184,14 +307,20 @@ way.
 The way is not compared when there is no victim, because ``victim_way_o``
 then follows the tree of a column that the picking domain may not own. The
 tag pipeline must not use the way, or anything read through it, in that
-case, and no proof covers that.
-
-The proof covers only the replacement unit. A full lookup-path proof needs
-two copies of ``rl_tag_pipe`` with ``rl_xlate`` and the tag array, fed the
-same operations of one domain, with hits, misses, victims and data compared,
-and it does not exist yet.
+case. The lookup-path proof checks this within its bound, because it
+compares the whole action decoded for each of domain A's passes.
 
 In simulation, ``rl_check_repl`` is bound into every ``rl_repl`` and checks
 the single-copy property that the two-copy proof rests on: a row write
 changes only the touched column against a mirror of the row RAM, and a pick
 reads the latest row.
+
+Owner writes of the register file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rl_fv_regs`` drives ``rl_regs`` of the proof build with free APB requests
+and free engine, profiling and error inputs, and asserts that a table request
+that writes an owner table names FREE or a domain below ``NumDomains``. This
+is the guarantee that the ownership harness assumes. A cover statement shows
+that an owner write giving a block to a domain is reached (step 10). The
+simulation form is the concurrent assertion at the end of ``rl_regs``.
