@@ -173,7 +173,6 @@ module rl_fv_lookup_ni
 
   // Observations of each copy
   logic         [Copies-1:0] p4_a;
-  logic         [Copies-1:0] p4_valid;
   pipe_lookup_t [Copies-1:0] p4_lookup;
   pipe_action_t [Copies-1:0] p4_action;
   logic         [Copies-1:0] p7_a;
@@ -228,17 +227,17 @@ module rl_fv_lookup_ni
     end
 
     // Translation (P1 to P3)
-    chunk_idx_t p2_llc_pchunk;
-    chunk_idx_t p2_sf_pchunk;
-    xlate_res_t p3_res;
-    xlate_res_t p4_res;
-    occ_set_t   llc_occ_set;
-    logic       xlate_init_done;
-    tbl_rsp_t   tbl_rsp;
-    owner_entry_t [MaxColumns-1:0] owner_query_row;
-    cam_entry_t [Cfg.NumSlots-1:0] cam_entries;
-    logic llc_blocks_closed;
-    logic sf_blocks_closed;
+    chunk_idx_t                      p2_llc_pchunk;
+    chunk_idx_t                      p2_sf_pchunk;
+    xlate_res_t                      p3_res;
+    xlate_res_t                      p4_res;
+    occ_set_t                        llc_occ_set;
+    logic                            xlate_init_done;
+    tbl_rsp_t                        tbl_rsp;
+    owner_entry_t [  MaxColumns-1:0] owner_query_row;
+    cam_entry_t   [Cfg.NumSlots-1:0] cam_entries;
+    logic                            llc_blocks_closed;
+    logic                            sf_blocks_closed;
 
     rl_xlate #(
         .Cfg(Cfg)
@@ -475,7 +474,6 @@ module rl_fv_lookup_ni
     end
 
     assign p4_a[copy] = p4_a_q;
-    assign p4_valid[copy] = p4_op.valid;
     assign p4_lookup[copy] = lookup;
     assign p4_action[copy] = action;
   end
