@@ -181,13 +181,14 @@ short of that bound.
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness, with
 the data array, for 20 rounds of 2,000 cycles, so it also compares A's lines
-at P7. It writes the tables through the same slot
-operations (A owns column 0 and B column 1 of every chunk in both arrays,
-and B's map is rotated by one chunk), then sends passes of every kind for A
-and clean reads and fills for B, which leave no dirty victims in B's ways.
-The checker is disabled from the first pass of A for which the write queue
-answers differ between the copies, and the round ends there. The testbench
-fails when fewer than 200 hits of A were compared or no line of A.
+at P7. It writes the tables with owner and register-port table writes as
+the proof does, but for every chunk (A owns column 0 and B column 1 of every
+chunk in both arrays, and B's map is rotated by one chunk). It then sends
+passes of every kind for A and clean reads and fills for B, which leave no
+dirty victims in B's ways. The checker is disabled from the first pass of A
+for which the write queue answers differ between the copies, and the round
+ends there. The testbench fails when fewer than 200 hits of A were compared
+or no line of A.
 
 Constant window
 ~~~~~~~~~~~~~~~
