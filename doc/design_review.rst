@@ -43,7 +43,7 @@ Findings
        the slot's CAM entry to be invalid.
      - ``mig_columns_rule`` (the rejected command changes nothing, and after
        gathering every line stays readable), passes. Formal conservation
-       proof of the LLC window (``moves.sby``), bounded to 40 steps.
+       proof of the LLC window (``moves.sby``), bounded to 120 steps.
    * - 2
      - Domain B's filter misses keep the shared back-invalidation entries
        busy, or B's earlier migration left 64 dirty lines draining. A's

@@ -69,8 +69,8 @@ Proofs
      - line conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
-     - bounded to 40 steps
-     - 1 min 13 s
+     - bounded to 120 steps
+     - 3 min 55 s
    * - ``window.sby``
      - constant window
      - ``rl_fv_migrate``, ``rl_check_window``
@@ -80,16 +80,19 @@ Proofs
 
 Run times are wall-clock times of one ``make formal`` run on a shared machine
 at a load average of 40 to 75, which took 16 minutes 20 seconds for all six
-jobs. A step is one clock cycle from reset.
+jobs, except for the conservation proof. Its bound was raised from 40 to 120
+steps after that run, and its time is from a run of the job alone. A step is
+one clock cycle from reset.
 
 The ownership and conservation proofs use the bit-level bounded engine of
 abc, because the SMT engines had not passed 70 steps (ownership) and 33
 steps (conservation) after five minutes. abc pdr had not converged on the
 ownership proof after 5 minutes 38 seconds of engine time (13 minutes of
-wall-clock time, at frame 77), nor on either proof in earlier runs of four
-minutes. With the bound of the ownership proof raised to 110 steps, abc bmc3
-passed 86 steps in 8 minutes 39 seconds and had not finished step 87 three
-minutes later.
+wall-clock time, at frame 77), nor on the conservation proof after 3 minutes
+56 seconds of engine time (15 minutes of wall-clock time, at frame 16). With
+the bound of the ownership proof raised to 110 steps, abc bmc3 passed 86
+steps in 8 minutes 39 seconds and had not finished step 87 three minutes
+later.
 
 The lookup-path proof uses the SMT bounded engine, because it takes every
 assertion as proved at the steps it has passed, and the harness asserts
@@ -285,8 +288,8 @@ most once and only when its row read found it free. A clean line of the
 migrated chunk that finds no free way is dropped, which the memory copy
 allows.
 
-A window from start to commit takes 29 steps, so the 40-step bound covers
-every window that starts in the first eleven cycles after reset, with any
+A window from start to commit takes 29 steps, so the 120-step bound covers
+every window that starts in the first 91 cycles after reset, with any
 data and command.
 
 The proof leaves out filter windows (their row writes and back-invalidation
