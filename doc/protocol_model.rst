@@ -23,7 +23,7 @@ seconds. The limit is 300 by default, because a model that needs more than
 five minutes must be cut down further. The full log, with the error trace of
 a failure, is in ``build/murphi/<model>.log``.
 
-The pipeline model runs three times. The makefile makes each run from
+The pipeline model runs four times. The makefile makes each run from
 ``rl_pipeline.m`` by changing its constants.
 
 .. list-table:: Pipeline runs
@@ -49,8 +49,13 @@ The pipeline model runs three times. The makefile makes each run from
      - 0
      - one way
      - filter victims and back-invalidation order
+   * - ``rl_pipeline_filter_window``
+     - 2
+     - 1
+     - one way
+     - back-invalidations against the window, with no write-backs
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 45 to 60)
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 63 to 91)
    :header-rows: 1
 
    * - Run
@@ -61,28 +66,33 @@ The pipeline model runs three times. The makefile makes each run from
    * - ``rl_protocol``
      - 638,300
      - 2,905,772
-     - 72 s
+     - 84 s
      - no error
    * - ``rl_pipeline``
      - 236,324
      - 432,448
-     - 13 s
+     - 18 s
      - no error
    * - ``rl_pipeline_three``
      - 483,801
      - 1,554,140
-     - 47 s
+     - 77 s
      - no error
    * - ``rl_pipeline_filter``
      - 91,093
      - 206,553
      - 8 s
      - no error
+   * - ``rl_pipeline_filter_window``
+     - 421,502
+     - 765,892
+     - 27 s
+     - no error
 
-Check times follow the machine's load. In an earlier run of the same pipeline
-runs at a load average of 55 to 73, they took 22 s, 106 s and 7 s. Most of
-the message model's time goes on its liveness proof, which rumur runs on one
-thread after the search. The whole target took 6 minutes from an empty build
+Check times follow the machine's load. In an earlier run at a load average of
+45 to 60 the first four runs took 72 s, 13 s, 47 s and 8 s. Most of the
+message model's time goes on its liveness proof, which rumur runs on one
+thread after the search. The whole target took 10 minutes from an empty build
 folder, most of it in generating and compiling the verifiers.
 
 Message model
@@ -290,8 +300,8 @@ duplicated, and every private copy is covered as in the message model. A read
 hit, a dirty victim, a moved line and a memory read must all return current
 data. A queued write must land on a way that still holds its line, and a victim
 read must find no queued write. A pass that sleeps on a closed block must have
-a commit still to come. The filter invariants can fail only in
-``rl_pipeline_filter``.
+a commit still to come. The filter invariants can fail only in the two filter
+runs.
 
 Reductions
 ~~~~~~~~~~
@@ -317,16 +327,17 @@ The filter is the one reduction that leaves behaviour out. With the filter,
 the two-line run with a migration still had 1,086,293 states and took 271 s
 with two threads on the loaded machine, and the three-line run was stopped
 after 427 s at 1,630,000 states with 94,000 more still queued. The filter is
-therefore modelled only in ``rl_pipeline_filter``, which has no migration. In the other two runs every
+therefore left out of ``rl_pipeline`` and ``rl_pipeline_three``, in which every
 lookup finds its filter entry, so no entry is written or pushed and nothing is
-back-invalidated. These cases are no longer checked cycle by cycle:
+back-invalidated. ``rl_pipeline_filter_window`` has the filter and a
+migration but no write-backs, and it checks back-invalidation data passes
+turned back by a closed block and first passes of reads that meet a push at
+the edges of a window. These cases are no longer checked cycle by cycle:
 
-* a back-invalidation data pass turned back by a closed block and asleep until
-  the commit. The message model checks the same wait between messages, and
-  ``rl_pipeline`` checks the tracker's sleep, which follows the same rule.
-* a first pass that meets a back-invalidation push while a window closes or
-  opens. ``rl_pipeline_filter`` checks the push against a first pass outside
-  a window.
+* a write-back pass that meets a back-invalidation push, or a BACK_INV answered
+  from the write-back buffer, while a window closes or opens.
+  ``rl_pipeline_filter`` checks both outside a window, and the message model
+  checks them against a window between messages.
 * filter victims among three lines. Victim choice and the push at P5 are
   checked with two lines.
 
@@ -344,7 +355,7 @@ age limit and bubble, and the pull of a WRITEBACK, which comes before its one
 pass and is modelled as data that the tracker already holds. PLRU and LFSR
 become a free choice of victim. Memory answers a miss at once, and a fill
 issues any number of cycles later. The two-line runs have at most two home
-passes in flight, and in ``rl_pipeline`` three passes collide only with the
+passes in flight, and with a migration three passes collide only with the
 migration operation in slot 7. The three-line run has no migration.
 
 Rules
@@ -561,10 +572,14 @@ in turn from a copy of the model, and the run named found the fault.
      - ``rl_protocol``
      - a private copy lost the latest value
    * - rule 3, a first pass turned back by a push of its line (case 6)
-     - ``rl_pipeline_filter``
-     - write-back completes while its line waits for back-invalidation
+     - ``rl_pipeline_filter``, ``rl_pipeline_filter_window``
+     - write-back completes while its line waits for back-invalidation, and
+       with no write-backs, a first pass completes while its line waits
    * - rule 9, a pass turned back after the commit replays (case 8)
      - ``rl_pipeline``
+     - a pass turned back by a closed block has no commit coming
+   * - rule 9 for a back-invalidation data pass
+     - ``rl_pipeline_filter_window``
      - a pass turned back by a closed block has no commit coming
    * - rule 10, bypass of three writers (case 9)
      - ``rl_pipeline`` and ``rl_pipeline_three``
