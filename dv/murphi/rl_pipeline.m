@@ -1253,3 +1253,36 @@ invariant "a pass turned back by a closed block has a commit coming"
   forall x : Line do
     (tracker[x].phase = T_SLEEP | binv[x].state = BINV_SLEEP) -> commit_coming()
   end;
+
+-- Situations that each run must reach, so that a cut cannot leave an invariant true by default.
+-- A run without the feature counts the cover as reached at once.
+
+cover "three home passes in flight"
+  LINE_COUNT < 3
+  | exists i : StageIndex do
+      exists j : StageIndex do
+        exists k : StageIndex do
+          i < j & j < k
+          & stage[i].valid & stage[i].pass != POP_MIGRATION
+          & stage[j].valid & stage[j].pass != POP_MIGRATION
+          & stage[k].valid & stage[k].pass != POP_MIGRATION
+        end
+      end
+    end;
+
+cover "a tracker sleeps on a closed block"
+  MIGRATION_LIMIT = 0
+  | exists x : Line do tracker[x].phase = T_SLEEP end;
+
+cover "the window's move read takes a queued write"
+  MIGRATION_LIMIT = 0
+  | (stage[5].valid & stage[5].pass = POP_MIGRATION & stage[5].data = DATA_MOVE_READ
+     & queue_holds(stage[5].set, stage[5].data_way));
+
+cover "a first pass waits for a back-invalidation entry"
+  FILTER_MODEL = 0
+  | exists x : Line do tracker[x].phase = T_BINV_WAIT end;
+
+cover "a back-invalidation data pass sleeps on a closed block"
+  FILTER_MODEL = 0 | MIGRATION_LIMIT = 0
+  | exists x : Line do binv[x].state = BINV_SLEEP end;

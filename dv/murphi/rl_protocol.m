@@ -1121,3 +1121,32 @@ liveness "every request completes"
     home[l].waiting[0].valid = false & !home[l].tracker.active & !home[l].binv.active
     & forall c : Core do cache[c][l].pending = NO_REQUEST end
   end;
+
+-- Situations that the model must reach, so that a cut cannot leave a property true by default
+
+cover "a write-back and an eviction wait for memory together"
+  exists l : Line do
+    home[l].memory_queue[0].valid & home[l].memory_queue[MEMORY_QUEUE_DEPTH - 1].valid
+  end;
+
+cover "a memory read waits for a queued write"
+  exists l : Line do
+    home[l].tracker.active & home[l].tracker.phase = MEMORY_READ & !memory_queue_empty(l)
+  end;
+
+cover "snoop data arrives before its response"
+  exists l : Line do
+    home[l].tracker.active & exists c : Core do home[l].tracker.data_early[c] end
+  end;
+
+cover "a write-back buffer answers BACK_INV with data"
+  exists c : Core do
+    exists l : Line do
+      cache[c][l].pending = WRITEBACK & links[c][l].response[BINV_ENTRY] = DATA
+    end
+  end;
+
+cover "a first pass waits while the blocks are closed"
+  exists l : Line do
+    migration = WINDOW & home[l].tracker.active & home[l].tracker.phase = FIRST_PASS
+  end;
