@@ -23,6 +23,13 @@ seconds. The limit is 300 by default, because a model that needs more than
 five minutes must be cut down further. The full log, with the error trace of
 a failure, is in ``build/murphi/<model>.log``.
 
+Each model also lists situations that it must reach (rumur covers), such as a
+memory read that waits for a queued write or a move read that takes a queued
+write. A cover that is not reached is an error, so a later cut cannot leave a
+property true only because its case can no longer happen. A pipeline run
+without the feature counts that cover as reached at once. The log lists how
+often each cover was reached.
+
 The pipeline model runs four times. The makefile makes each run from
 ``rl_pipeline.m`` by changing its constants.
 
@@ -55,7 +62,7 @@ The pipeline model runs four times. The makefile makes each run from
      - one way
      - back-invalidations against the window, with no write-backs
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 63 to 91)
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 49 to 58)
    :header-rows: 1
 
    * - Run
@@ -66,34 +73,35 @@ The pipeline model runs four times. The makefile makes each run from
    * - ``rl_protocol``
      - 638,300
      - 2,905,772
-     - 84 s
+     - 36 s
      - no error
    * - ``rl_pipeline``
      - 236,324
      - 432,448
-     - 18 s
+     - 7 s
      - no error
    * - ``rl_pipeline_three``
      - 483,801
      - 1,554,140
-     - 77 s
+     - 90 s
      - no error
    * - ``rl_pipeline_filter``
      - 91,093
      - 206,553
-     - 8 s
+     - 7 s
      - no error
    * - ``rl_pipeline_filter_window``
      - 421,502
      - 765,892
-     - 27 s
+     - 24 s
      - no error
 
-Check times follow the machine's load. In an earlier run at a load average of
-45 to 60 the first four runs took 72 s, 13 s, 47 s and 8 s. Most of the
-message model's time goes on its liveness proof, which rumur runs on one
-thread after the search. The whole target took 10 minutes from an empty build
-folder, most of it in generating and compiling the verifiers.
+Check times follow the machine's load. In an earlier run of the same state
+spaces, before the covers were added and at a load average of 63 to 91, the
+five runs took 84 s, 18 s, 77 s, 8 s and 27 s. Most of the message model's
+time goes on its liveness proof, which rumur runs on one thread after the
+search. The whole target took 7 to 10 minutes from an empty build folder, most
+of it in generating and compiling the verifiers.
 
 Message model
 -------------
