@@ -135,8 +135,6 @@ module rl_llc_top
   logic binv_freed;
   line_addr_t tracker_query_addr;
   logic tracker_query_hit;
-  line_addr_t sf_victim_addr;
-  logic sf_victim_busy;
 
   // Memory interface
   logic rd_req_valid;
@@ -177,9 +175,10 @@ module rl_llc_top
   logic sf_blocks_closed;
   logic [Cfg.NumDomains-1:0] domain_busy;
   logic [Cfg.NumTrackers-1:0] tracker_active;
-  // No unit reads the tracker addresses yet
-  /* verilator lint_off UNUSEDSIGNAL */
   line_addr_t [Cfg.NumTrackers-1:0] tracker_addr;
+  // The filter checks its victim against the tracker addresses itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sf_victim_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   domain_id_t [Cfg.NumTrackers-1:0] tracker_domain;
   logic [Cfg.NumTrackers-1:0] tracker_retire;
@@ -391,7 +390,7 @@ module rl_llc_top
       .binv_freed_i     (binv_freed),
       .binv_line_addr_i (tracker_query_addr),
       .binv_line_busy_o (tracker_query_hit),
-      .sf_victim_addr_i (sf_victim_addr),
+      .sf_victim_addr_i ('0),
       .sf_victim_busy_o (sf_victim_busy),
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
@@ -457,8 +456,8 @@ module rl_llc_top
       .err_tag_o          (err_tag),
       .err_sf_o           (err_sf),
       .err_data_o         (err_data),
-      .sf_victim_addr_o   (sf_victim_addr),
-      .sf_victim_busy_i   (sf_victim_busy)
+      .tracker_active_i   (tracker_active),
+      .tracker_addr_i     (tracker_addr)
   );
 
   rl_binv_buf #(

@@ -34,10 +34,13 @@ module rl_snoop_filter
     output logic       p4_victim_excl_o,
     output line_addr_t p4_victim_addr_o,
     output sharers_t   p4_victim_sharers_o,
-    input  logic       p4_victim_busy_i,
     output logic       p4_marked_o,
     output logic       mig_row_valid_o,
     output mig_row_t   mig_row_o,
+
+    // Active trackers and their lines
+    input logic       [Cfg.NumTrackers-1:0] tracker_active_i,
+    input line_addr_t [Cfg.NumTrackers-1:0] tracker_addr_i,
 
     // Write
     input  pipe_op_t     p5_op_i,
@@ -417,8 +420,25 @@ module rl_snoop_filter
     end
   end
 
+  // Check every way against the active trackers beside the pick, which only selects the answer
+  ways_t busy_ways;
+  logic  victim_busy;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      busy_ways[way] = 1'b0;
+      for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+        busy_ways[way] |= tracker_active_i[tracker] && (tracker_addr_i[tracker] ==
+            line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset}));
+      end
+      busy_ways[way] = busy_ways[way] && p4_row[way].valid;
+    end
+  end
+
+  assign victim_busy = |(victim_ways & busy_ways);
+
   // Refuse a valid victim whose line has an active tracker, so that no shared entry waits for one
-  assign p4_victim_ok_o = p4_valid_q && victim_ok && !(p4_victim.valid && p4_victim_busy_i);
+  assign p4_victim_ok_o = p4_valid_q && victim_ok && !victim_busy;
   assign p4_victim_way_o = victim_way;
   assign p4_victim_valid_o = p4_victim.valid;
   assign p4_victim_excl_o = p4_victim.excl;

@@ -64,9 +64,9 @@ module rl_tag_pipe
     input  logic                          binv_avail_i,
     input  logic       [MaxBinvWidth-1:0] binv_push_id_i,
 
-    // Filter victim held by an active tracker (P4)
-    output line_addr_t sf_victim_addr_o,
-    input  logic       sf_victim_busy_i,
+    // Active trackers, which the filter victim must not hold (P4)
+    input logic       [Cfg.NumTrackers-1:0] tracker_active_i,
+    input line_addr_t [Cfg.NumTrackers-1:0] tracker_addr_i,
 
     // Profiling and errors
     output prof_event_t prof_event_o,
@@ -306,10 +306,11 @@ module rl_tag_pipe
       .p4_victim_excl_o   (lookup.sf_victim_excl),
       .p4_victim_addr_o   (lookup.sf_victim_addr),
       .p4_victim_sharers_o(lookup.sf_victim_sharers),
-      .p4_victim_busy_i   (sf_victim_busy_i),
       .p4_marked_o        (lookup.sf_marked),
       .mig_row_valid_o    (sf_mig_row_valid),
       .mig_row_o          (sf_mig_row),
+      .tracker_active_i   (tracker_active_i),
+      .tracker_addr_i     (tracker_addr_i),
       .p5_op_i            (p5_op),
       .p5_action_i        (p5_action),
       .p5_allow_i         (p5_allow),
@@ -349,8 +350,6 @@ module rl_tag_pipe
     lookup.wbb_avail = 32'(wbb_free_i) > 32'(victims_in_flight);
     lookup.wq_avail = 32'(wq_free) > 32'(p5_push);
   end
-
-  assign sf_victim_addr_o = lookup.sf_victim_addr;
 
   // Decode each outcome of the filter victim beside the pick, and select by the victim's ok and
   // valid bits, which settle last. The valid bit counts only with a victim, because the decode

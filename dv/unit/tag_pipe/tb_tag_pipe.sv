@@ -87,7 +87,6 @@ module tb_tag_pipe;
   mem_wr_req_t                     vwb;
   logic                            binv_push_valid;
   binv_push_t                      binv_push;
-  line_addr_t                      sf_victim_addr;
   prof_event_t                     prof_event;
   err_event_t                      err_tag;
   err_event_t                      err_sf;
@@ -135,8 +134,8 @@ module tb_tag_pipe;
       .binv_push_o        (binv_push),
       .binv_avail_i       (1'b1),
       .binv_push_id_i     ('0),
-      .sf_victim_addr_o   (sf_victim_addr),
-      .sf_victim_busy_i   (1'b0),
+      .tracker_active_i   ('0),
+      .tracker_addr_i     ('0),
       .prof_event_o       (prof_event),
       .err_tag_o          (err_tag),
       .err_sf_o           (err_sf),
