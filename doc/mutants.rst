@@ -630,7 +630,9 @@ compare in ``rl_tag_pipe_llc.sv``) went when the LLC compare was rebuilt to
 shorten the paths into the P4 action, and m16 went with the home engine's
 encode loop (above). ``dv/mutants/draw.py`` then added m34 and m35 with the
 same seed, both data rows, because the live control rows already filled their
-class.
+class. m25 (a check in ``rl_snoop_filter.sv``) went next, when the filter
+began to check every way against the active trackers beside its victim pick,
+and the draw added m36 for it.
 
 .. list-table::
    :header-rows: 1
@@ -650,6 +652,11 @@ class.
      - ``invert-value``
      - ``unit/tag_pipe``
      - survived, waived
+   * - m36
+     - ``rl_xlate.sv``
+     - ``invert-value``
+     - ``unit/tag_pipe``
+     - killed
 
 m35 changes the default of ``fix_way``, the filter way that a correctable
 error rewrites. The default is used only when no way of the row is
