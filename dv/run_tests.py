@@ -224,13 +224,13 @@ def execute(args, job):
     job.ok, job.reason = judge(code, job.text)
 
 
-# Start jobs while their weight fits in the free cores. The top-level builds go first, then the
-# Verilator runs of a finished model, the simulator runs and the unit builds.
+# Start jobs while their weight fits in the free cores. The Verilator builds go first, top level
+# before units, then the Verilator runs of a finished model and the simulator runs.
 def schedule(args, jobs, builds, report):
     top_builds = [job for job in builds if job.model.key.startswith("top")]
     unit_builds = [job for job in builds if job not in top_builds]
-    pending = (top_builds + [job for job in jobs if job.simulator == "verilator"] +
-               [job for job in jobs if job.simulator != "verilator"] + unit_builds)
+    pending = (top_builds + unit_builds + [job for job in jobs if job.simulator == "verilator"] +
+               [job for job in jobs if job.simulator != "verilator"])
     finished = queue.Queue()
     free = args.jobs
     running = 0

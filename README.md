@@ -114,17 +114,19 @@ make lint elab mutants test
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
 the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
-multiply driven nets. `make test` runs the unit testbenches in the simulator
-and in Verilator and the top-level tests (`dv/tests/tests.txt` and
-`dv/tests/protocol.txt`, every test on both builds unless its row says why
-not) in the simulator, and prints the measurements. `make mutants` runs the mutant rows of the units
-listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it
-needs where they are missing and ends with one `N passed, M failed` line.
+multiply driven nets. `make test` runs the unit testbenches and the top-level
+tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
+builds unless its row says why not) in the simulator and in Verilator, and
+prints the measurements. `make mutants` runs the mutant rows of the units
+listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it needs
+where they are missing and ends with one `N passed, M failed` line.
 
-Outside CI, `make test-verilator` runs the top-level tests in Verilator,
-`make formal` runs the proofs, `make synth` synthesizes both
-builds at the slow corner and `make model` runs the protocol models (it
-installs `rumur`). The commands of the team's tools are in `tools/`.
+Outside CI, `make coverage` runs every test in Verilator with line, branch
+and user coverage and reports the RTL's figures, `make test-macros` runs the
+top-level tests on the RAM macro models, `make formal` runs the proofs,
+`make synth` synthesizes both builds at the slow corner and `make model` runs
+the protocol models (it installs `rumur`). The commands of the team's tools
+are in `tools/`.
 
 ## Measured results
 
