@@ -237,8 +237,10 @@ pass has left P5 without being turned back. A write-back's tracker reaches
 that point only with its one pass, after which it waits for nothing but its
 completion and its queued write, so a back-invalidation entry never waits on a
 write-back that waits on the entry. The filter never picks as its victim an
-entry whose line has an active tracker (``sf_victim_busy``), and the lookup is
-turned back with ``ResNoWay`` instead. A write-back pass therefore never meets
+entry whose line has an active tracker, and the lookup is turned back with
+``ResNoWay`` instead. The filter compares every candidate way with the
+addresses of the active trackers (``tracker_active_o`` and ``tracker_addr_o``
+of ``rl_home``). A write-back pass therefore never meets
 a back-invalidation push of its own line.
 
 .. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker

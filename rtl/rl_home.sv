@@ -66,11 +66,9 @@ module rl_home
     input  logic       binv_query_hit_i,
     input  logic       binv_freed_i,
 
-    // Lines with an active tracker: a migration's back-invalidation waits, a filter victim is refused
+    // Lines with a tracker that holds them, for which a migration's back-invalidation waits
     input  line_addr_t binv_line_addr_i,
     output logic       binv_line_busy_o,
-    input  line_addr_t sf_victim_addr_i,
-    output logic       sf_victim_busy_o,
 
     // Memory interface
     output logic         rd_req_valid_o,
@@ -314,13 +312,9 @@ module rl_home
   // that entry itself, or sleeps for a free entry, would otherwise deadlock with it.
   always_comb begin
     binv_line_busy_o = 1'b0;
-    sf_victim_busy_o = 1'b0;
     for (int t = 0; t < Trackers; t++) begin
       if (tracker_holds_line[t] && tracker_addr[t] == binv_line_addr_i) begin
         binv_line_busy_o = 1'b1;
-      end
-      if (tracker_active[t] && tracker_addr[t] == sf_victim_addr_i) begin
-        sf_victim_busy_o = 1'b1;
       end
     end
   end

@@ -176,10 +176,6 @@ module rl_llc_top
   logic [Cfg.NumDomains-1:0] domain_busy;
   logic [Cfg.NumTrackers-1:0] tracker_active;
   line_addr_t [Cfg.NumTrackers-1:0] tracker_addr;
-  // The filter checks its victim against the tracker addresses itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic sf_victim_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   domain_id_t [Cfg.NumTrackers-1:0] tracker_domain;
   logic [Cfg.NumTrackers-1:0] tracker_retire;
 
@@ -390,8 +386,6 @@ module rl_llc_top
       .binv_freed_i     (binv_freed),
       .binv_line_addr_i (tracker_query_addr),
       .binv_line_busy_o (tracker_query_hit),
-      .sf_victim_addr_i ('0),
-      .sf_victim_busy_o (sf_victim_busy),
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
       .rd_req_o         (rd_req),

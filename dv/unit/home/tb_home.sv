@@ -107,7 +107,9 @@ module tb_home;
   logic                                             binv_query_hit;
   logic                                             binv_freed;
   logic                                             binv_line_busy;
-  logic                                             sf_victim_busy;
+  logic          [Cfg.NumTrackers-1:0]              tracker_active;
+  line_addr_t    [Cfg.NumTrackers-1:0]              tracker_addr;
+  logic                                             probe_held;
   logic                                             rd_req_valid;
   mem_rd_req_t                                      rd_req;
   logic                                             rd_beat_valid;
@@ -161,8 +163,6 @@ module tb_home;
       .binv_freed_i     (binv_freed),
       .binv_line_addr_i (line_probe),
       .binv_line_busy_o (binv_line_busy),
-      .sf_victim_addr_i (line_probe),
-      .sf_victim_busy_o (sf_victim_busy),
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
       .rd_req_o         (rd_req),
@@ -174,8 +174,20 @@ module tb_home;
       .wbb_freed_i      (1'b0),
       .reservation_i    (reservation),
       .domain_busy_o    (domain_busy),
+      .tracker_active_o (tracker_active),
+      .tracker_addr_o   (tracker_addr),
       .err_event_o      (err_event)
   );
+
+  // Find the probed line among the active trackers, as the filter does for its victims
+  always_comb begin
+    probe_held = 1'b0;
+    for (int t = 0; t < Cfg.NumTrackers; t++) begin
+      if (tracker_active[t] && tracker_addr[t] == line_probe) begin
+        probe_held = 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Model state: LLC, filter, memory, cores
@@ -1077,7 +1089,7 @@ module tb_home;
     check(issued >= 1, "filter pending: no filter update pass");
     line_probe = line_addr(3);
     #1;
-    check(!binv_line_busy && sf_victim_busy,
+    check(!binv_line_busy && probe_held,
           "line query: a tracker asleep for a free entry must not hold back-invalidations");
     expect_filter(3, 0, 0, '0, "filter pending before a free entry");
     binv_avail = 1'b1;
@@ -1138,10 +1150,10 @@ module tb_home;
     check(txn_issue[4][second] < 0, "order: second request issued before the first's CompAck");
     line_probe = line_addr(7);
     #1;
-    check(binv_line_busy && sf_victim_busy, "line query: line of an active tracker not busy");
+    check(binv_line_busy && probe_held, "line query: line of an active tracker not busy");
     line_probe = line_addr(11);
     #1;
-    check(!binv_line_busy && !sf_victim_busy, "line query: idle line busy");
+    check(!binv_line_busy && !probe_held, "line query: idle line busy");
     release_acks(3);
     wait_done(4, second, "order second");
     check(txn_issue[4][second] > txn_ack[3][txn], "order: second issued before the CompAck");
@@ -1178,7 +1190,7 @@ module tb_home;
     check(txn_issue[2][second] < 0, "binv: UPGRADE issued while its line is back-invalidated");
     line_probe = line_addr(9);
     #1;
-    check(sf_victim_busy && !binv_line_busy,
+    check(probe_held && !binv_line_busy,
           "line query: a tracker waiting for a back-invalidation must hold its filter entry only");
     sf_valid[9] = 1'b0;
     core_state[2][9] = MesiI;
