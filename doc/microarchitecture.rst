@@ -110,9 +110,10 @@ and in the cycle after the data array asks for a write-queue bubble.
      - RAM rows out, SECDED correction, bypass from the writes of older
        operations, ``xlate_res_t`` registered
    * - P4
-     - owner-masked compare, busy-way mask, victim pick, ``pipe_lookup_t``
-       formed, ``rl_pipe_decode`` gives ``pipe_action_t``; booking released
-       if no data; line-buffer read for a data write issued
+     - owner-masked compare, busy-way mask, victim pick, active-tracker check
+       of the filter ways, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
+       ``pipe_action_t``; booking released if no data; line-buffer read for a
+       data write issued
    * - P5
      - tag, filter and PLRU writes, data RAM access or write-queue push,
        back-invalidation push, ``pipe_result_t`` to the tracker, profile
@@ -132,6 +133,13 @@ reached the RAM output of a younger read (P2 to P4). The busy-way mask of a
 P4 lookup holds the ways of its set that an older operation allocated and that
 have a queued write in the write queue. A tracker that has read a line holds
 no LLC way.
+
+The write at P5 reaches the P4 lookup of the next operation in the same
+cycle, so it is arranged to come last. Whether the two operations share a set
+is registered at P3. The stored entries and each entry that the write can
+carry are compared with the lookup's tag side by side, and the write only
+selects among the results. The written ways, the victim and the hit are
+carried as one-hot masks.
 
 Home and pipeline
 -----------------
@@ -160,13 +168,20 @@ Home and pipeline
      - ``line_t``
      - that line at P5, from the home's line buffers or the back-invalidation
        buffer
+   * - ``tracker_active``, ``tracker_addr``
+     - logic, ``line_addr_t`` for each tracker
+     - the trackers in use and their lines, which the filter victim must not
+       hold (P4)
 
 ``rl_pipe_decode`` is a combinational module inside P4 with inputs
 ``pipe_op_t`` and ``pipe_lookup_t`` and output ``pipe_action_t``. Its
-policy is the MESI table of the interface specification. The pipeline carries
-out whatever the action says and enforces two mechanism rules of its own: at
-most one data RAM access at P5 (a write that meets a read or victim read goes
-to the write queue), and no write at all for a pass whose status is
+policy is the MESI table of the interface specification. The pipeline holds
+three copies, one for each outcome of the filter victim (none, a free way, a
+valid way), and selects the action by the victim's ``sf_victim_ok`` and
+``sf_victim_valid`` bits, which settle last. The pipeline carries out
+whatever the action says and enforces two mechanism rules of its own: at most
+one data RAM access at P5 (a write that meets a read or victim read goes to
+the write queue), and no write at all for a pass whose status is
 ``ResClosed``, ``ResNoWay``, ``ResNoBuffer`` or an error.
 
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
@@ -237,9 +252,11 @@ pass has left P5 without being turned back. A write-back's tracker reaches
 that point only with its one pass, after which it waits for nothing but its
 completion and its queued write, so a back-invalidation entry never waits on a
 write-back that waits on the entry. The filter never picks as its victim an
-entry whose line has an active tracker (``sf_victim_busy``), and the lookup is
-turned back with ``ResNoWay`` instead. A write-back pass therefore never meets
-a back-invalidation push of its own line.
+entry whose line has an active tracker, and the lookup is turned back with
+``ResNoWay`` instead. A write-back pass therefore never meets a
+back-invalidation push of its own line. The home gives the pipeline every
+tracker's ``tracker_active`` bit and line (``tracker_addr``), and the filter
+compares every way of the row with them beside the victim pick.
 
 .. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
    :header-rows: 1
@@ -502,6 +519,12 @@ A window that has less work (empty, clean or partly filled blocks) runs the
 same schedule and leaves the unused slots empty, so its hold equals the
 constant. Other domains' traffic uses only slots 0 to 6, and the buffers that
 the window fills are reserved before the close, so no input can lengthen it.
+
+The window unit sends the row of the filter's masked row write
+(``mig_wrow``) from a register that is loaded in the cycle before the row is
+sampled at P5. The register holds the same row, because neither the rows nor
+the plan change between the last row read of an offset and the next
+migration slot.
 
 .. list-table::
    :header-rows: 1

@@ -64,10 +64,9 @@ levels of the netlist. The paths then show the units that they cross.
 Results
 -------
 
-Both builds were synthesized whole with ``make -k synth BUILD_DIR=build
-SYNTH_THREADS=4``, which goes on to the second build when the first one fails.
-Neither needed to be split into units. The run predates the last change to
-the data-out credit count.
+Both builds were synthesized whole with ``make synth BUILD_DIR=build
+SYNTH_THREADS=3``, one build at a time (``make synth-small`` and ``make
+synth-large``). Neither needed to be split into units.
 
 .. list-table::
    :header-rows: 1
@@ -81,21 +80,21 @@ the data-out credit count.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 292,737
-     - 56,368
-     - 300,135
+     - 329,451
+     - 56,689
+     - 304,411
      - 521
-     - 61
-     - -89
-     - 12
+     - 21
+     - 34
+     - 0
    * - large
-     - 396,353
-     - 72,511
-     - 1,032,144
+     - 431,642
+     - 72,929
+     - 1,036,507
      - 841
-     - 42
-     - -156
-     - 45
+     - 74
+     - -219
+     - 356
 
 The area includes the macros, which take 256,234 um2 of the small build and
 972,552 um2 of the large one. Each build took four to twelve minutes and about
@@ -129,7 +128,7 @@ The area includes the macros, which take 256,234 um2 of the small build and
 Paths shortened in the RTL
 --------------------------
 
-An earlier run of both builds failed by up to 325 ps in the static report.
+Earlier runs of both builds failed by up to 325 ps in the static report.
 The paths below were shortened in the RTL. No timing exception was added, and
 the clock stays at 3.0 ns. The only exception in ``syn/rl_llc.sdc`` is still
 the false path from ``rst_ni``.
@@ -163,44 +162,68 @@ the false path from ``rst_ni``.
    * - elaboration warnings of reads past the end of 80- and 48-entry arrays
      - the behavioral 1R1W RAM pads its reads to a power of two, and the
        back-invalidation entries are read through one-hot selects
+   * - tag and filter writes at P5 to the P4 lookup and the P5 action
+     - the set match of P5 and P4 is registered a stage early, the written
+       ways are carried from P4 as one-hot masks, the stored entries and each
+       entry that the write may carry are compared side by side, and the
+       bypass is selected after the compares
+   * - migration slot (``p5_mig``) to the LLC tag write
+     - the kind of the migration operation is decoded at P4 and registered
+   * - PLRU write at P5 to the victim pick
+     - the tree way of each column is found for the stored, kept and touched
+       row, and the touch is selected last with a flag registered a stage
+       early
+   * - victim pick to the victim's entry
+     - the replacement unit gives the victim as a one-hot mask, which selects
+       the entry through AND-OR logic
+   * - filter victim to the active-tracker check
+     - every way of the row is compared with the lines of the active trackers
+       beside the victim pick, which only selects the answer
+   * - filter victim to the action decode
+     - the action is decoded for each outcome of the filter victim (none, a
+       free way, a valid way) and selected by the victim's ok and valid bits
+   * - migration window plan to the filter row write
+     - the window unit sends the destination row of the filter from a
+       register, since the row and its plan do not change between the last
+       row read of an offset and the next migration slot
 
 Remaining paths
 ---------------
 
-Both builds still fail in the static report. The layout estimate meets the
-clock in both. The table gives the worst path of each failing group. The
-remaining paths all end in the P5 action and allow registers of the tag
-pipeline, which these changes did not touch.
+The small build meets the clock in both figures. No path of the tag pipeline
+fails in either build. The large build still fails in the static report, in
+the home engine, while its layout estimate meets the clock. The table gives
+the worst path of each failing group of the large build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Start and end
+   * - Start and end
      - Slack (ps)
-     - Cells on the path
-   * - large
-     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_action``
-     - -156
-     - 59
-   * - large
-     - ``rl_tag_pipe`` ``p5_mig`` to ``p5_allow``
-     - -122
-     - 59
-   * - small
-     - filter ``rl_repl`` ``init_active`` to ``rl_tag_pipe`` ``p5_action``
-     - -89
-     - 49
-   * - small
-     - filter ``rl_repl`` ``init_active`` to ``rl_tag_pipe`` ``p5_allow``
-     - -70
-     - 48
+   * - tracker ``snoop_todo`` to another tracker's ``snoop_wait``, through
+       the snoop arbiter
+     - -219
+   * - tracker ``snoop_todo`` to another tracker's ``snoop_todo``
+     - -92
+   * - ``rl_home_resv`` ``alloc_pool_q`` to itself
+     - -73
+   * - ``rl_home_resv`` ``pending_domain`` to ``rule_own``
+     - -64
+   * - tracker ``phase`` to the request queue's ``wait_tracker``
+     - -51
+   * - ``rl_home_resv`` ``pending_domain`` to ``rule_kept``
+     - -13
+
+These paths run through nets of high fan-out that the static report leaves
+unbuffered. The snoop paths of the large build met the clock in a run before
+the changes above, and missed it by 131 ps to 219 ps in three runs after
+them.
 
 What was run
 ------------
 
 Synthesis of both builds at the slow corner was run, at the default effort,
-with ``make -k synth BUILD_DIR=build SYNTH_THREADS=4``. Synthesis times setup
+with ``make synth BUILD_DIR=build SYNTH_THREADS=3``. Synthesis times setup
 at one corner only. Hold, the fast corner, the layout, and the equivalence
 check of the netlist against the RTL were not run. The layout settings are in
 ``syn/config.mk``, which reads the netlist from ``build/synth/BUILD``
