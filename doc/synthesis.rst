@@ -217,7 +217,11 @@ the worst path of each failing group of the large build.
 These paths run through nets of high fan-out that the static report leaves
 unbuffered. The snoop paths of the large build met the clock in a run before
 the changes above, and missed it by 131 ps to 219 ps in three runs after
-them.
+them. The per-way tracker check of the filter adds about 33,000 cells to the
+large build and loads the tracker outputs. With the filter's single victim
+query put back (and every other change kept), ``make synth-large`` gave
+398,265 cells, a worst static slack of -125 ps on the snoop path alone, and
+38 failing endpoints, none of them in the tag pipeline.
 
 What was run
 ------------
