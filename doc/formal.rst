@@ -107,7 +107,9 @@ Non-interference of the lookup path
 The harness ``rl_fv_lookup_ni`` holds two copies of the LLC lookup path:
 ``rl_xlate``, ``rl_tag_pipe_llc`` with its tag array and ``rl_repl``,
 ``rl_pipe_decode`` and ``rl_data_array``. They are wired from P0 to P7 as
-``rl_tag_pipe`` wires them. The proof runs the harness without the data array
+``rl_tag_pipe`` wires them, except that the harness decodes each pass with one
+``rl_pipe_decode``, where ``rl_tag_pipe`` decodes the three outcomes of the
+filter victim side by side and selects one. No proof compares the two. The proof runs the harness without the data array
 (``WithData`` set to 0), and the write queue's busy ways and room are then
 free inputs, the same for A's pass in both copies. With the data array the
 proof had not finished step 27 after 14 minutes, so that variant runs in
