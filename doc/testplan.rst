@@ -6,6 +6,58 @@ it against the reference model and the interface specification. Tests are
 listed by name, build and seed in ``dv/tests/tests.txt`` and run with
 ``make test`` or ``dv/run_tests.py``.
 
+RAM models
+----------
+
+By default the testbench is built with the behavioural arrays of the RAM
+wrappers. Synthesis reads the RTL with ``RL_MACROS`` defined, and every
+wrapper of more than 4,096 bits is then tiled from the platform's macros. You
+can run the top-level tests on that mapping with ``make test-macros``, or by
+giving ``dv/run_tests.py`` the option ``--ram-models macros``. The testbench is
+then built with ``RL_MACROS`` and the macro models of ``dv/macros/``, so each
+wrapper picks the same macro kind and tiling as in synthesis. Smaller arrays
+keep their behavioural model.
+
+With the macro models, every top-level test of ``dv/tests/tests.txt`` and
+``dv/tests/protocol.txt`` runs on the build of its row, and its job and log
+names carry the build as ``large-macros`` or ``small-macros``. The option
+``--ram-models behavioral,macros`` runs both kinds in one call. The default
+runs of ``make test`` and ``make coverage`` are unchanged. A failure seen
+only with the macro models is listed in ``dv/tests/known_failures.txt`` with
+the qualifier ``@macros``.
+
+The testbench's backdoor tasks reach the stored words through the macro models
+as well as through the behavioural arrays. ``backdoor_access`` and the
+error-injection tests (``ecc_*``, ``flush_uncorrectable_logged`` and
+``corrected_writeback_victim``) therefore flip the same bits with both kinds of
+model. Note that under ``RL_MACROS`` the backdoor expects the LLC tag, filter
+and data arrays to be tiled from macros, which holds on both builds.
+
+The table gives two runs of the 139 top-level tests of both builds in the
+simulator, on the same tree and with two jobs each. The behavioural run was
+started with ``dv/run_tests.py --simulators none --top-simulators sim --jobs
+2``, and the macro run with ``make test-macros JOBS=2``. The machine's 8 cores
+were shared with other work at a load average of 40 to 85, so the times are
+high and their ratio is approximate. A test took about 1.3 times as long with
+the macro models, and the longest one (``hv_resize`` on the large build) took 91
+seconds. All 166 ``MEASURE`` figures of the two runs are identical.
+
+.. list-table:: Top-level suite in the simulator
+   :header-rows: 1
+
+   * - RAM models
+     - Passed
+     - Sum of test times (s)
+     - Wall time (s)
+   * - behavioural
+     - 139 of 139
+     - 2,024
+     - 1,012
+   * - macros
+     - 139 of 139
+     - 2,663
+     - 1,332
+
 Hypervisor driver
 -----------------
 
@@ -194,9 +246,10 @@ Hypervisor tests
        logical set. The roles swap after the third of six intervals, which
        follow one warm-up interval. Every step is recomputed for both arrays
        as in ``hv_resize``, with the filter counts that the driver read and
-       their group sums checked. After the third step domains 3 and 4 hold
-       fewer filter blocks than at the start and domains 1 and 2 more, and
-       after the sixth step the filter blocks have moved back. A filter
+       their group sums checked. After the third step domains 3 and 4 must
+       each hold fewer filter blocks than at the start, and domains 1 and 2
+       more between them. After the sixth step domains 3 and 4 must each hold
+       more than after the third, and domains 1 and 2 fewer between them. A filter
        donation forced with a zero budget must be rejected with
        ``CmdErrBudget``, logged at offset 0x0050 and change nothing. Each
        window of either array must last its constant. At the end another core
@@ -397,3 +450,188 @@ Flush, credit loop and owner range tests
        lines in a block whose write was refused. The large build's field
        names no domain past its 64, so there only the accepted writes are
        checked.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator model with line, branch and user
+coverage, runs every unit and top-level test on both builds, merges the data
+and prints three sets of figures: the RTL's lines and branches for each file
+and in total, and the bins of each covergroup with the list of bins that no
+test hit. The target is 90 % of the lines and branches and every bin of the
+cover points below. The target fails when any of them is missed, and also
+when a cover point of the table below is absent from the data. Merged data,
+annotated sources and the covergroup data are left in
+``build/coverage/report``.
+
+Lines between ```ifndef SYNTHESIS`` and its ```endif`` are left out of the
+line and branch figures. They hold the RTL's simulation-only checks, whose
+failure branches run only when a check fails, so no passing test can reach
+them. Nothing else is excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups are sampled in a monitor of the top-level testbench
+(``dv/tb/rl_tb_cover.svh``). It watches the ports and ``obs_o`` at the
+falling clock edge, and it reads the state of the core models and the
+reference model to tell cases apart that the ports alone cannot. The names
+in the table are the covergroup and its coverpoint as they appear in the
+report. A cross is used only where the pair itself matters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled at
+   * - ``cg_coherence.row``
+     - each row of the reads, upgrades and write-backs tables. A read row
+       is split by where the data came from (LLC, memory, or the snooped
+       owner's DATA), and an UPGRADE by whether the requester was listed and
+       whether others were snooped. Write-backs have the owner's, the
+       snooped and the refused row.
+     - the first data beat, GRANT, WB_DONE or ERROR of the request. Snoops
+       and memory reads of a line are charged to the oldest open request of
+       that line, which per-address order makes the one being served.
+   * - ``cg_error.cause``
+     - each cause of ERROR for reads and for write-backs: no resident slot,
+       invalid map entry, no owned column, domain being flushed (reads
+       only), uncorrectable mark, and a domain ID outside the build
+     - ERROR on the completion link, with the cause taken from the tables
+       that the reference model mirrors. An ERROR that none of the table
+       causes or a running flush explains is counted as the mark.
+   * - ``cg_snoop.answer``
+     - each snoop kind with each answer that the snoop-answer table allows,
+       and the DATA answer from a write-back buffer for each kind
+     - the answer on the completion-in link, paired with its snoop by core
+       and ``home_id``
+   * - ``cg_llc.outcome``
+     - read hit, miss into a free way, miss with a clean victim, dirty
+       victim written to memory
+     - the first data beat of a read that sent no snoop. A miss has a clean
+       victim when the model's placements in the set exceed the domain's
+       ways and the model holds no dirty line of the domain there. A dirty
+       victim is counted when the model matches a memory write to a
+       domain's dirty line.
+   * - ``cg_command.kind``
+     - MIGRATE, MIGRATE with release (source freed or given to a new owner)
+       of each array, and FLUSH_DOMAIN
+     - a read of ``CMD_RESULT`` with ``VALID`` set
+   * - ``cg_command.outcome``
+     - each status that a check can give to each kind of command
+     - the same read
+   * - ``cg_window.kind``, ``cg_window.traffic``, ``cg_window.kind_traffic``
+     - LLC and filter windows, with and without release, and FLUSH_DOMAIN,
+       each with and without passes of other domains during it
+     - the end of ``llc_blocks_closed`` or ``sf_blocks_closed`` on
+       ``obs_o``, with the kind taken from the oldest open MIGRATE of that
+       array. A flush sweep leaves its block open, so it shows no window on
+       ``obs_o``. A flush is therefore sampled when its committed result is
+       read, and it counts as having traffic if another domain's pass was
+       issued between its push and that read.
+   * - ``cg_register.cause``
+     - each row of the refused accesses table, with the table writes split
+       by table and the owner write split into a domain out of range and an
+       occupied block
+     - an APB access that completes with PSLVERR
+   * - ``cg_ecc.kind``
+     - each error log kind, a poisoned data-out beat, and an AXI read and
+       write error response
+     - a read of ``ERR_COUNT[k]`` that returns a count above zero, and the
+       beats and responses at the ports
+   * - ``cg_reset.requests``, ``cg_reset.memory_port``,
+       ``cg_reset.register_port``, ``cg_reset.window``,
+       ``cg_reset.repeated_reset``
+     - a reset asserted while requests are open, while AXI transactions are
+       open, during an APB access, during a window, and a reset after the
+       first one
+     - the falling edge of ``rst_ni``, from the state of the cycle before
+   * - ``cg_first_access.kind``
+     - the first APB access after reset in the first cycle or later, and the
+       first request within two cycles of the first request credit or later
+     - the first access of each kind after every reset
+   * - ``cg_backpressure.link``
+     - a sender held back on each mesh link (no credit while a message
+       waits, or fewer than two data-out credits), AW, W and AR held by
+       READY low, and read beats of different IDs interleaved
+     - every cycle. For the outbound links the block's credits are counted
+       at the ports, and a link counts as held while a request is open.
+   * - ``cg_interval.pending``, ``cg_interval.lookup``
+     - an interval that ends with ``IRQ_STATUS.PROF_INTERVAL`` still set or
+       clear, and with or without a pass entering the pipeline in that cycle
+     - each interval end, timed from the write that sets ``ENABLE`` and the
+       programmed ``CYCLES``
+   * - ``cg_meet.meet``
+     - the rows of the requests that meet table that the ports can show: a
+       second request to an open line, one behind a fill, a read behind a
+       WRITEBACK, a snoop against a write-back, BACK_INV against a pulled
+       write-back and against an UPGRADE, passes of the migrating domain and
+       of other domains in a window, a table access in a window, an owner
+       write refused for an occupied block, a command pushed behind another,
+       a CAM write with requests open, an interval end with a lookup, a read
+       of a line within 256 cycles of its write, and a pass issued again
+     - the event itself, at the ports
+
+The data array's write queue against reads cannot be seen at the ports, so
+that row of the requests that meet table has no cover point here.
+
+Coverage tests
+~~~~~~~~~~~~~~
+
+These tests reach cover points that the other tests leave open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``axi_error_response``
+     - a read miss whose memory read gets SLVERR. The data reaches the
+       requester with ``poison`` set on both beats, ``ErrAxiResponse`` is
+       counted once with the line address, and the next read of the line
+       from another core goes to memory again because the LLC did not keep
+       it. A dirty line whose write to memory gets SLVERR during
+       FLUSH_DOMAIN is written exactly once (no retry), the count rises to
+       2 and the log keeps the first event.
+   * - ``axi_read_interleave``
+     - random traffic of two domains while the memory interleaves the read
+       beats of different IDs. The reference model checks every grant, and
+       the test checks that beats were in fact interleaved.
+   * - ``reset_in_window``
+     - a reset in the middle of an LLC window, while another domain sends
+       traffic and a table access is held on the register port. A request
+       queued before the first credit is answered with ERROR, no window is
+       open, ``CMD_STATUS``, ``STATUS``, ``BUDGET[1]``, the CAM entry, the
+       owner entry and ``irq_o`` are back at their reset values, and the
+       same partition and MIGRATE then give a window of the build's
+       constant. Every line reads back through the reference model.
+   * - ``reg_refusals``
+     - ``TBL_INDEX`` with ``SEL`` 5 to 7 and, on the small build, a slot past
+       the build's 8, and ``CMD_CTRL`` with ``KIND`` 3. Each is refused with
+       PSLVERR and logged once at its own offset, and the refused push
+       leaves ``CMD_STATUS`` at zero. FLUSH_DOMAIN commands of a domain
+       without a slot are then pushed until one is refused. Exactly 16 must
+       be accepted (8 results and 8 queued), ``STATUS`` shows the full
+       queue, 9 ``ErrRegister`` events are counted, and the 16 results come
+       back in tag order with ``CmdErrSlot``.
+   * - ``cmd_checks``
+     - every command check of each array with the status that the check
+       order gives: no budget, no slot (owner check for an LLC MIGRATE),
+       destination not owned, source equal to destination, another chunk
+       while two columns of the source chunk are owned, an invalid map entry
+       and, on the small build, a new owner out of range. Then a MIGRATE
+       inside the chunk, a release that frees the source and a release that
+       gives it to domain 2 must commit, with the owner table read back.
+       FLUSH_DOMAIN of a domain without a slot and, on the small build, out
+       of range is rejected, and FLUSH_DOMAIN of domain 1 commits.
+   * - ``link_credit_starve``
+     - random traffic of two domains, with lines shared among the cores,
+       while the mesh stop hands out one snoop credit, one completion credit
+       and two data-out credits. The reference model checks every grant,
+       and all lines read back at the end.
+   * - ``wb_map_invalid``
+     - a core holds a line modified, and the domain is then made resident
+       again with the line's LLC map entry invalid. Its WRITEBACK must be
+       pulled, answered with ERROR and logged once as ``ErrRequest`` with
+       the line address.

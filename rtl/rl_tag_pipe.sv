@@ -64,9 +64,9 @@ module rl_tag_pipe
     input  logic                          binv_avail_i,
     input  logic       [MaxBinvWidth-1:0] binv_push_id_i,
 
-    // Filter victim held by an active tracker (P4)
-    output line_addr_t sf_victim_addr_o,
-    input  logic       sf_victim_busy_i,
+    // Active trackers, which the filter victim must not hold (P4)
+    input logic       [Cfg.NumTrackers-1:0] tracker_active_i,
+    input line_addr_t [Cfg.NumTrackers-1:0] tracker_addr_i,
 
     // Profiling and errors
     output prof_event_t prof_event_o,
@@ -306,12 +306,14 @@ module rl_tag_pipe
       .p4_victim_excl_o   (lookup.sf_victim_excl),
       .p4_victim_addr_o   (lookup.sf_victim_addr),
       .p4_victim_sharers_o(lookup.sf_victim_sharers),
-      .p4_victim_busy_i   (sf_victim_busy_i),
       .p4_marked_o        (lookup.sf_marked),
       .mig_row_valid_o    (sf_mig_row_valid),
       .mig_row_o          (sf_mig_row),
+      .tracker_active_i   (tracker_active_i),
+      .tracker_addr_i     (tracker_addr_i),
       .p5_op_i            (p5_op),
       .p5_action_i        (p5_action),
+      .p5_allow_i         (p5_allow),
       .p5_mig_op_i        (p5_mig),
       .p5_mig_row_i       (mig_wrow_i),
       .binv_push_valid_o  (binv_push_valid_o),
@@ -349,15 +351,37 @@ module rl_tag_pipe
     lookup.wq_avail = 32'(wq_free) > 32'(p5_push);
   end
 
-  assign sf_victim_addr_o = lookup.sf_victim_addr;
+  // Decode each outcome of the filter victim beside the pick, and select by the victim's ok and
+  // valid bits, which settle last. The valid bit counts only with a victim, because the decode
+  // never takes the victim way without one.
+  localparam int unsigned VictimOutcomes = 3;
 
-  rl_pipe_decode #(
-      .Cfg(Cfg)
-  ) u_decode (
-      .op_i    (p4_op),
-      .lookup_i(lookup),
-      .action_o(action)
-  );
+  pipe_action_t [VictimOutcomes-1:0] outcome_action;
+
+  for (genvar outcome = 0; outcome < VictimOutcomes; outcome++) begin : g_decode
+    pipe_lookup_t outcome_lookup;
+
+    always_comb begin
+      outcome_lookup = lookup;
+      outcome_lookup.sf_victim_ok = (outcome != 0);
+      outcome_lookup.sf_victim_valid = (outcome == 2);
+    end
+
+    rl_pipe_decode #(
+        .Cfg(Cfg)
+    ) u_decode (
+        .op_i    (p4_op),
+        .lookup_i(outcome_lookup),
+        .action_o(outcome_action[outcome])
+    );
+  end
+
+  always_comb begin
+    action = outcome_action[0];
+    if (lookup.sf_victim_ok) begin
+      action = lookup.sf_victim_valid ? outcome_action[2] : outcome_action[1];
+    end
+  end
 
   logic p4_allow;
 
