@@ -635,3 +635,9 @@ These tests reach cover points that the other tests leave open.
        again with the line's LLC map entry invalid. Its WRITEBACK must be
        pulled, answered with ERROR and logged once as ``ErrRequest`` with
        the line address.
+   * - ``wb_no_column``
+     - a core holds a line of logical chunk 0 modified, and a MIGRATE with
+       release then moves logical chunk 2 off the same physical chunk and
+       frees the domain's only LLC column there. The WRITEBACK must be
+       pulled, answered with ERROR and logged once as ``ErrRequest``, and a
+       read of the chunk must get ERROR.

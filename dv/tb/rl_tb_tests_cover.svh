@@ -414,6 +414,40 @@ task automatic test_wb_map_invalid();
   wait_idle(2000);
 endtask
 
+// WRITEBACK of a modified line whose chunk lost the domain's last LLC column
+// to a release of another logical chunk mapped there
+task automatic test_wb_no_column();
+  core_done_t done;
+  line_addr_t addr;
+  line_addr_t logged;
+  int unsigned count;
+  bit error;
+
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  reg_write(RegBudgetBase + 4, 32'd4, error);
+  expect_true(!error, "budget written");
+  addr = tb_addr(1, 0, 4, 3);
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(!done.error && done.state == MesiM, "RD_UNIQUE granted M");
+  void'(cores[0].store(addr));
+
+  // Move logical chunk 2 off chunk 0 and free the domain's only column there
+  mig_give(1'b0, 4, 0, 1);
+  cover_command(CmdMigrateRelease, 1'b0, 1'b1, 1, 0, 2, 0, 0, 4, 0, CmdOk,
+                "release of the last column of chunk 0");
+
+  cover_clear_log(ErrRequest);
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(done.error, "WRITEBACK to a chunk without an owned LLC column answered with ERROR");
+  cover_error_log(ErrRequest, count, logged);
+  expect_true(count == 1 && logged == addr, $sformatf(
+              "ErrRequest counted %0d times at 0x%0h, expected once at 0x%0h", count, logged, addr));
+  do_request(1, ReqRdShared, tb_addr(1, 0, 5, 3), done);
+  expect_true(done.error, "read of that chunk answered with ERROR");
+  wait_idle(2000);
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -424,6 +458,7 @@ task automatic run_cover_test(input string name, output bit found);
     "cmd_checks": test_cmd_checks();
     "link_credit_starve": test_link_credit_starve();
     "wb_map_invalid": test_wb_map_invalid();
+    "wb_no_column": test_wb_no_column();
     default: found = 1'b0;
   endcase
 endtask
