@@ -48,9 +48,10 @@ file lists are `rtl/rl_large.f` and `rtl/rl_small.f`.
 | `doc/design_review.rst` | faults found in the plan and in later changes, their fixes and the tests that cover them |
 | `doc/protocol_model.rst` | the Murphi models of the coherence protocol and their results |
 | `doc/formal.rst` | the formal proofs at the proof size, their bounds and run times |
-| `doc/testplan.rst` | the testbench's hypervisor driver and its constants |
+| `doc/testplan.rst` | the tests, the hypervisor driver and its constants, the cover points and the runs on the macro models |
 | `doc/mutants.rst` | the mutant table (deliberate test bugs) and the tests that kill each row |
 | `doc/synthesis.rst` | constraints, area and timing results |
+| `doc/layout.rst` | the unit-by-unit layout and its results |
 | `tools/README.rst` | the team's synthesis, layout, simulation and equivalence tools |
 
 ## Features
@@ -124,8 +125,9 @@ where they are missing and ends with one `N passed, M failed` line.
 Outside CI, `make coverage` runs every test in Verilator with line, branch
 and user coverage and reports the RTL's figures, `make test-macros` runs the
 top-level tests on the RAM macro models, `make formal` runs the proofs,
-`make synth` synthesizes both builds at the slow corner and `make model` runs
-the protocol models (it installs `rumur`). The commands of the team's tools
+`make synth` synthesizes both builds at the slow corner, `make pnr` lays out
+the units listed in `syn/pnr_units.txt` and `make model` runs the protocol
+models (it installs `rumur`). The commands of the team's tools
 are in `tools/`.
 
 ## Measured results
@@ -141,10 +143,14 @@ builds unless the row says otherwise.
 | All-hit lookups per cycle (reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 | `make test` (`all_hit_mix`) |
 | Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.405 small | `make test` (`all_hit_mix`) |
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 (large) | `make test` (`miss_rate`) |
-| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the specified bound | 4,970 of 11,828 cycles large, 4,220 of 11,188 small | `make test` (`flush_request_storm`) |
-| Worst setup slack at the slow corner, 3.0 ns | no negative slack | -156 ps large, -89 ps small (static report); the layout estimate meets the clock | `make synth` |
-| Mutants of the units in CI | each killed, at most two waived | 27 killed, 1 waived of 28 live rows | `make mutants` |
-| Formal proofs at the proof size (constant window, block ownership, line conservation in the window, non-interference of the victim pick) | proved | window and victim-pick non-interference proved unbounded, ownership bounded to 80 steps, conservation to 40 | `make formal` |
+| All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 | `make test` (`all_hit_mix_din_loop`) |
+| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,970 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
+| Worst setup slack at the slow corner, 3.0 ns | no negative slack | small: +34 ps (static report), +21 ps (layout estimate); large: -219 ps (static report, 356 endpoints, all in the home engine), +74 ps (layout estimate) | `make synth` |
+| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate` and `rl_binv_buf` (small build); the home engine, tag pipeline and snoop filter not laid out | `make pnr` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins hit | `make coverage` |
+| Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
+| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership to 80, line conservation in the window to 120 | `make formal` |
+| Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, 7 to 90 s of checking each on two threads | `make model` |
 
 ## Known issues
 
@@ -154,17 +160,13 @@ listed there today.
 
 | Issue | Reason |
 |---|---|
-| Synthesis misses 3.0 ns at the slow corner | After two rounds of RTL fixes, the last run of `make synth` (on the merged tree before one equivalent change to the data-out credit count) gives -156 ps on the large build and -89 ps on the small one in the static report. An earlier run gave -113 ps on the large build. Every failing path left ends in the tag pipeline's P5 action and allow registers, from the migration slot's stage register (large) and the filter replacement's sweep state (small). The filter victim's active-tracker check still follows the pick instead of running beside it. |
-| Top-level tests not run in Verilator | `make test` runs the top-level tests in the simulator only, and `make test-verilator` runs them in Verilator outside CI. The Verilator build of the top-level testbench had not finished after 30 CPU-minutes of verilation. A padded read in the behavioural RAM model made the tag-pipeline unit's Verilator code five times larger and was removed, but the top-level verilation still ran past 14 CPU-minutes afterwards, so most of the time goes to the testbench, whose tests are inlined into one coroutine. No top-level test has been run in Verilator on the current tree. |
-| Layout and coverage not built | `make pnr` and the line and branch coverage target do not exist yet. |
-| Formal proofs partly bounded | Block ownership is proved to 80 steps and line conservation in the window to 40 steps, not unbounded. Non-interference is proved for the replacement unit only, not for the whole lookup path. The proofs are not run in CI. See `doc/formal.rst`. |
-| Protocol models slower than five minutes under load | `make model` ran the message model clean in 148 s on a quiet machine. On a loaded machine it took 1,218 s, and the three-line pipeline model stopped at its 900 s limit without a verdict. They have not been cut down. |
+| Large build misses 3.0 ns in synthesis | After three rounds of RTL fixes the tag pipeline has no failing path left and the small build meets the clock, but the large build's static report fails by up to -219 ps in the home engine (the snoop arbiter from a tracker's `snoop_todo`, and the reservation rule in `rl_home_resv`). The filter's check of every way against the 48 active trackers added about 33,000 cells and made these paths worse: without it the large build failed by -125 ps on the snoop path alone. The figures come from `make synth` on the tree of that change and were not measured again after the later merges. Small-build runs on nearby trees gave -280, -30 and -24 ps as well as the +34 ps above, so one run is a weak guide and the small build's margin is not settled. |
+| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Six units of the small build pass every check. The home engine, the tag pipeline with the snoop filter and data array, and the large build's units have not been laid out, and the synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
+| Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps, short of the 36 that one frame, the pipeline and a fill need, so no eviction of a valid line falls within the bound. It uses one fixed table layout and leaves the filter's isolation out. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
+| Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. |
-| Deferred filter update during a flush | A read hit whose filter update waits for a shared back-invalidation entry can be held behind other domains' filter victims while a flush of its domain waits for it. No test (`flush_deferred_filter_update` is not written). |
-| Flush bound check is loose | The test's allowance for work in flight at the close is a fixed budget of 7,016 cycles, not derived from the models' latencies. |
-| Tests named in the review not yet written | a home unit check of 14 passes in 16 cycles with both backlogs, `all_hit_mix` with a slower data-in credit loop (the specification assumes a loop of at most 4 cycles), and `flush_deferred_filter_update`. |
-| Owner writes of a domain outside the build | The register port does not check the domain of an owner-table write, so on the small build a block can be given to a domain number above 15. Isolation holds, but the block is stranded until it is written again. The ownership proof found it at the proof size and assumes the check for now. |
-| Register file mutants outside CI | Row m19 (an all-ones reset value) looks equivalent by reading, but two equivalence runs left it undecided, so the register file's rows stay out of CI. |
+| A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
-| Hypervisor driver scope | The testbench's driver resizes LLC partitions only; filter partitions stay static in `hv_resize`. |
-| Macro models at the top level | The top-level tests run with the behavioural RAM models. The macro models are tested only by their unit testbench. |
+| Cover points not reached | 23 of the 150 cover-point bins of the test plan were not hit by any test in the last `make coverage` run; `doc/testplan.rst` lists them. Line and branch coverage counts procedural code only, so continuous assignments are not measured. |
+| Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
+| Checks outside CI | `make coverage`, `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
