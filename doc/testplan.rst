@@ -576,6 +576,28 @@ report. A cross is used only where the pair itself matters.
 The data array's write queue against reads cannot be seen at the ports, so
 that row of the requests that meet table has no cover point here.
 
+Cover points not reached
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+No test reaches the bins below. They stay in the plan, and ``make coverage``
+reports them as missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Reason
+   * - ``cg_coherence.row.upgrade_listed``
+     - an UPGRADE from a listed core with no other core listed. A core sends
+       UPGRADE only from S, and the block grants S only while another core
+       is listed, which stays listed until a snoop or BACK_INV takes the
+       line from both. The core models would have to send UPGRADE from E.
+   * - ``cg_backpressure.link.completion_in``, ``cg_backpressure.link.data_in``
+     - the mesh stop model sends at most one flit a cycle on each inbound
+       link, and the block returns each credit within a few cycles (2 on the
+       data-in link), so the 8 completion and 4 data-in credits never run
+       out while a message waits.
+
 Coverage tests
 ~~~~~~~~~~~~~~
 
