@@ -593,10 +593,11 @@ reports them as missed.
        is listed, which stays listed until a snoop or BACK_INV takes the
        line from both. The core models would have to send UPGRADE from E.
    * - ``cg_backpressure.link.completion_in``, ``cg_backpressure.link.data_in``
-     - the mesh stop model sends at most one flit a cycle on each inbound
-       link, and the block returns each credit within a few cycles (2 on the
-       data-in link), so the 8 completion and 4 data-in credits never run
-       out while a message waits.
+     - the mesh stop model sends at most one beat a cycle on the data-in
+       link, and the block returns each data-in credit 2 cycles after its
+       beat, so the 4 credits never run out. No test saw a completion-in
+       message wait for one of the 8 credits either, because the block
+       consumes these flits faster than the mesh stop model sends them.
 
 Coverage tests
 ~~~~~~~~~~~~~~
