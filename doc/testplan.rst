@@ -596,8 +596,7 @@ reports them as missed.
      - the mesh stop model sends at most one beat a cycle on the data-in
        link, and the block returns each data-in credit 2 cycles after its
        beat, so the 4 credits never run out. No test saw a completion-in
-       message wait for one of the 8 credits either, because the block
-       consumes these flits faster than the mesh stop model sends them.
+       message wait for one of the 8 credits either.
 
 Coverage tests
 ~~~~~~~~~~~~~~
