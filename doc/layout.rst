@@ -1,9 +1,9 @@
 Layout
 ======
 
-The whole slice is far larger than the 40,000 cells that a single layout run
-takes (about 293,000 cells in the small build and 396,000 in the large one,
-see `Synthesis <synthesis.rst>`_), so it is laid out unit by unit. Each unit
+The whole slice is far past 40,000 cells (about 293,000 cells in the small
+build and 396,000 in the large one, see `Synthesis <synthesis.rst>`_), so
+the release check lays it out unit by unit. Each unit
 is synthesized alone with the build's configuration (``rl_pkg::RlCfgSmall``
 or ``rl_pkg::RlCfgLarge``) and with ``RL_MACROS`` defined, so its RAM
 wrappers pick the same ASAP7 fakeram and fakeregfile macros as in the whole
@@ -113,8 +113,8 @@ Results
 -------
 
 The units below were laid out from the small build with ``make pnr
-BUILD_DIR=build``, one at a time with 3 cores on a shared machine with 8
-cores. Slack is in ps, area in um2 and run time in minutes for all steps of
+BUILD_DIR=build`` on the current RTL, one at a time with 3 cores on a
+shared machine with 8 cores. Slack is in ps, area in um2 and run time in minutes for all steps of
 the unit. The cell counts are those of the synthesized netlist and of the
 routed design, which adds the clock tree, hold buffers and repair.
 
@@ -135,16 +135,16 @@ routed design, which adds the clock tree, hold buffers and repair.
      - Minutes
    * - ``rl_profile``
      - 3,254
-     - 5,286
+     - 5,262
      - 14
-     - 2,025.7
-     - 804.9
-     - 83.6
-     - 994.5
-     - 18.1
+     - 2,026.7
+     - 733.6
+     - 87.3
+     - 945.3
+     - 15.9
      - 0
      - proved
-     - 4.7
+     - 1.2
    * - ``rl_mesh_port``
      - 4,458
      - 10,514
@@ -156,7 +156,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 19.6
      - 0
      - proved
-     - 3.4
+     - 1.1
    * - ``rl_regs``
      - 12,358
      - 23,019
@@ -168,7 +168,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 16.7
      - 0
      - proved
-     - 5.6
+     - 1.8
    * - ``rl_mem_if``
      - 18,629
      - 44,832
@@ -180,51 +180,50 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 18.7
      - 0
      - proved
-     - 9.7
+     - 2.2
    * - ``rl_migrate``
-     - 25,718
-     - 56,105
+     - 24,643
+     - 60,435
      - 9
-     - 8,776.9
-     - 402.5
-     - 48.7
-     - 787.0
-     - 17.9
+     - 9,252.9
+     - 397.3
+     - 45.5
+     - 785.8
+     - 14.2
      - 0
      - proved
-     - 6.7
-   * - ``rl_binv_buf``
-     - 35,649
-     - 65,923
-     - 8
-     - 9,862.0
-     - 243.4
-     - 62.3
-     - 727.4
-     - 17.6
-     - 0
-     - proved
-     - 4.7
+     - 2.6
 
-Every net of these units is routed. The first attempt at ``rl_regs``, with
-the flow's single hold pass, ended at -8.4 ps of hold slack at BC, and the
-second hold pass closed it. At 40 % utilization global routing of
-``rl_migrate`` stopped on congestion after about 21,000 hold buffers had
-been added, so its row sets 25 %. At 40 % the router left 505 DRC
-violations in ``rl_binv_buf``, and extraction then refused the layout, so
-its row sets 25 % as well. ``rl_profile`` was laid out before pins were
-allowed on every track, and the other units with the settings as they
-stand. Each equivalence proof compares the routed netlist with the unit's
-RTL, with the macros compared at their pins, and passed in under a minute.
+Every net of these units is routed, and each routed netlist was proved
+equal to the unit's RTL in under a minute, with the macros compared at their
+pins. Earlier attempts that failed set the settings above. With the flow's
+single hold pass ``rl_regs`` ended at -8.4 ps of hold slack at BC. At 40 %
+utilization global routing of ``rl_migrate`` stopped on congestion after
+about 21,000 hold buffers had been added, and the router left 505 DRC
+violations in ``rl_binv_buf``, so both rows set a lower utilization.
+
+``rl_binv_buf`` does not pass on the current RTL (35,863 cells in
+synthesis). At 25 % utilization the router left 716 DRC violations and at
+20 % it left 725, and in both cases extraction then refused the layout, so
+no slack or equivalence figure was measured. Most of the violations are
+metal spacing and end-of-line spacing. The flow added about 23,700 hold
+buffers in the run at 20 %. An earlier revision of the unit (35,649 cells)
+passed at 25 %, with 65,923 cells routed, setup slack of 243.4 ps at WC,
+hold slack of 17.6 ps at BC, no DRC violation, and its routed netlist
+proved equal to its RTL.
 
 What was not run
 ----------------
 
 The following parts of the release check were not run:
 
-* ``rl_home`` (71,615 cells after synthesis) and ``rl_tag_pipe`` are past
-  40,000 cells on their own. They need to be split into their own units or
-  laid out at reduced sizes, and neither was laid out.
+* ``rl_home`` and ``rl_tag_pipe`` have not been laid out. The home engine
+  alone came to about 72,000 cells in synthesis on an earlier revision, past
+  40,000 cells, so it needs to be split into its own
+  units or laid out at a reduced size. ``rl_tag_pipe``, which holds the
+  arrays, was not synthesized alone. Their rows stay in
+  ``syn/pnr_units.txt``, so ``make pnr`` over the whole list does not pass
+  until they do.
 * No unit of the large build was laid out.
 * The glue logic of ``rl_llc_top`` between the units is not laid out.
 * The synthesized netlist of the whole block has not been run through a
