@@ -526,7 +526,7 @@ report. A cross is used only where the pair itself matters.
        each with and without passes of other domains during it
      - the end of ``llc_blocks_closed`` or ``sf_blocks_closed`` on
        ``obs_o``, with the kind taken from the oldest open MIGRATE of that
-       array. A flush sweep leaves its block open, so it shows no window on
+       array that has had no window yet. A flush sweep leaves its block open, so it shows no window on
        ``obs_o``. A flush is therefore sampled when its committed result is
        read, and it counts as having traffic if another domain's pass was
        issued between its push and that read.
@@ -635,3 +635,9 @@ These tests reach cover points that the other tests leave open.
        again with the line's LLC map entry invalid. Its WRITEBACK must be
        pulled, answered with ERROR and logged once as ``ErrRequest`` with
        the line address.
+   * - ``wb_no_column``
+     - a core holds a line of logical chunk 0 modified, and a MIGRATE with
+       release then moves logical chunk 2 off the same physical chunk and
+       frees the domain's only LLC column there. The WRITEBACK must be
+       pulled, answered with ERROR and logged once as ``ErrRequest``, and a
+       read of the chunk must get ERROR.
