@@ -2,6 +2,7 @@
 
 module rl_repl
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
     parameter int unsigned Sets = Cfg.LlcSets,
@@ -87,6 +88,8 @@ module rl_repl
     return column_ways_t'(1) << way;
   endfunction
 
+  // The shared lowest-bit helper is not called inside the generate loop below, because the
+  // formal front end fails on a class function called there
   function automatic column_ways_t column_lowest(column_ways_t mask);
     return mask & (~mask + 1'b1);
   endfunction
@@ -289,7 +292,7 @@ module rl_repl
     end
   end
 
-  assign free_ways = pick_free_i[Ways-1:0] & (~pick_free_i[Ways-1:0] + 1'b1);
+  assign free_ways = rl_onehot#(Ways)::lowest(pick_free_i[Ways-1:0]);
 
   always_comb begin
     victim_ways = free_ways;
@@ -306,14 +309,7 @@ module rl_repl
     end
   end
 
-  always_comb begin
-    victim_way_o = '0;
-    for (int way = 0; way < Ways; way++) begin
-      if (victim_ways[way]) begin
-        victim_way_o = victim_way_o | way_idx_t'(way);
-      end
-    end
-  end
+  assign victim_way_o = way_idx_t'(rl_onehot#(Ways)::index(victim_ways));
 
   assign victim_ok_o   = |pick_eligible_i[Ways-1:0];
   assign victim_ways_o = way_mask_t'(victim_ways);

@@ -2,6 +2,7 @@
 
 module rl_tag_pipe_llc
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
     localparam int unsigned Ways = Cfg.LlcWays,
@@ -88,23 +89,16 @@ module rl_tag_pipe_llc
     return result;
   endfunction
 
-  function automatic ways_t lowest(ways_t mask);
-    return mask & (~mask + 1'b1);
-  endfunction
-
   function automatic ways_t way_onehot(way_idx_t way);
     return ways_t'(1) << way[WayWidth-1:0];
   endfunction
 
+  function automatic ways_t lowest(ways_t mask);
+    return rl_onehot#(Ways)::lowest(mask);
+  endfunction
+
   function automatic way_idx_t way_index(ways_t onehot);
-    way_idx_t result;
-    result = '0;
-    for (int way = 0; way < Ways; way++) begin
-      if (onehot[way]) begin
-        result = result | way_idx_t'(way);
-      end
-    end
-    return result;
+    return way_idx_t'(rl_onehot#(Ways)::index(onehot));
   endfunction
 
   // Initialization sweep

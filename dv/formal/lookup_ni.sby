@@ -6,11 +6,12 @@ depth 28
 smtbmc --nopresat --stbv yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G FixedTables=1 -G WithData=0 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_pipe_decode.sv rl_data_array.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+read_slang -D FORMAL -D SYNTHESIS -G FixedTables=1 -G WithData=0 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_pipe_decode.sv rl_data_array.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
 prep -top rl_fv_lookup_ni
 
 [files]
 rtl/rl_pkg.sv
+rtl/rl_onehot_pkg.sv
 rtl/rl_secded_pkg.sv
 rtl/rl_secded_enc.sv
 rtl/rl_secded_dec.sv

@@ -1,5 +1,6 @@
 rtl/rl_pkg.sv
 rtl/rl_secded_pkg.sv
+rtl/rl_onehot_pkg.sv
 rtl/rl_secded_enc.sv
 rtl/rl_secded_dec.sv
 rtl/rl_ram_sp.sv
