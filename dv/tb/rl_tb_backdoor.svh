@@ -18,6 +18,9 @@ localparam int unsigned BdDataCodeBits = WordWidth + rl_secded_pkg::secded_check
 localparam int unsigned BdLlcTagBits = llc_tag_width(TbCfg);
 localparam int unsigned BdSfTagBits = sf_tag_width(TbCfg);
 
+// A netlist keeps no array hierarchy, so there every backdoor access fails its test
+localparam string BdNoArrays = "backdoor: the RAM arrays cannot be reached in a netlist";
+
 typedef logic [127:0] bd_mask_t;
 typedef logic [BdLlcCodeBits-1:0] bd_llc_code_t;
 typedef logic [BdSfCodeBits-1:0] bd_sf_code_t;
@@ -40,7 +43,11 @@ task automatic bd_flip_llc_tag(int unsigned set, int unsigned way, bd_mask_t mas
   logic [TbCfg.LlcWays*BdLlcCodeBits-1:0] row_mask;
   row_mask = '0;
   row_mask[way*BdLlcCodeBits+:BdLlcCodeBits] = mask[BdLlcCodeBits-1:0];
+`ifdef RL_NETLIST
+  fail_now(BdNoArrays);
+`else
   dut.u_tag_pipe.u_llc.u_tag_ram.`RL_TB_STORE.flip_bits(LlcSetBits'(set), row_mask);
+`endif
   tb_info($sformatf("backdoor: LLC tag set %0d way %0d flipped by 0x%0h", set, way,
                     mask[BdLlcCodeBits-1:0]));
 endtask
@@ -48,7 +55,12 @@ endtask
 // Read the stored code word of LLC tag (set, way), uncorrected
 task automatic bd_read_llc_tag(int unsigned set, int unsigned way, output bd_llc_code_t code);
   logic [TbCfg.LlcWays*BdLlcCodeBits-1:0] row;
+`ifdef RL_NETLIST
+  fail_now(BdNoArrays);
+  row = 'x;
+`else
   dut.u_tag_pipe.u_llc.u_tag_ram.`RL_TB_STORE.peek(LlcSetBits'(set), row);
+`endif
   code = row[way*BdLlcCodeBits+:BdLlcCodeBits];
 endtask
 
@@ -73,7 +85,11 @@ task automatic bd_flip_sf_entry(int unsigned set, int unsigned way, bd_mask_t ma
   logic [TbCfg.SfWays*BdSfCodeBits-1:0] row_mask;
   row_mask = '0;
   row_mask[way*BdSfCodeBits+:BdSfCodeBits] = mask[BdSfCodeBits-1:0];
+`ifdef RL_NETLIST
+  fail_now(BdNoArrays);
+`else
   dut.u_tag_pipe.u_sf.u_array.`RL_TB_STORE.flip_bits(SfSetBits'(set), row_mask);
+`endif
   tb_info($sformatf("backdoor: filter set %0d way %0d flipped by 0x%0h", set, way,
                     mask[BdSfCodeBits-1:0]));
 endtask
@@ -81,7 +97,12 @@ endtask
 // Read the stored code word of filter entry (set, way), uncorrected
 task automatic bd_read_sf_entry(int unsigned set, int unsigned way, output bd_sf_code_t code);
   logic [TbCfg.SfWays*BdSfCodeBits-1:0] row;
+`ifdef RL_NETLIST
+  fail_now(BdNoArrays);
+  row = 'x;
+`else
   dut.u_tag_pipe.u_sf.u_array.`RL_TB_STORE.peek(SfSetBits'(set), row);
+`endif
   code = row[way*BdSfCodeBits+:BdSfCodeBits];
 endtask
 
@@ -146,6 +167,13 @@ endtask
   else \
     dut.u_tag_pipe.u_data.g_bank[index].u_bank.`RL_TB_STORE.peek(LlcSetBits'(bd_bank_set), bd_bank_line);
 
+`ifdef RL_NETLIST
+always begin
+  @(bd_bank_request);
+  fail_now(BdNoArrays);
+  ->bd_bank_served;
+end
+`else
 always begin
   @(bd_bank_request);
   case (bd_bank_way)
@@ -169,6 +197,7 @@ always begin
   endcase
   ->bd_bank_served;
 end
+`endif
 
 `undef RL_TB_BANK
 `undef RL_TB_STORE

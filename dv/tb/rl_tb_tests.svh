@@ -151,6 +151,64 @@ task automatic test_smoke_writeback();
   report_hit_latency();
 endtask
 
+// A read miss, a hit, a write-back and one LLC window, short enough for the netlist
+task automatic test_smoke_mix();
+  core_done_t done;
+  line_addr_t clean;
+  line_addr_t dirty;
+  longint unsigned ready;
+  int unsigned lchunks[$];
+  int unsigned reads;
+  int unsigned hits;
+  bit error;
+
+  // Give domain 1 column 0 of chunk 0 for logical chunk 0 and column 1 as the destination
+  clean   = tb_addr(1, 0, 3, 5);
+  dirty   = tb_addr(1, 0, 6, 2);
+  lchunks = '{0};
+  reset_dut(16);
+  wait_ready(ready);
+  setup_domain(1, 0, 0, 1, 0, lchunks);
+  table_write_ok(TblLlcOwner, 0, 0, 1, owner_value(1'b0, 1), "LLC destination owner");
+  reg_write(RegBudgetBase + 4, 32'd1, error);
+  expect_true(!error, "budget written");
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  // Read miss
+  reads = memory.reads;
+  do_request(0, ReqRdShared, clean, done);
+  expect_true(!done.error && done.state == MesiE, "the read miss is granted E");
+  expect_true(memory.reads == reads + 1, "the miss reads memory once");
+
+  // Share the line, then hit it
+  do_request(1, ReqRdShared, clean, done);
+  expect_true(done.state == MesiS, "a second reader is granted S");
+  hits  = mesh.hits;
+  reads = memory.reads;
+  do_request(2, ReqRdShared, clean, done);
+  expect_true(done.state == MesiS && mesh.hits == hits + 1, "the third read is a plain hit");
+  expect_true(memory.reads == reads, "the hit reads no memory");
+
+  // Write back a modified line
+  do_request(3, ReqRdUnique, dirty, done);
+  expect_true(done.state == MesiM, "RD_UNIQUE is granted M");
+  do_request(3, ReqWriteback, dirty, done);
+  expect_true(!done.error, "the write-back completes");
+
+  // Move both lines in one window and hit them in the new column
+  migrate_and_measure(1'b0, 0, 0, 1, "smoke");
+  hits  = mesh.hits;
+  reads = memory.reads;
+  do_request(0, ReqRdShared, dirty, done);
+  expect_true(!done.error && done.state == MesiE, "the moved dirty line is granted E");
+  do_request(3, ReqRdShared, clean, done);
+  expect_true(!done.error && done.state == MesiS, "the moved clean line is granted S");
+  expect_true(mesh.hits == hits + 2, "both moved lines hit");
+  expect_true(memory.reads == reads, "the moved lines read no memory");
+  wait_idle(2000);
+  report_hit_latency();
+endtask
+
 // Write back every modified line and drop the clean ones
 task automatic empty_caches();
   line_addr_t addr;
@@ -1897,6 +1955,7 @@ task automatic run_test();
     "smoke_read_miss": test_smoke_read_miss();
     "smoke_read_hit": test_smoke_read_hit();
     "smoke_writeback": test_smoke_writeback();
+    "smoke_mix": test_smoke_mix();
     "row_rds_self": test_row_rds_self();
     "row_rds_owner": test_row_rds_owner();
     "row_rdu_none": test_row_rdu_none();

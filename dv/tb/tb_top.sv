@@ -32,7 +32,12 @@ module tb_top;
   logic irq_o;
   obs_t obs_o;
 
-  rl_llc_top #(
+  // Take the RTL top unless a netlist wrapper is named
+`ifndef RL_TB_DUT
+`define RL_TB_DUT rl_llc_top
+`endif
+
+  `RL_TB_DUT #(
       .Cfg(TbCfg)
   ) dut (
       .clk_i        (clk_i),
