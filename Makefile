@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: lint-regs all lint test test-macros coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint-regs all lint test test-macros netlist coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -24,6 +24,7 @@ help:
 	@echo "make model    protocol model checks (outside CI)"
 	@echo "make formal   proofs at the proof size (outside CI)"
 	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
+	@echo "make netlist  each build's synthesized netlist in the simulator (outside CI)"
 	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
 
 lint: $(BUILDS:%=lint-%) lint-regs
@@ -59,6 +60,16 @@ test-macros:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
 	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
 	  --simulators none --top-simulators sim --ram-models macros --jobs $(JOBS) $(TEST_ARGS)
+
+# Each build's netlist from make synth, from unknown values out of reset and through smoke_mix
+NETLIST_BUILDS ?= $(filter small,$(BUILDS)) $(filter-out small,$(BUILDS))
+NETLIST_JOBS   ?= 1
+NETLIST_CELLS  ?= $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*_RVT_*.v))
+
+netlist:
+	$(PYTHON) dv/run_netlist.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(NETLIST_SIM_FLAGS)" \
+	  --netlist-dir $(SYNTH_DIR) --cells "$(strip $(NETLIST_CELLS))" --work $(BUILD_DIR)/netlist \
+	  --builds $(subst $(space),$(comma),$(strip $(NETLIST_BUILDS))) --jobs $(NETLIST_JOBS)
 
 elab: $(BUILDS:%=elab-%)
 
