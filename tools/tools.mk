@@ -4,6 +4,9 @@
 SIM_CMD   ?= poppy sim
 SIM_FLAGS ?= --check on
 
+# Gate-level simulation (make netlist), untimed: the cell models' specify blocks are left out
+NETLIST_SIM_FLAGS ?= $(SIM_FLAGS) -nospecify
+
 # Elaboration check: latches, combinational loops, undriven and multiply driven nets
 ELAB_CMD  ?= gatesyn lint --rules chip --no-latches
 
