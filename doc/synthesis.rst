@@ -223,6 +223,48 @@ query put back (and every other change kept), ``make synth-large`` gave
 398,265 cells, a worst static slack of -125 ps on the snoop path alone, and
 38 failing endpoints, none of them in the tag pipeline.
 
+Netlist simulation
+------------------
+
+Run ``make netlist`` after ``make synth`` to simulate each build's netlist.
+It reads ``build/synth/BUILD/rl_llc_BUILD.v`` with the platform's RVT cell
+models and without timing, and the RAM macros, which are black boxes in the
+netlist, are replaced by the macro models of ``dv/macros/``. The target
+fails if a netlist is missing, so run ``make -k synth`` first, because the
+step writes the netlist even when it fails on slack. The test plan describes
+the two checks (reset from unknown values and the test ``smoke_mix``) and
+their results. Both checks passed on both builds. The runs are untimed,
+so they show the function and the reset of the netlist, not its timing.
+
+The netlists simulated came from one run of ``make synth BUILD_DIR=build
+SYNTH_THREADS=3`` on a later tree than the results above. Both builds failed
+that step on the static report.
+
+.. list-table:: Netlists simulated
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Slack, layout estimate (ps)
+     - Worst slack, static report (ps)
+     - Worst failing path, static report
+   * - small
+     - 328,153
+     - 56,670
+     - 521
+     - 11
+     - -76.5
+     - ``p5_allow`` to ``p5_action`` in the tag pipeline
+   * - large
+     - 429,056
+     - 72,899
+     - 841
+     - 42
+     - -296.2
+     - tracker ``snoop_todo`` to ``snoop_wait``
+
 What was run
 ------------
 

@@ -58,6 +58,84 @@ seconds. All 166 ``MEASURE`` figures of the two runs are identical.
      - 2,663
      - 1,332
 
+Netlist runs
+------------
+
+You can run the synthesized netlist of each build in the simulator with
+``make netlist``, after ``make synth`` has written
+``build/synth/BUILD/rl_llc_BUILD.v``. The target is not run in CI. It reads
+the netlist with the platform's RVT cell models, untimed, and with the macro
+models of ``dv/macros/`` in place of the RAM macros, which the netlist keeps
+as black boxes. It runs two checks on each build, the small build first, and
+fails if a check fails, a netlist or cell model file is missing, or the
+simulator cannot start. ``NETLIST_BUILDS`` narrows the builds and
+``NETLIST_JOBS`` sets how many checks run at once (1 by default). The logs
+are written to ``build/netlist``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Testbench
+     - What it checks
+   * - ``reset_x``
+     - ``dv/netlist/tb_reset_x.sv``
+     - Every input, ``rst_ni`` included, is unknown for 4 cycles. Then
+       ``rst_ni`` is held low for 16 cycles with the valids, credits and
+       APB select low, the AXI ready inputs high and every payload left
+       unknown, and released. In every cycle the credits, the mesh valids,
+       the AXI valids and ready outputs, PREADY and ``irq_o`` must be known,
+       and low in reset, and the issue valid and block-closed flags of
+       ``obs_o`` must be known. The check runs until the 16 request, 8
+       completion-in and 4 data-in credits have been handed out and for 512
+       cycles after that. It fails if they are not all handed out within the
+       sweep plus 4,096 cycles.
+   * - ``smoke_mix``
+     - ``dv/tb/tb_top.sv``
+     - The top-level test ``smoke_mix`` with its checks unchanged.
+
+``smoke_mix`` is in ``dv/tests/tests.txt`` and also runs on the RTL. Domain 1
+owns column 0 of chunk 0 for logical chunk 0, and column 1 of the same chunk
+as the destination. A read miss must be granted E with one memory read, a
+second reader S, and a third read must hit without a memory read. A line is
+then taken with RD_UNIQUE and written back. One LLC MIGRATE moves logical
+chunk 0 to column 1, and its window must last the build's constant. Both
+lines must then hit in the new column without a memory read. The reference
+model checks the data of every grant.
+
+The testbench reaches the netlist through ``dv/netlist/tb_netlist_dut.sv``,
+which the runner names with ``RL_TB_DUT``. A netlist has no RAM hierarchy,
+so with ``RL_NETLIST`` defined every backdoor task fails its test.
+``smoke_mix`` uses none. A netlist run also leaves out the RTL's own
+assertions and the proof properties that ``dv/tb/files.f`` binds into the
+units, because they read the units' internal signals.
+
+The results below were printed by ``make netlist BUILD_DIR=build`` on the
+netlists of ``make synth BUILD_DIR=build SYNTH_THREADS=3``.
+
+.. list-table:: Netlist runs
+   :header-rows: 1
+
+   * - Build
+     - ``reset_x``
+     - ``smoke_mix``
+   * - small
+     - passed, 28,242 control bits checked, first credit 1,025 cycles
+       after release and the last at 1,040
+     - passed, LLC window of 1,296 cycles, read hits at 9 cycles
+   * - large
+     - passed, 46,674 control bits checked, first credit 2,049 cycles
+       after release and the last at 2,064
+     - passed, LLC window of 1,296 cycles, read hits at 9 cycles
+
+Each check took 20 to 40 seconds. To show that the checks see the netlist,
+two faults were planted by hand in copies of the small build's netlist and
+run with ``dv/run_netlist.py``. With the reset pin of the request-credit
+register tied high, ``reset_x`` failed because ``req_credit_o`` was unknown in
+the first reset cycle. With bit 5 of the data-out flit driven from bit 3,
+``smoke_mix`` failed because the data of the first read matched no value of
+the line.
+
 Hypervisor driver
 -----------------
 
