@@ -128,9 +128,10 @@ netlists of ``make synth BUILD_DIR=build SYNTH_THREADS=3``.
        after release and the last at 2,064
      - passed, LLC window of 1,296 cycles, read hits at 9 cycles
 
-Each check took 20 to 40 seconds. To show that the checks see the netlist,
-two faults were planted by hand in copies of the small build's netlist and
-run with ``dv/run_netlist.py``. With the reset pin of the request-credit
+Each check took 20 to 40 seconds and the whole target 128 seconds, one
+check at a time, at a load average near 60. To show that the checks see the
+netlist, two faults were planted by hand in copies of the small build's
+netlist and run with ``dv/run_netlist.py``. With the reset pin of the request-credit
 register tied high, ``reset_x`` failed because ``req_credit_o`` was unknown in
 the first reset cycle. With bit 5 of the data-out flit driven from bit 3,
 ``smoke_mix`` failed because the data of the first read matched no value of
