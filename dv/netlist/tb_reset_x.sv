@@ -86,20 +86,53 @@ module tb_reset_x;
   localparam int unsigned QuietCount = 13;
   localparam int unsigned ShownCount = 5;
   localparam string QuietNames[QuietCount] = '{
-      "req_credit_o", "rsp_credit_o", "din_credit_o", "snp_valid_o", "cmp_valid_o", "dout_valid_o",
-      "aw_valid", "w_valid", "ar_valid", "b_ready", "r_ready", "pready", "irq_o"};
+      "req_credit_o",
+      "rsp_credit_o",
+      "din_credit_o",
+      "snp_valid_o",
+      "cmp_valid_o",
+      "dout_valid_o",
+      "aw_valid",
+      "w_valid",
+      "ar_valid",
+      "b_ready",
+      "r_ready",
+      "pready",
+      "irq_o"
+  };
   localparam string ShownNames[ShownCount] = '{
-      "obs issue_valid", "obs llc_blocks_closed", "obs sf_blocks_closed", "obs llc_any_closed",
-      "obs sf_any_closed"};
+      "obs issue_valid",
+      "obs llc_blocks_closed",
+      "obs sf_blocks_closed",
+      "obs llc_any_closed",
+      "obs sf_any_closed"
+  };
 
   function automatic void check_controls(string phase, int unsigned cycle, bit in_reset);
     logic quiet[QuietCount];
     logic shown[ShownCount];
-    quiet = '{req_credit_o, rsp_credit_o, din_credit_o, snp_valid_o, cmp_valid_o, dout_valid_o,
-              axi_req_o.aw_valid, axi_req_o.w_valid, axi_req_o.ar_valid, axi_req_o.b_ready,
-              axi_req_o.r_ready, apb_rsp_o.pready, irq_o};
-    shown = '{obs_o.issue_valid, obs_o.llc_blocks_closed, obs_o.sf_blocks_closed,
-              obs_o.llc_any_closed, obs_o.sf_any_closed};
+    quiet = '{
+        req_credit_o,
+        rsp_credit_o,
+        din_credit_o,
+        snp_valid_o,
+        cmp_valid_o,
+        dout_valid_o,
+        axi_req_o.aw_valid,
+        axi_req_o.w_valid,
+        axi_req_o.ar_valid,
+        axi_req_o.b_ready,
+        axi_req_o.r_ready,
+        apb_rsp_o.pready,
+        irq_o
+    };
+    shown = '{
+        obs_o.issue_valid,
+        obs_o.llc_blocks_closed,
+        obs_o.sf_blocks_closed,
+        obs_o.llc_any_closed,
+        obs_o.sf_any_closed
+    };
     foreach (quiet[index]) begin
       checks++;
       if ($isunknown(quiet[index]))
@@ -187,8 +220,14 @@ module tb_reset_x;
       @(negedge clk_i);
       check_controls("run", cycle, 1'b0);
       if (cycle % 256 == 0)
-        $display("reset_x: cycle %0d, credits %0d %0d %0d, %0d errors", cycle, req_credits,
-                 rsp_credits, din_credits, errors);
+        $display(
+            "reset_x: cycle %0d, credits %0d %0d %0d, %0d errors",
+            cycle,
+            req_credits,
+            rsp_credits,
+            din_credits,
+            errors
+        );
       if (req_credits >= SpecReqCredits && rsp_credits >= SpecRspCredits &&
           din_credits >= SpecDinCredits && last_credit == 0)
         last_credit = cycle;
@@ -199,12 +238,24 @@ module tb_reset_x;
              first_credit, last_credit);
     $display("MEASURE reset_x_credits %0d %0d %0d", req_credits, rsp_credits, din_credits);
     if (last_credit == 0)
-      error($sformatf("credits not all handed out within %0d cycles (%0d %0d %0d)", CreditLimit,
-                      req_credits, rsp_credits, din_credits));
+      error($sformatf(
+            "credits not all handed out within %0d cycles (%0d %0d %0d)",
+            CreditLimit,
+            req_credits,
+            rsp_credits,
+            din_credits
+            ));
     else if (req_credits != SpecReqCredits || rsp_credits != SpecRspCredits ||
              din_credits != SpecDinCredits)
-      error($sformatf("credits handed out %0d %0d %0d, expected %0d %0d %0d", req_credits,
-                      rsp_credits, din_credits, SpecReqCredits, SpecRspCredits, SpecDinCredits));
+      error($sformatf(
+            "credits handed out %0d %0d %0d, expected %0d %0d %0d",
+            req_credits,
+            rsp_credits,
+            din_credits,
+            SpecReqCredits,
+            SpecRspCredits,
+            SpecDinCredits
+            ));
     finish();
   end
 endmodule

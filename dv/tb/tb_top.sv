@@ -1,5 +1,10 @@
 // Top-level testbench
 
+// Take the RTL top unless a netlist wrapper is named
+`ifndef RL_TB_DUT
+`define RL_TB_DUT rl_llc_top
+`endif
+
 module tb_top;
   import rl_pkg::*;
   import rl_tb_pkg::*;
@@ -31,11 +36,6 @@ module tb_top;
   apb_rsp_t apb_rsp_o;
   logic irq_o;
   obs_t obs_o;
-
-  // Take the RTL top unless a netlist wrapper is named
-`ifndef RL_TB_DUT
-`define RL_TB_DUT rl_llc_top
-`endif
 
   `RL_TB_DUT #(
       .Cfg(TbCfg)
