@@ -128,9 +128,10 @@ netlists of ``make synth BUILD_DIR=build SYNTH_THREADS=3``.
        after release and the last at 2,064
      - passed, LLC window of 1,296 cycles, read hits at 9 cycles
 
-``window_hold`` was also run by hand on the small build's netlist, with
-``dv/run_netlist.py --checks test --test window_hold``. It passed in 316
-seconds, with every LLC window at 1,296 cycles and the filter window at 528.
+``window_hold`` was also run by hand on each build's netlist, with
+``dv/run_netlist.py --checks test --test window_hold``. It passed on both,
+in 316 seconds on the small build and 263 on the large one, with every LLC
+window at 1,296 cycles and the filter window at 528.
 
 Each check took 20 to 40 seconds and the whole target 128 seconds, one
 check at a time, at a load average near 60. To show that the checks see the
