@@ -58,6 +58,16 @@ seconds. All 166 ``MEASURE`` figures of the two runs are identical.
      - 2,663
      - 1,332
 
+A later run of ``make test-macros JOBS=2`` took all 167 runs of the two
+lists on a later tree, with every test added since the runs in the table.
+All 167 passed, in 2,844 seconds of wall time and 5,682 seconds of
+test time at a load average of 50 to 90. The longest run was
+``noninterference`` on the large build (304 seconds). No behavioural run was
+made beside it, so its ``MEASURE`` figures were not compared. ``smoke_mix``,
+which was added after it, passed with the macro models on both builds in a
+run of its own (``dv/run_tests.py --ram-models behavioral,macros --only
+smoke_mix``).
+
 Netlist runs
 ------------
 

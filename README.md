@@ -150,7 +150,7 @@ builds unless the row says otherwise.
 | Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
 | Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if` and `rl_migrate` (small build); `rl_binv_buf` fails with 716 router DRC violations; the home engine, tag pipeline and snoop filter not laid out | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins, in a run made before the last eight tests were added (their own coverage runs bring the plan to 144 of 147 bins) | `make coverage` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 151 of 151 runs in the simulator on both builds, with every measurement equal to the behavioural run's; the eight tests added after that run have not been run on the macro models | `make test-macros` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds (`smoke_mix`, added later, passed in a run of its own); the measurements were not compared with a behavioural run this time | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership to 80, line conservation in the window to 120 | `make formal` |
 | Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, 7 to 90 s of checking each on two threads | `make model` |
