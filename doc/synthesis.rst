@@ -229,11 +229,11 @@ Netlist simulation
 Run ``make netlist`` after ``make synth`` to simulate each build's netlist.
 It reads ``build/synth/BUILD/rl_llc_BUILD.v`` with the platform's RVT cell
 models and without timing, and the RAM macros, which are black boxes in the
-netlist, are replaced by the macro models of ``dv/macros/``. The target
-fails if a netlist is missing, so run ``make -k synth`` first, because the
-step writes the netlist even when it fails on slack. The test plan describes
-the two checks (reset from unknown values and the test ``smoke_mix``) and
-their results. Both checks passed on both builds. The runs are untimed,
+netlist, are replaced by the macro models of ``dv/macros/``. Run ``make -k
+synth`` first. Synthesis writes the netlist even when it fails on slack, and
+the target fails if a netlist is missing. The test plan (Netlist runs)
+describes the two checks (reset from unknown values and the test
+``smoke_mix``) and their results. Both checks passed on both builds. The runs are untimed,
 so they show the function and the reset of the netlist, not its timing.
 
 The netlists simulated came from one run of ``make synth BUILD_DIR=build
