@@ -53,6 +53,10 @@ class rl_tb_axi_mem;
   line_addr_t read_log[$];
   line_t write_log[$];
   bit keep_logs;
+
+  // Lines of completed reads, each with the writes then awaiting their response
+  line_addr_t read_done_log[$];
+  int unsigned read_done_backlog[$];
   bit ready_low_seen;
   int unsigned steps;
   longint unsigned r_beats;
@@ -89,6 +93,10 @@ class rl_tb_axi_mem;
 
   function line_t read_line(line_addr_t addr);
     return mem.exists(addr) ? mem[addr] : line_value(addr, 0);
+  endfunction
+
+  function int unsigned writes_open();
+    return aw_q.size() + wr_jobs.size();
   endfunction
 
   function bit idle();
@@ -207,6 +215,11 @@ class rl_tb_axi_mem;
       rd_jobs[r_index].beats++;
       if (rd_jobs[r_index].beats == 2) begin
         addr = rd_jobs[r_index].addr;
+        model.note_mem_result(addr, rsp.r.resp != AxiRespOkay);
+        if (keep_logs) begin
+          read_done_log.push_back(addr);
+          read_done_backlog.push_back(writes_open());
+        end
         if (rsp.r.resp != AxiRespOkay) begin
           fail_read.delete(addr);
           read_errors++;

@@ -38,6 +38,8 @@ endfunction
 // gives a correctable error, two bits an uncorrectable one.
 task automatic bd_flip_llc_tag(int unsigned set, int unsigned way, bd_mask_t mask);
   logic [TbCfg.LlcWays*BdLlcCodeBits-1:0] row_mask;
+  // Errors can make ways unusable and lines unplaceable, which the model does not follow
+  model.check_fills = 1'b0;
   row_mask = '0;
   row_mask[way*BdLlcCodeBits+:BdLlcCodeBits] = mask[BdLlcCodeBits-1:0];
   dut.u_tag_pipe.u_llc.u_tag_ram.`RL_TB_STORE.flip_bits(LlcSetBits'(set), row_mask);
@@ -71,6 +73,7 @@ endtask
 // BdSfEntryBits up.
 task automatic bd_flip_sf_entry(int unsigned set, int unsigned way, bd_mask_t mask);
   logic [TbCfg.SfWays*BdSfCodeBits-1:0] row_mask;
+  model.check_fills = 1'b0;
   row_mask = '0;
   row_mask[way*BdSfCodeBits+:BdSfCodeBits] = mask[BdSfCodeBits-1:0];
   dut.u_tag_pipe.u_sf.u_array.`RL_TB_STORE.flip_bits(SfSetBits'(set), row_mask);
@@ -103,6 +106,7 @@ endtask
 task automatic bd_flip_data_word(int unsigned set, int unsigned way, int unsigned word,
                                  bd_mask_t mask);
   logic [WordsPerLine*BdDataCodeBits-1:0] line_mask;
+  model.check_fills = 1'b0;
   line_mask = '0;
   line_mask[word*BdDataCodeBits+:BdDataCodeBits] = mask[BdDataCodeBits-1:0];
   bd_data_bank(1'b1, set, way, line_mask);

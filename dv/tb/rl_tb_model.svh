@@ -80,6 +80,13 @@ class rl_tb_model;
   longint unsigned last_hit[int unsigned][line_addr_t];
   longint unsigned last_place[int unsigned][line_addr_t];
 
+  // Fills that the LLC must keep, with the replacement epoch of their set when they were
+  // placed. An epoch ends with each placement that could evict a valid line of the set.
+  int unsigned kept_fill[int unsigned][line_addr_t];
+  int unsigned fill_epoch[int unsigned][line_addr_t];
+  int unsigned set_epoch[int unsigned][int unsigned];
+  bit mem_error[line_addr_t];
+
   // Domain of the filter entry through which each core got each line
   int unsigned listed[int unsigned][line_addr_t];
 
@@ -105,12 +112,15 @@ class rl_tb_model;
   // Knobs: error injection makes some ways unusable, which the model cannot see
   bit check_capacity;
   bit check_victims;
+  bit check_fills;
   longint unsigned command_grace;
 
   int unsigned hits_checked;
   int unsigned victims_checked;
   int unsigned snoops_checked;
   int unsigned capacity_checks;
+  int unsigned fills_kept;
+  int unsigned fills_checked;
 
   // Line versions: the newest one written anywhere, and the one in memory
   int unsigned latest[line_addr_t];
@@ -132,6 +142,7 @@ class rl_tb_model;
     tb_model = this;
     check_capacity = 1'b1;
     check_victims = 1'b1;
+    check_fills = 1'b1;
     command_grace = 20000;
   endfunction
 
@@ -182,6 +193,10 @@ class rl_tb_model;
     stays.delete();
     last_hit.delete();
     last_place.delete();
+    kept_fill.delete();
+    fill_epoch.delete();
+    set_epoch.delete();
+    mem_error.delete();
     listed.delete();
     txns.delete();
     txn_ops.delete();
@@ -419,6 +434,7 @@ class rl_tb_model;
     table_changed[domain] = tb_cycle;
     stays.delete(domain);
     last_hit.delete(domain);
+    kept_fill.delete(domain);
   endfunction
 
   function void add_free_ways(int unsigned domain, int unsigned chunk, int signed ways);
@@ -442,7 +458,10 @@ class rl_tb_model;
   // Register port hook: every completed access, with its response
   function void on_register(bit write, logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata,
                             logic [31:0] rdata, bit slverr);
-    if (slverr) return;
+    if (slverr) begin
+      if (write) on_refused_write(addr, wdata);
+      return;
+    end
     if (write) begin
       case (addr)
         RegTblIndex: tbl_index = wdata;
@@ -455,6 +474,27 @@ class rl_tb_model;
     end else if (addr == RegCmdResult && rdata[31]) begin
       take_result(rdata);
     end
+  endfunction
+
+  // A TBL_INDEX write whose read the table refused keeps the new index, while one with a SEL
+  // past the tables changes nothing. An owner write that the table refused for an occupied
+  // block still closed the block for a frame, so the owner's fills in flight may be dropped.
+  function void on_refused_write(logic [ApbAddrWidth-1:0] addr, logic [31:0] wdata);
+    int unsigned chunk;
+    int unsigned column;
+    if (addr == RegTblIndex && wdata[2:0] <= 3'(TblSfOwner)) tbl_index = wdata;
+    if (addr != RegTblData) return;
+    chunk  = int'(tbl_index[14:8]);
+    column = int'(tbl_index[17:16]);
+    case (tbl_sel_e'(tbl_index[2:0]))
+      TblLlcOwner:
+      if (llc_owner.exists(chunk) && llc_owner[chunk].exists(column))
+        touch_domain(llc_owner[chunk][column]);
+      TblSfOwner:
+      if (sf_owner.exists(chunk) && sf_owner[chunk].exists(column))
+        touch_domain(sf_owner[chunk][column]);
+      default: ;
+    endcase
   endfunction
 
   function void apply_table(logic [31:0] index, logic [31:0] data);
@@ -616,6 +656,47 @@ class rl_tb_model;
     if (!sets.exists(domain) || !sets[domain].exists(set))
       sets[domain][set] = '{free_ways: 0, placements: 0, victims: 0};
     sets[domain][set].placements++;
+
+    // Only a placement beyond the known free ways can evict a line
+    if (!set_epoch.exists(domain) || !set_epoch[domain].exists(set)) set_epoch[domain][set] = 0;
+    if (sets[domain][set].placements > sets[domain][set].free_ways) set_epoch[domain][set]++;
+    fill_epoch[domain][addr] = set_epoch[domain][set];
+  endfunction
+
+  // A memory fill is kept unless its block was closed, its domain flushed or its read failed.
+  // It then stays until a later placement in its set could have evicted it.
+  function void note_fill_kept(int unsigned key);
+    int unsigned domain;
+    int unsigned set;
+    line_addr_t  addr;
+    domain = txns[key].domain;
+    addr = txns[key].addr;
+    if (!txns[key].mem_read || txns[key].snooped || txns[key].refused) return;
+    if (txn_ops[key] == ReqWriteback || command_near(domain)) return;
+    if (!settled(domain, txns[key].first_issue)) return;
+    if (mem_error.exists(addr) && mem_error[addr]) return;
+    if (!llc_set_of(domain, addr, set) || !fill_epoch.exists(domain)) return;
+    if (!fill_epoch[domain].exists(addr) || fill_epoch[domain][addr] != set_epoch[domain][set])
+      return;
+    kept_fill[domain][addr] = fill_epoch[domain][addr];
+    fills_kept++;
+  endfunction
+
+  function void note_mem_result(line_addr_t addr, bit error);
+    mem_error[addr] = error;
+  endfunction
+
+  // A memory read of a kept fill shows that the LLC dropped it
+  function void check_fill_kept(int unsigned domain, line_addr_t addr);
+    int unsigned set;
+    if (!check_fills || !kept_fill.exists(domain) || !kept_fill[domain].exists(addr)) return;
+    if (!llc_set_of(domain, addr, set) || command_near(domain)) return;
+    fills_checked++;
+    if (kept_fill[domain][addr] == set_epoch[domain][set])
+      tb_error($sformatf(
+               "domain %0d reads %s from memory again, but its fill was kept and no placement in physical set %0d could have evicted it since",
+               domain, addr_str(addr), set));
+    kept_fill[domain].delete(addr);
   endfunction
 
   // Core side: a request is open from its send to its completion
@@ -760,6 +841,7 @@ class rl_tb_model;
       if (txns[key].addr != addr || txn_ops[key] == ReqWriteback) continue;
       found = 1'b1;
       txns[key].mem_read = 1'b1;
+      check_fill_kept(txns[key].domain, addr);
       if (!placed.exists(txns[key].domain)) begin
         placed[txns[key].domain] = 1'b1;
         place(txns[key].domain, addr);
@@ -832,6 +914,7 @@ class rl_tb_model;
     key = txn_key(core, txn);
     if (!txns.exists(key)) return;
     listed[core][txns[key].addr] = txns[key].domain;
+    note_fill_kept(key);
 
     // Whether the LLC keeps its copy under a modified grant is not specified
     if (state == MesiM && dirty_llc.exists(txns[key].domain))

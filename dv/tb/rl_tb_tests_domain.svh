@@ -150,6 +150,8 @@ task automatic ni_start(int unsigned run);
   memory.mem.delete();
   memory.read_log.delete();
   memory.write_log.delete();
+  memory.read_done_log.delete();
+  memory.read_done_backlog.delete();
   memory.keep_logs = 1'b1;
   model.latest.delete();
   model.mem_version.delete();
