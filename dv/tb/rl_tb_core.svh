@@ -82,6 +82,10 @@ class rl_tb_core;
   bit ack_after_error;
   bit keep_log;
 
+  // The UPGRADE row of the coherence table also takes an exclusive entry, so a core may send
+  // UPGRADE from E
+  bit upgrade_from_e;
+
   int unsigned next_txn;
   int unsigned next_uid;
   core_done_t done_log[int unsigned];
@@ -146,7 +150,9 @@ class rl_tb_core;
     if (line_busy.exists(addr) || wbuf.exists(addr)) return 1'b0;
     case (op)
       ReqRdShared, ReqRdUnique: return !cache.exists(addr) && cache.num() < capacity;
-      ReqUpgrade: return cache.exists(addr) && cache[addr].state == MesiS;
+      ReqUpgrade:
+      return cache.exists(addr) &&
+          (cache[addr].state == MesiS || (upgrade_from_e && cache[addr].state == MesiE));
       default: return cache.exists(addr) && cache[addr].state == MesiM && wbuf.num() < wb_capacity;
     endcase
   endfunction
@@ -285,7 +291,7 @@ class rl_tb_core;
           tb_error($sformatf("%s: dataless grant", what));
           return;
         end
-        if (state_of(txn.addr) != MesiS) begin
+        if (state_of(txn.addr) != MesiS && !(upgrade_from_e && state_of(txn.addr) == MesiE)) begin
           tb_error($sformatf("%s: dataless grant to a core that holds no copy", what));
           return;
         end

@@ -29,6 +29,14 @@ class rl_tb_mesh;
   // Chance to offer a flit on an inbound link in a cycle
   int unsigned send_percent;
 
+  // Hold the completion-in or data-in link, which the specification allows because a DATA
+  // response and its beats are not ordered, and count the cycles in which a waiting message
+  // has no credit
+  bit rsp_hold;
+  bit din_hold;
+  longint unsigned rsp_starved;
+  longint unsigned din_starved;
+
   // Next-cycle values of the testbench-driven link signals
   logic req_valid;
   mesh_req_t req_flit;
@@ -432,7 +440,13 @@ class rl_tb_mesh;
 
     // Completion-in link
     rsp_valid = 1'b0;
-    if (rsp_credits > 0 && rng.chance(send_percent)) begin
+    foreach (cores[index]) begin
+      if (cores[index].rsp_q.size() > 0) begin
+        if (rsp_credits == 0) rsp_starved++;
+        break;
+      end
+    end
+    if (rsp_credits > 0 && !rsp_hold && rng.chance(send_percent)) begin
       for (int step = 0; step < count; step++) begin
         int unsigned index;
         index = (rr_rsp + step) % count;
@@ -454,6 +468,12 @@ class rl_tb_mesh;
 
     // Data-in link: the two beats of a line follow each other
     din_valid = 1'b0;
+    foreach (cores[index]) begin
+      if (cores[index].din_q.size() > 0) begin
+        if (din_credits == 0) din_starved++;
+        break;
+      end
+    end
     if (din_core < 0) begin
       for (int step = 0; step < count; step++) begin
         int unsigned index;
@@ -465,7 +485,7 @@ class rl_tb_mesh;
         end
       end
     end
-    if (din_core >= 0 && din_credit_ready() && rng.chance(send_percent)) begin
+    if (din_core >= 0 && din_credit_ready() && !din_hold && rng.chance(send_percent)) begin
       core_din_t line;
       line = cores[din_core].din_q[0];
       din_flit.home_id = line.home_id;

@@ -835,19 +835,22 @@ class rl_tb_model;
   function void note_mem_read(line_addr_t addr);
     bit found;
     bit placed[int unsigned];
+    int unsigned domain;
     last_mem_read[addr] = tb_cycle;
     found = 1'b0;
     foreach (txns[key]) begin
       if (txns[key].addr != addr || txn_ops[key] == ReqWriteback) continue;
       found = 1'b1;
       txns[key].mem_read = 1'b1;
-      check_fill_kept(txns[key].domain, addr);
       if (!placed.exists(txns[key].domain)) begin
         placed[txns[key].domain] = 1'b1;
         place(txns[key].domain, addr);
       end
     end
     if (!found) tb_error($sformatf("memory read of %s, which no request is reading", addr_str(addr)));
+
+    // Only a read that one domain alone has open tells whose fill the LLC dropped
+    if (placed.num() == 1 && placed.first(domain)) check_fill_kept(domain, addr);
   endfunction
 
   // Snoops go only to cores that got the line through the same domain

@@ -448,6 +448,149 @@ task automatic test_wb_no_column();
   wait_idle(2000);
 endtask
 
+// UPGRADE of a line whose filter entry lists only the requester. A sharer that drops its copy
+// silently stays listed and is snooped, so the entry is cleared by a write-back first and the
+// requester then upgrades from E, which the UPGRADE row allows for an exclusive entry.
+task automatic test_upgrade_sole_sharer();
+  core_done_t done;
+  line_addr_t addr;
+  int unsigned snoops[$];
+  int unsigned reads;
+  int unsigned version;
+
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  cores[0].upgrade_from_e = 1'b1;
+  addr = tb_addr(1, 1, 6, 4);
+
+  // Two sharers, then the second drops its copy silently
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE, "first reader granted E");
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(done.state == MesiS && cores[0].state_of(addr) == MesiS, "both cores share the line");
+  expect_true(cores[1].drop(addr), "core 1 drops its shared copy");
+
+  // The dropped sharer is still listed, so the UPGRADE snoops it
+  foreach (cores[core]) snoops.push_back(cores[core].snoops_got[SnpInv]);
+  do_request(0, ReqUpgrade, addr, done);
+  expect_true(!done.error && !done.with_data && done.state == MesiM,
+              "UPGRADE beside a listed sharer granted M without data");
+  expect_true(cores[1].snoops_got[SnpInv] == snoops[1] + 1,
+              "the silently dropped sharer got SNP_INV");
+
+  // A write-back clears the entry, and the line comes back E from the LLC
+  do_request(0, ReqWriteback, addr, done);
+  expect_true(!done.error, "write-back of the upgraded line done");
+  reads = memory.reads;
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(done.state == MesiE && memory.reads == reads, "line read back E from the LLC");
+
+  // UPGRADE from the only listed core: GRANT alone, no snoop, no data
+  snoops.delete();
+  foreach (cores[core]) snoops.push_back(cores[core].snoops_got[SnpInv] +
+                                         cores[core].snoops_got[SnpShared]);
+  do_request(0, ReqUpgrade, addr, done);
+  expect_true(!done.error && !done.with_data && done.state == MesiM,
+              "UPGRADE of the only listed core granted M without data");
+  foreach (cores[core])
+    expect_true(cores[core].snoops_got[SnpInv] + cores[core].snoops_got[SnpShared] ==
+                    snoops[core], $sformatf("core %0d got no snoop for the sole UPGRADE", core));
+  expect_true(memory.reads == reads, "the sole UPGRADE read no memory");
+  version = model.latest_of(addr);
+  expect_true(cores[0].cache[addr].version == version, "the upgraded core wrote the line");
+
+  // The new value reaches another core through the LLC
+  do_request(0, ReqWriteback, addr, done);
+  do_request(2, ReqRdShared, addr, done);
+  expect_true(!done.error && cores[2].cache[addr].version == version,
+              "another core reads the value written after the sole UPGRADE");
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+endtask
+
+// Modified lines in several cores, snooped by reads of the others while the mesh holds one
+// inbound link. A DATA answer and its beats are not ordered, so the block must take either
+// without the other, serve no read until both have come, and return every credit.
+task automatic inbound_hold_round(bit hold_din, int unsigned round, output int unsigned snooped);
+  int unsigned owners;
+  int unsigned served;
+  int uids[$];
+  int unsigned readers[$];
+  line_addr_t lines[$];
+  core_done_t done;
+
+  owners = NumCores / 2;
+  snooped = 0;
+  for (int unsigned core = 0; core < owners; core++) begin
+    for (int unsigned line = 0; line < 4; line++) begin
+      lines.push_back(tb_addr(1, line, core, 20 + round));
+      do_request(core, ReqRdUnique, lines[$], done);
+      expect_true(done.state == MesiM, $sformatf("core %0d holds %s modified", core,
+                                                 addr_str(lines[$])));
+    end
+  end
+
+  // Hold the link, then let each reader take its owner's lines
+  if (hold_din) mesh.din_hold = 1'b1;
+  else mesh.rsp_hold = 1'b1;
+  foreach (lines[index]) begin
+    int uid;
+    int unsigned reader;
+    reader = owners + index / 4;
+    request(reader, index % 2 == 0 ? ReqRdShared : ReqRdUnique, lines[index], uid);
+    uids.push_back(uid);
+    readers.push_back(reader);
+    snooped++;
+  end
+  tick(400);
+  served = 0;
+  foreach (uids[index]) if (cores[readers[index]].done_log.exists(uids[index])) served++;
+  tb_info($sformatf(
+          "%s held for 400 cycles: %0d of %0d reads served, %0d completion-in and %0d data-in cycles without a credit",
+          hold_din ? "data-in" : "completion-in", served, uids.size(), mesh.rsp_starved,
+          mesh.din_starved));
+  expect_true(served == 0, $sformatf("no read served before its snoop data arrived (%0d served)",
+                                     served));
+  mesh.din_hold = 1'b0;
+  mesh.rsp_hold = 1'b0;
+  foreach (uids[index]) begin
+    wait_done(readers[index], uids[index], done);
+    expect_true(!done.error && done.with_data, "read of a snooped modified line served");
+  end
+endtask
+
+// Data-in held with DATA answers sent, then completion-in held with beats sent
+task automatic test_inbound_link_hold();
+  int unsigned snooped;
+  longint unsigned rsp_before;
+  longint unsigned din_before;
+
+  watchdog_limit = 400000;
+  start_block(1);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].keep_percent = 0;
+  end
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    rsp_before = mesh.rsp_starved;
+    din_before = mesh.din_starved;
+    inbound_hold_round(round == 0, round, snooped);
+    wait_idle(20000);
+    tick(20);
+    tb_info($sformatf(
+            "round %0d: %0d snooped reads, %0d cycles of completion-in and %0d of data-in without a credit",
+            round, snooped, mesh.rsp_starved - rsp_before, mesh.din_starved - din_before));
+    expect_true(mesh.in_credits_full(), $sformatf(
+                "every inbound credit returned (request %0d, completion-in %0d, data-in %0d)",
+                mesh.req_credits, mesh.rsp_credits, mesh.din_credits));
+  end
+  empty_caches();
+  final_check(1);
+  wait_idle(5000);
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -459,6 +602,8 @@ task automatic run_cover_test(input string name, output bit found);
     "link_credit_starve": test_link_credit_starve();
     "wb_map_invalid": test_wb_map_invalid();
     "wb_no_column": test_wb_no_column();
+    "upgrade_sole_sharer": test_upgrade_sole_sharer();
+    "inbound_link_hold": test_inbound_link_hold();
     default: found = 1'b0;
   endcase
 endtask
