@@ -235,14 +235,30 @@ task automatic test_reg_refusals();
   reset_dut(16);
   wait_ready(ready);
 
-  // Table selects past the last table
-  for (int unsigned sel = 5; sel < 8; sel++)
+  // Table selects past the last table leave the index as it was
+  reg_write(RegTblIndex, tbl_index_value(TblLlcMap, 1, 3, 0), error);
+  expect_true(!error, "TBL_INDEX of LLC map slot 1 written");
+  for (int unsigned sel = 5; sel < 8; sel++) begin
     cover_refused_write(RegTblIndex, 32'(sel), $sformatf("TBL_INDEX with SEL %0d", sel));
+    reg_read(RegTblIndex, value, error);
+    expect_true(value == model.tbl_index && value == tbl_index_value(TblLlcMap, 1, 3, 0),
+                $sformatf("TBL_INDEX 0x%0h after the refused SEL %0d, model 0x%0h", value, sel,
+                          model.tbl_index));
+  end
 
-  // Slot past the build's slots, where the field can name one
-  if (NumSlots < 16)
+  // Slot past the build's slots, where the field can name one. The table refused the read, so
+  // the index keeps the new value and a write of the entry is refused as well.
+  if (NumSlots < 16) begin
     cover_refused_write(RegTblIndex, tbl_index_value(TblCam, NumSlots, 0, 0),
                         $sformatf("TBL_INDEX of slot %0d", NumSlots));
+    reg_read(RegTblIndex, value, error);
+    expect_true(value == model.tbl_index && value == tbl_index_value(TblCam, NumSlots, 0, 0),
+                $sformatf("TBL_INDEX 0x%0h after the refused slot, model 0x%0h", value,
+                          model.tbl_index));
+    cover_refused_write(RegTblData, cam_value(1'b1, 1),
+                        $sformatf("CAM write of slot %0d through the kept index", NumSlots));
+    expect_true(!model.cam.exists(NumSlots), "the model holds no entry for the refused slot");
+  end
 
   // Command kind 3
   cover_refused_write(RegCmdCtrl, 32'h0000_0103, "CMD_CTRL with KIND 3");
