@@ -451,6 +451,56 @@ Flush, credit loop and owner range tests
        names no domain past its 64, so there only the accepted writes are
        checked.
 
+Fill retention tests
+--------------------
+
+The reference model expects a memory fill to stay in the LLC unless its
+block was closed by a migration or an owner write, its domain was being
+flushed, or its read came with an AXI error. Whether the write-back buffer
+or the write queue has room does not matter. The model marks a fill as kept
+when its grant arrives, if no placement of the domain in the same physical
+set since the fill's own could have evicted a line. A placement can evict
+only when the domain's placements in the set exceed the free ways that it
+was given there. A later memory read of a kept line, by a request that only
+that domain has open, is an error. Injected ECC errors switch this check
+off for the rest of the test, because they can make ways unusable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``noninterference_full_buffers``
+     - domain A runs a fixed sequence of 120 steps on 64 lines of 8
+       physical sets that give it 4 ways each. In each step one core reads a
+       line, drops it, a second core reads it, and the first takes it with
+       RD_UNIQUE and writes it back, so every miss after the first few has a
+       dirty victim. Each request waits for its completion. The sequence runs
+       alone, and again while domain B keeps the write-back buffer full with
+       its own dirty victims and write-backs, with write responses 2,000
+       cycles late and AXI ready held low 40 % of the time. A's outcome of
+       every request (state, version and memory reads), its memory reads in
+       order and the lines and versions it wrote to memory must be the same
+       in both runs, and at least 10 of A's fills must arrive while 15
+       writes are open. The reference model checks every grant.
+   * - ``fill_retry_full_buffers``
+     - a read miss of domain A into a set of four dirty lines while domain
+       B's dirty victims hold 15 writes open and their responses are 3,000
+       cycles late. The data must reach the requester within 300 cycles of
+       the memory latency. Once the writes are answered, exactly one of the
+       four dirty lines must have been written to memory, once and with its
+       latest version. A second core's read of the filled line must find it
+       in the LLC, a third core's read must be a plain hit at the fixed
+       latency, the three other dirty lines must hit and the victim must
+       come back from memory.
+
+Both tests fail on the current design, which drops a fill whose victim is
+dirty while the write-back buffer or the write queue is full, and are listed
+in ``dv/tests/known_failures.txt``. The port shows at most 15 writes open
+when the 16-entry write-back buffer is full, as ``wbb_full`` also finds, so
+the tests take 15 open writes as a full buffer. The write queue cannot be
+seen at the ports, and the tests do not show that it was full.
+
 Coverage
 --------
 
@@ -587,16 +637,18 @@ reports them as missed.
 
    * - Bin
      - Reason
-   * - ``cg_coherence.row.upgrade_listed``
-     - an UPGRADE from a listed core with no other core listed. A core sends
-       UPGRADE only from S, and the block grants S only while another core
-       is listed, which stays listed until a snoop or BACK_INV takes the
-       line from both. The core models would have to send UPGRADE from E.
    * - ``cg_backpressure.link.completion_in``, ``cg_backpressure.link.data_in``
-     - the mesh stop model sends at most one beat a cycle on the data-in
-       link, and the block returns each data-in credit 2 cycles after its
-       beat, so the 4 credits never run out. No test saw a completion-in
-       message wait for one of the 8 credits either.
+     - the mesh stop model sends at most one flit a cycle on each inbound
+       link, and in every test the block returned each inbound credit in
+       time for the next flit, so the 8 and 4 credits never ran out.
+       In ``inbound_link_hold`` the mesh stop holds one inbound link for 400
+       cycles while 16 (small) or 64 (large) DATA answers and their beats
+       are due, which the specification allows because a DATA answer and its
+       beats are not ordered. The block took everything sent on the other
+       link, and no message waited for a credit.
+
+``cg_coherence.row.upgrade_listed`` is reached by ``upgrade_sole_sharer``,
+seen in a simulator run. ``make coverage`` has not been run since.
 
 Coverage tests
 ~~~~~~~~~~~~~~
@@ -632,7 +684,10 @@ These tests reach cover points that the other tests leave open.
      - ``TBL_INDEX`` with ``SEL`` 5 to 7 and, on the small build, a slot past
        the build's 8, and ``CMD_CTRL`` with ``KIND`` 3. Each is refused with
        PSLVERR and logged once at its own offset, and the refused push
-       leaves ``CMD_STATUS`` at zero. FLUSH_DOMAIN commands of a domain
+       leaves ``CMD_STATUS`` at zero. ``TBL_INDEX`` must read back its old
+       value after a refused ``SEL`` and the new one after a refused slot,
+       as the reference model holds it, and a ``TBL_DATA`` write through
+       that index must be refused. FLUSH_DOMAIN commands of a domain
        without a slot are then pushed until one is refused. Exactly 16 must
        be accepted (8 results and 8 queued), ``STATUS`` shows the full
        queue, 9 ``ErrRegister`` events are counted, and the 16 results come
@@ -663,3 +718,19 @@ These tests reach cover points that the other tests leave open.
        frees the domain's only LLC column there. The WRITEBACK must be
        pulled, answered with ERROR and logged once as ``ErrRequest``, and a
        read of the chunk must get ERROR.
+   * - ``upgrade_sole_sharer``
+     - two cores share a line and one drops its copy silently. The other's
+       UPGRADE must still snoop it with SNP_INV, because a silent drop leaves
+       it listed. After a write-back clears the entry, the line is read back
+       E from the LLC and upgraded from E, which the UPGRADE row allows for
+       an exclusive entry. That UPGRADE must get GRANT without data, send no
+       snoop and read no memory, and the value written after it must reach
+       another core. The core model sends UPGRADE from E only in this test.
+   * - ``inbound_link_hold``
+     - half of the cores hold four lines each modified, and the other half
+       read them, while the mesh stop holds the data-in link for 400 cycles
+       and then, in a second round, the completion-in link. No read may be
+       served while its snoop data is held back. Once released, every read
+       must be served with the latest data and every inbound credit must
+       come back. The test reports the cycles in which a message waited for
+       a credit, which stay at zero (see `Cover points not reached`_).
