@@ -493,8 +493,15 @@ off for the rest of the test, because they can make ways unusable.
        in the LLC, a third core's read must be a plain hit at the fixed
        latency, the three other dirty lines must hit and the victim must
        come back from memory.
+   * - ``fill_retry_queued_read``
+     - the same full buffers, with write responses 1,500 cycles late, and
+       two reads of one new line of A sent back to back from two cores. The
+       first must be served within 300 cycles of the memory latency. The
+       second waits for the fill's tracker and must then be granted S from
+       the LLC, so A reads memory once, and exactly one dirty line of A must
+       reach memory.
 
-Both tests fail on the current design, which drops a fill whose victim is
+The three tests fail on the current design, which drops a fill whose victim is
 dirty while the write-back buffer or the write queue is full, and are listed
 in ``dv/tests/known_failures.txt``. The port shows at most 15 writes open
 when the 16-entry write-back buffer is full, as ``wbb_full`` also finds, so

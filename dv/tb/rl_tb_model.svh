@@ -833,24 +833,21 @@ class rl_tb_model;
 
   // Memory read: only a read request that misses may cause one
   function void note_mem_read(line_addr_t addr);
-    bit found;
-    bit placed[int unsigned];
+    bit readers[int unsigned];
     int unsigned domain;
     last_mem_read[addr] = tb_cycle;
-    found = 1'b0;
     foreach (txns[key]) begin
       if (txns[key].addr != addr || txn_ops[key] == ReqWriteback) continue;
-      found = 1'b1;
       txns[key].mem_read = 1'b1;
-      if (!placed.exists(txns[key].domain)) begin
-        placed[txns[key].domain] = 1'b1;
-        place(txns[key].domain, addr);
-      end
+      readers[txns[key].domain] = 1'b1;
     end
-    if (!found) tb_error($sformatf("memory read of %s, which no request is reading", addr_str(addr)));
+    if (readers.num() == 0)
+      tb_error($sformatf("memory read of %s, which no request is reading", addr_str(addr)));
 
-    // Only a read that one domain alone has open tells whose fill the LLC dropped
-    if (placed.num() == 1 && placed.first(domain)) check_fill_kept(domain, addr);
+    // Only a read that one domain alone has open tells whose fill the LLC dropped. Check it
+    // before the read's own placement starts a new epoch.
+    if (readers.num() == 1 && readers.first(domain)) check_fill_kept(domain, addr);
+    foreach (readers[reader]) place(reader, addr);
   endfunction
 
   // Snoops go only to cores that got the line through the same domain

@@ -229,25 +229,12 @@ task automatic test_noninterference_full_buffers();
   report_model();
 endtask
 
-// A read miss of A whose victim is dirty while B's writes hold every write-back buffer entry.
-// The data must reach the requester at once, the line must stay in the LLC once the buffer
-// has room, and the victim must reach memory exactly once.
-task automatic test_fill_retry_full_buffers();
-  line_addr_t dirty[$];
-  line_addr_t target;
-  line_addr_t victim;
+// Four dirty lines of A in one physical set, every way of B dirty, and then B's misses evicting
+// dirty lines while memory holds the write responses back
+task automatic fb_fill_buffers(int unsigned write_latency, output line_addr_t dirty[$]);
   core_done_t done;
-  int uids[$];
-  int unsigned writes_from;
-  int unsigned reads_from;
-  int unsigned victims;
-  int unsigned hits;
-  int unsigned open_at_fill;
-  longint unsigned latency;
-  bit found;
-
-  watchdog_limit = 400000;
   ni_start(1);
+  dirty.delete();
 
   // Four dirty lines of A in one physical set
   for (int unsigned tag = 0; tag < 4; tag++) begin
@@ -255,7 +242,6 @@ task automatic test_fill_retry_full_buffers();
     do_request(0, ReqRdUnique, dirty[$], done);
     do_request(0, ReqWriteback, dirty[$], done);
   end
-  target = tb_addr(NiDomainA, 0, 0, 7);
 
   // Every way of B dirty
   for (int unsigned lchunk = 0; lchunk < 2; lchunk++)
@@ -270,7 +256,7 @@ task automatic test_fill_retry_full_buffers();
   tb_info("A's set holds 4 dirty lines and every way of B is dirty");
 
   // B's misses evict dirty lines while memory holds the write responses back
-  memory.write_latency = 3000;
+  memory.write_latency = write_latency;
   for (int unsigned lchunk = 0; lchunk < 2; lchunk++)
     for (int unsigned offset = 0; offset < TbCfg.BlockSets; offset++) begin
       int unsigned core;
@@ -285,6 +271,27 @@ task automatic test_fill_retry_full_buffers();
                          memory.writes_open(), memory.writes));
   end
   tb_info($sformatf("%0d memory writes open, the write-back buffer is full", memory.writes_open()));
+endtask
+
+// A read miss of A whose victim is dirty while B's writes hold every write-back buffer entry.
+// The data must reach the requester at once, the line must stay in the LLC once the buffer
+// has room, and the victim must reach memory exactly once.
+task automatic test_fill_retry_full_buffers();
+  line_addr_t dirty[$];
+  line_addr_t target;
+  line_addr_t victim;
+  core_done_t done;
+  int unsigned writes_from;
+  int unsigned reads_from;
+  int unsigned victims;
+  int unsigned hits;
+  int unsigned open_at_fill;
+  longint unsigned latency;
+  bit found;
+
+  watchdog_limit = 400000;
+  fb_fill_buffers(3000, dirty);
+  target = tb_addr(NiDomainA, 0, 0, 7);
 
   // A's miss in the full set
   writes_from = memory.write_log.size();
@@ -369,11 +376,63 @@ task automatic test_fill_retry_full_buffers();
   report_model();
 endtask
 
+// A second read of the line queued behind the fill while the buffer is full. It waits for the
+// fill's tracker and must then hit the kept line without a second memory read.
+task automatic test_fill_retry_queued_read();
+  line_addr_t dirty[$];
+  line_addr_t target;
+  core_done_t first;
+  core_done_t second;
+  int first_uid;
+  int second_uid;
+  int unsigned reads_from;
+  int unsigned writes_from;
+  int unsigned victims;
+
+  watchdog_limit = 400000;
+  fb_fill_buffers(1500, dirty);
+  target = tb_addr(NiDomainA, 2, 0, 6);
+  reads_from = memory.read_log.size();
+  writes_from = memory.write_log.size();
+
+  // Both reads leave in the same cycle, the first core ahead on the request link
+  request(1, ReqRdShared, target, first_uid);
+  request(2, ReqRdShared, target, second_uid);
+  wait_done(1, first_uid, first);
+  tb_info($sformatf("first read served after %0d cycles", first.cycle - first.start));
+  expect_true(!first.error && first.with_data, "first read served with data");
+  expect_true(first.cycle - first.start < memory.latency + 300, $sformatf(
+              "first read served without waiting for the buffer (%0d cycles)",
+              first.cycle - first.start));
+  while (!cores[2].done_log.exists(second_uid)) begin
+    tick(1);
+    if (tb_cycle - first.cycle > 20000) fail_now("second read not served within 20000 cycles");
+  end
+  second = cores[2].done_log[second_uid];
+  tb_info($sformatf("second read served %0d cycles after the first", second.cycle - first.cycle));
+  expect_true(!second.error && second.state == MesiS, "second read granted S");
+  expect_true(fb_reads_of(NiDomainA, reads_from) == 1, $sformatf(
+              "the queued read hits the kept fill (%0d memory reads of A)",
+              fb_reads_of(NiDomainA, reads_from)));
+
+  // Exactly one dirty victim reaches memory once the writes are answered
+  wait_idle(40000);
+  memory.write_latency = 20;
+  tick(1000);
+  wait_idle(20000);
+  victims = 0;
+  foreach (dirty[index]) victims += fb_writes_of(dirty[index], writes_from);
+  expect_true(victims == 1, $sformatf("one dirty victim of A written to memory (seen %0d)",
+                                      victims));
+  report_model();
+endtask
+
 task automatic run_fill_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "noninterference_full_buffers": test_noninterference_full_buffers();
     "fill_retry_full_buffers": test_fill_retry_full_buffers();
+    "fill_retry_queued_read": test_fill_retry_queued_read();
     default: found = 1'b0;
   endcase
 endtask
