@@ -500,10 +500,18 @@ off for the rest of the test, because they can make ways unusable.
        second waits for the fill's tracker and must then be granted S from
        the LLC, so A reads memory once, and exactly one dirty line of A must
        reach memory.
+   * - ``fill_retry_window``
+     - the same full buffers, and A's miss into its full set. Once the data
+       has reached the requester, with 15 writes still open, A pushes a
+       MIGRATE of the line's logical chunk to another chunk. The command must
+       commit, its window must hold for 1,296 cycles, and the new line and
+       the four dirty lines must read back with their latest data. The fill
+       may be placed before the close or dropped by it.
 
-The three tests fail on the current design, which drops a fill whose victim is
-dirty while the write-back buffer or the write queue is full, and are listed
-in ``dv/tests/known_failures.txt``. The port shows at most 15 writes open
+The first three tests fail on the current design, which drops a fill whose
+victim is dirty while the write-back buffer or the write queue is full, and are
+listed in ``dv/tests/known_failures.txt``. ``fill_retry_window`` passes on it,
+and it guards the hold time once a fill can wait for room. The port shows at most 15 writes open
 when the 16-entry write-back buffer is full, as ``wbb_full`` also finds, so
 the tests take 15 open writes as a full buffer. The write queue cannot be
 seen at the ports, and the tests do not show that it was full.

@@ -427,12 +427,72 @@ task automatic test_fill_retry_queued_read();
   report_model();
 endtask
 
+// A MIGRATE of A's block pushed once A's fill with a dirty victim has reached the requester,
+// while the buffer is still full. The window must hold for its constant, and every line of A
+// must read back with its latest data, whether the fill was placed before the close or dropped
+// by it.
+task automatic test_fill_retry_window();
+  line_addr_t dirty[$];
+  line_addr_t target;
+  core_done_t done;
+  logic [31:0] result;
+  int uid;
+  int unsigned windows;
+  bit error;
+
+  watchdog_limit = 400000;
+  fb_fill_buffers(3000, dirty);
+  reg_write(RegBudgetBase + 16'(4 * NiDomainA), 32'd4, error);
+  expect_true(!error, "A budget written");
+  target = tb_addr(NiDomainA, 0, 0, 5);
+
+  // The miss is served while the buffer is still full, and a MIGRATE of logical chunk 0 from
+  // chunk 0 to chunk 1 follows at once
+  windows = mesh.llc_windows.size();
+  request(1, ReqRdShared, target, uid);
+  wait_done(1, uid, done);
+  expect_true(!done.error && done.with_data, "A's miss served with data");
+  expect_true(memory.writes_open() >= FbWbbFull, $sformatf(
+              "the buffer is still full when the MIGRATE is pushed (%0d writes open)",
+              memory.writes_open()));
+  push_migrate(1'b0, 1'b0, NiDomainA, 0, 0, 0, 1, 0, error);
+  expect_true(!error, "A's MIGRATE pushed");
+  wait_result(result);
+  tb_info($sformatf("MIGRATE result 0x%0h", result));
+  expect_true(result[2:0] == CmdOk, $sformatf("A's MIGRATE status %0d", result[2:0]));
+
+  // The result can be read a few cycles before the window ends on the observation port
+  for (int unsigned cycles = 0; cycles < 100 && mesh.llc_windows.size() == windows; cycles++)
+    tick(1);
+  expect_true(mesh.llc_windows.size() == windows + 1, "one LLC window");
+  if (mesh.llc_windows.size() == windows + 1)
+    expect_true(mesh.llc_windows[windows] == SpecLlcWindow, $sformatf(
+                "window held %0d cycles, constant %0d", mesh.llc_windows[windows],
+                SpecLlcWindow));
+
+  // Every line of A reads back with its latest data
+  wait_idle(40000);
+  memory.write_latency = 20;
+  tick(1000);
+  wait_idle(20000);
+  void'(cores[1].drop(target));
+  dirty.push_back(target);
+  foreach (dirty[index]) begin
+    do_request(2, ReqRdShared, dirty[index], done);
+    expect_true(!done.error && done.with_data, $sformatf("%s read back after the window",
+                                                         addr_str(dirty[index])));
+    void'(cores[2].drop(dirty[index]));
+  end
+  report_model();
+endtask
+
 task automatic run_fill_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "noninterference_full_buffers": test_noninterference_full_buffers();
     "fill_retry_full_buffers": test_fill_retry_full_buffers();
     "fill_retry_queued_read": test_fill_retry_queued_read();
+    "fill_retry_window": test_fill_retry_window();
     default: found = 1'b0;
   endcase
 endtask
