@@ -72,8 +72,9 @@ task automatic fb_a_request(int unsigned core, req_op_e op, line_addr_t addr, st
   version = op == ReqWriteback ? cores[core].cache[addr].version : 0;
   do_request(core, op, addr, done);
   if (done.with_data && cores[core].cache.exists(addr)) version = cores[core].cache[addr].version;
-  entry = {entry, $sformatf("; %s core %0d %s %s v%0d r%0d", label, core, done.error ? "error" : "ok",
-                            mesi_str(done.state), version, fb_reads_of(NiDomainA, reads))};
+  entry = {entry, $sformatf("; %s core %0d %s %s v%0d r%0d", label, core,
+                            done.error ? "error" : "ok", mesi_str(done.state), version,
+                            fb_reads_of(NiDomainA, reads))};
 endtask
 
 // A's trace: each step reads a line from one core, reads it again from another after the
