@@ -2,13 +2,15 @@
 
 function automatic void report_model();
   tb_info($sformatf(
-          "model: %0d hits, %0d victims, %0d snoops, %0d capacity and %0d order checks, %0d commands",
+          "model: %0d hits, %0d victims, %0d snoops, %0d capacity and %0d order checks, %0d commands, %0d kept fills, %0d read again",
           model.hits_checked,
           model.victims_checked,
           model.snoops_checked,
           model.capacity_checks,
           model.orders_checked,
-          model.commands_applied
+          model.commands_applied,
+          model.fills_kept,
+          model.fills_checked
           ));
 endfunction
 
