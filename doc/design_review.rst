@@ -356,8 +356,10 @@ its RTL was written, and these cases broke the first version of it.
        for it. A write-back reaches that point only with its one pass, after
        which it waits for nothing but its completion.
      - ``wb_pulled_binv`` (protocol model case 13, a BACK_INV that meets a
-       pulled write-back), passes on both builds. A pulled write-back turned
-       back by a filter window is not tested on its own.
+       pulled write-back), passes on both builds. ``wb_pulled_window``
+       pulls the write-back before the window and holds its beats on the
+       data-in link until the window has opened, so its pass meets the
+       closed block, and passes on both builds.
        ``closed_pass_after_commit`` and ``window_hold_inflight`` rerun.
    * - W3
      - The write-back pass results had no row for a pass that meets a

@@ -721,10 +721,75 @@ task automatic test_wb_pulled_binv();
   wait_idle(5000);
 endtask
 
+// A write-back pulled before a filter window, with its beats held on the data-in link until the
+// window has opened. Its pass meets the closed block and is turned back, and the window
+// displaces its entry, so the BACK_INV must not wait for the write-back's tracker.
+task automatic test_wb_pulled_window();
+  core_done_t done;
+  line_addr_t addr;
+  int uid;
+  bit error;
+  int unsigned offset;
+  int unsigned version;
+  int unsigned pulls;
+  int unsigned back_invs;
+  longint unsigned start;
+  longint unsigned opened;
+
+  watchdog_limit = 300000;
+  offset = 7;
+  addr = tb_addr(1, 0, offset, 3);
+  protocol_full_destination(offset);
+  do_request(1, ReqRdUnique, addr, done);
+  expect_true(!done.error && cores[1].state_of(addr) == MesiM, "core 1 holds the line modified");
+  version = model.latest_of(addr);
+
+  // Pull the write-back with the data-in link held
+  pulls = cores[1].pulls;
+  back_invs = cores[1].snoops_got[SnpBackInv];
+  mesh.din_hold = 1'b1;
+  request(1, ReqWriteback, addr, uid);
+  start = tb_cycle;
+  while (cores[1].pulls == pulls) begin
+    tick(1);
+    if (tb_cycle - start > 2000) fail_now("write-back never pulled");
+  end
+  expect_true(!mesh.sf_closed_prev, "write-back pulled before the filter window");
+
+  // Open the window, then let the beats go
+  push_command(CmdMigrate, 1'b1, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "filter MIGRATE pushed");
+  start = tb_cycle;
+  while (!mesh.sf_closed_prev) begin
+    tick(1);
+    if (tb_cycle - start > 20000) fail_now("filter window never opened");
+  end
+  opened = tb_cycle;
+  tick(16);
+  expect_true(!cores[1].done_log.exists(uid), "write-back not done while its beats are held");
+  mesh.din_hold = 1'b0;
+  tb_info("beats of the pulled write-back sent inside the window");
+
+  protocol_migrate_done(1'b1, "wb_pulled_window");
+  wait_done(1, uid, done);
+  expect_true(!done.error, "the write-back completes with WB_DONE");
+  expect_true(done.cycle > opened, "the write-back completes after the window opened");
+  expect_true(cores[1].pulls == pulls + 1, "its data was pulled once");
+  expect_true(cores[1].snoops_got[SnpBackInv] == back_invs + 1,
+              "core 1 got BACK_INV for its displaced entry");
+
+  do_request(0, ReqRdShared, addr, done);
+  expect_true(!done.error && done.state == MesiE, "core 0 granted E");
+  expect_true(cores[0].cache.exists(addr) && cores[0].cache[addr].version == version, $sformatf(
+              "core 0 reads the written-back version %0d", version));
+  wait_idle(5000);
+endtask
+
 task automatic run_domain_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "noninterference": test_noninterference();
+    "wb_pulled_window": test_wb_pulled_window();
     "address_order": test_address_order();
     "alias_isolation": test_alias_isolation();
     "profile_model": test_profile_model();
