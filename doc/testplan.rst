@@ -471,7 +471,7 @@ off for the rest of the test, because they can make ways unusable.
    * - Test
      - What it checks
    * - ``noninterference_full_buffers``
-     - domain A runs a fixed sequence of 120 steps on 64 lines of 8
+     - domain A runs a fixed sequence of 120 steps on 32 lines of 4
        physical sets that give it 4 ways each. In each step one core reads a
        line, drops it, a second core reads it, and the first takes it with
        RD_UNIQUE and writes it back, so every miss after the first few has a
@@ -509,12 +509,13 @@ off for the rest of the test, because they can make ways unusable.
        may be placed before the close or dropped by it.
 
 The first three tests fail on the current design, which drops a fill whose
-victim is dirty while the write-back buffer or the write queue is full, and are
-listed in ``dv/tests/known_failures.txt``. ``fill_retry_window`` passes on it,
-and it guards the hold time once a fill can wait for room. The port shows at most 15 writes open
-when the 16-entry write-back buffer is full, as ``wbb_full`` also finds, so
-the tests take 15 open writes as a full buffer. The write queue cannot be
-seen at the ports, and the tests do not show that it was full.
+victim is dirty while the write-back buffer or the write queue is full, and
+are listed in ``dv/tests/known_failures.txt``. ``fill_retry_window`` passes
+on it, and it guards the hold time once a fill can wait for room. The port
+shows at most 15 writes open when the 16-entry write-back buffer is full, as
+``wbb_full`` also finds, so the tests take 15 open writes as a full buffer.
+The write queue cannot be seen at the ports, and the tests do not show that
+it was full.
 
 Coverage
 --------
