@@ -8,7 +8,7 @@ localparam int unsigned FbSlowWrite = 2000;
 bit fb_b_on;
 int unsigned fb_b_sent;
 
-// Writes of a domain's lines in the memory log from one index on
+// Writes of one line in the memory log from an index on
 function automatic int unsigned fb_writes_of(line_addr_t addr, int unsigned from);
   int unsigned count;
   count = 0;
