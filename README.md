@@ -167,7 +167,7 @@ both simulators (see the fill retention row below).
 | Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Five units of the small build pass every check. `rl_binv_buf` passed on an earlier revision but now leaves 716 router DRC violations after two attempts, mostly from the hold buffers that the 60 ps clock uncertainty adds. The home engine, the tag pipeline with the snoop filter and data array, and the large build's units have not been laid out, and the synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
 | Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps, short of the 36 that one frame, the pipeline and a fill need, so no eviction of a valid line falls within the bound. It uses one fixed table layout and leaves the filter's isolation out. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
-| Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. The reference model already expects every fill to be kept except in a closed block, a flushed domain or after an AXI error, and the three fill retention tests fail on it today. With this check, 22 of the existing tests (among them `wbb_full`, `mig_wait_buffers`, `random_multi` and `noninterference`) were run in the simulator on both builds and pass. The rest of the suite has not been run with it, and a failure there that reports a kept fill read again from memory is this issue (see the test plan, section Fill retention tests). |
+| Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. The reference model already expects every fill to be kept except in a closed block, a flushed domain or after an AXI error, and the three fill retention tests fail on it today. With this check, 22 of the existing tests (among them `wbb_full`, `mig_wait_buffers`, `random_multi` and `noninterference`) were run in the simulator on both builds and 21 more on the small build, and all pass. The rest of the suite has not been run with it, and a failure there that reports a kept fill read again from memory is this issue (see the test plan, section Fill retention tests). |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
 | Cover points not reached | Two bins of the test plan are reached by no test: backpressure on the inbound completion and data links. `inbound_link_hold` holds one inbound link for 400 cycles with up to 64 DATA answers due, and the block still never ran the other link out of credits. An UPGRADE from a core that no other core shares the line with is now reached by `upgrade_sole_sharer`, in which the core model upgrades from E. The test plan, section Cover points not reached, gives the reasons. `make coverage` fails on missed bins and has not been run again since the last fourteen tests were added. Line and branch coverage counts procedural code only, so continuous assignments are not measured, and the macro tiling module is covered only by the macro-model runs, which `make coverage` does not make. |
