@@ -41,6 +41,8 @@ endfunction
 // gives a correctable error, two bits an uncorrectable one.
 task automatic bd_flip_llc_tag(int unsigned set, int unsigned way, bd_mask_t mask);
   logic [TbCfg.LlcWays*BdLlcCodeBits-1:0] row_mask;
+  // Errors can make ways unusable and lines unplaceable, which the model does not follow
+  model.check_fills = 1'b0;
   row_mask = '0;
   row_mask[way*BdLlcCodeBits+:BdLlcCodeBits] = mask[BdLlcCodeBits-1:0];
 `ifdef RL_NETLIST
@@ -83,6 +85,7 @@ endtask
 // BdSfEntryBits up.
 task automatic bd_flip_sf_entry(int unsigned set, int unsigned way, bd_mask_t mask);
   logic [TbCfg.SfWays*BdSfCodeBits-1:0] row_mask;
+  model.check_fills = 1'b0;
   row_mask = '0;
   row_mask[way*BdSfCodeBits+:BdSfCodeBits] = mask[BdSfCodeBits-1:0];
 `ifdef RL_NETLIST
@@ -124,6 +127,7 @@ endtask
 task automatic bd_flip_data_word(int unsigned set, int unsigned way, int unsigned word,
                                  bd_mask_t mask);
   logic [WordsPerLine*BdDataCodeBits-1:0] line_mask;
+  model.check_fills = 1'b0;
   line_mask = '0;
   line_mask[word*BdDataCodeBits+:BdDataCodeBits] = mask[BdDataCodeBits-1:0];
   bd_data_bank(1'b1, set, way, line_mask);
