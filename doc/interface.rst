@@ -784,25 +784,38 @@ The LLC takes a line in these cases:
 * dirty data that answers a SNP_SHARED, as a dirty line,
 * the data of a WRITEBACK from the owner, as a dirty line.
 
-A write-back or snoop data that the LLC cannot take at once waits in its
-tracker and is passed again. A memory fill is never held back. It is sent to
-the requester, and the LLC does not keep it if its block is closed by a
-migration, if the domain is being flushed, if the line came with an AXI error,
-or if no way can take it at once (no eligible way, or a dirty victim while the
-write-back buffer or the data array's write queue is full). Dirty data that
-answers a BACK_INV is written into the LLC only if the LLC holds the line, and
-is written to memory otherwise. A line is placed only in a column that the
-domain owns. A dirty LLC victim is written to memory, and a clean victim is
-dropped. A filter victim is removed at once, and its line gets BACK_INV snoops
-to all listed cores.
+A pass that can place a line in the LLC (a memory fill, the data of a
+WRITEBACK and dirty data that answers a SNP_SHARED) is issued only when the
+block has booked room for a dirty victim in the write-back buffer and in the
+data array's write queue. Once issued, it never waits for either of them.
+A pass whose block is closed by a migration or an owner write waits in its
+tracker, keeps its line and is passed again when the block reopens.
+
+A memory fill is sent to the requester at once. The LLC then keeps it in
+every case but these:
+
+* the domain is being flushed,
+* the line came with an AXI error,
+* the domain has lost its slot, its map entry or its columns of the line's
+  chunk since the read looked up the line,
+* every way of the domain's columns of the set holds an uncorrectable entry.
+
+Dirty data that answers a BACK_INV is written into the LLC only if the LLC
+holds the line, and is written to memory otherwise. A line is placed only in
+a column that the domain owns. A dirty LLC victim is written to memory, and a
+clean victim is dropped. A filter victim is removed at once, and its line
+gets BACK_INV snoops to all listed cores.
 
 The victim is an invalid way of the domain's owned columns of the set if one
 exists (the lowest such way). Otherwise each owned column offers one way from
 its own pseudo-LRU state and the domain's own 16-bit LFSR chooses among the
-offers. A way with a write still queued, a way allocated by an operation still
-in flight, and a way holding an uncorrectable entry are not chosen. A filter
-entry whose line has an active tracker is not chosen either, and a lookup that
-finds no other filter way is turned back until a tracker retires. Which
+offers. A way holding an uncorrectable entry is not chosen, and neither is a
+filter entry whose line has an active tracker. A filter lookup that finds no
+other way is turned back until a tracker retires. An LLC way whose data write
+is still queued can be chosen, and its victim data is then taken from the
+write queue. The LLC victim therefore depends only on the domain's own
+entries, replacement state and LFSR, not on when earlier writes drain or how
+far apart the domain's operations enter the pipeline. Which
 valid way is chosen is not part of this specification. A reference model
 must accept any owned, eligible way, and it can predict a hit exactly only
 where no eviction in that set could have happened.
@@ -1460,9 +1473,9 @@ reference model must accept both.
    * - a request against a migration window on its block
      - a pass that looks up a closed block is issued again after the commit
        and then uses the new map. Passes that looked up before the close slot
-       complete normally. A fill for a closed block goes to the requester only.
-       Write-back and back-invalidation data for a closed block wait until the
-       commit. A WRITEBACK turned back this way keeps the data that it pulled
+       complete normally. A fill for a closed block goes to the requester at
+       once and is placed in the LLC after the commit. Write-back and
+       back-invalidation data for a closed block wait until the commit. A WRITEBACK turned back this way keeps the data that it pulled
        and is not pulled again. A pass turned back by an owner write is
        issued again when the owner write reopens the block. Data and states
        are as if the request had arrived after the commit.
@@ -1475,8 +1488,7 @@ reference model must accept both.
      - the later request waits for the fill's tracker and then hits the filled
        line if the LLC kept it (see `Fills and allocation`_)
    * - a fill against a later request to another line of the set
-     - order free. The later miss never chooses the way that the fill has just
-       allocated.
+     - order free
    * - the write queue against reads
      - a read of a line with a queued write returns the queued data. A newer
        write of a line cancels an older queued write of it. A migration's
@@ -1499,8 +1511,10 @@ Limits of isolation
 -------------------
 
 The lookup path is isolated. Given the same sequence of a domain's operations
-entering the tag pipeline, its hits, misses, victims, data and window lengths
-are the same whatever other domains do. When an operation enters the
+entering the tag pipeline, its hits, misses, LLC victims, data and window
+lengths are the same whatever other domains do. In particular, whether a
+memory fill is kept, and which victim it takes, depend only on the domain's
+own state and operations. When an operation enters the
 pipeline can still depend on other domains, because they share these
 resources:
 
@@ -1514,12 +1528,22 @@ resources:
 * the command queue, the eviction buffer and the back-invalidation reserve,
   which decide when a migration can start (not how long it holds its blocks).
 
-This port and resource contention is a known limit of non-interference. One
-of these resources also changes an outcome. A memory fill whose victim is
-dirty is not kept when the write-back buffer or the write queue is full (see
-`Fills and allocation`_), and both are shared, so another domain's traffic can
-decide whether a domain's fill stays in the LLC and whether its next access to
-that line hits.
+This port and resource contention is a known limit of non-interference. The
+write-back buffer and the write queue only delay the issue of a pass that can
+place a line (see `Fills and allocation`_). They never decide whether the
+line is kept or which victim it takes.
+
+Two of these resources can still change an outcome for a domain:
+
+* A pass that needs a valid filter victim and finds all 16 shared
+  back-invalidation entries busy is turned back and issued again. The
+  domain's later passes to the same filter set can take their victims in the
+  meantime, so which filter entries the domain loses, and which of its cores
+  get BACK_INV, can depend on another domain's filter misses.
+* A read hit whose data word had a correctable error writes the corrected
+  line back only while the write queue has room to spare. Whether the
+  domain's next read of that line logs the error again can therefore depend
+  on another domain's traffic. The data returned is the same either way.
 
 Performance targets
 -------------------

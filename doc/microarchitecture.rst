@@ -48,7 +48,7 @@ Units
        decode) belongs to it
    * - ``rl_tag_pipe``
      - slot frame, stage registers, LLC tag array and its SECDED, compare,
-       bypass, busy-way mask, uncorrectable marks; instantiates ``rl_xlate``,
+       bypass, uncorrectable marks; instantiates ``rl_xlate``,
        ``rl_repl`` (LLC), ``rl_snoop_filter``, ``rl_data_array`` and
        ``rl_pipe_decode``
    * - ``rl_xlate``
@@ -110,7 +110,7 @@ and in the cycle after the data array asks for a write-queue bubble.
      - RAM rows out, SECDED correction, bypass from the writes of older
        operations, ``xlate_res_t`` registered
    * - P4
-     - owner-masked compare, busy-way mask, victim pick, active-tracker check
+     - owner-masked compare, victim pick, active-tracker check
        of the filter ways, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
        ``pipe_action_t``; booking released if no data; line-buffer read for a
        data write issued
@@ -129,10 +129,16 @@ and in the cycle after the data array asks for a write-queue bubble.
      - the two beats on the data-out link
 
 The bypass covers the three older operations whose writes (P5) have not yet
-reached the RAM output of a younger read (P2 to P4). The busy-way mask of a
-P4 lookup holds the ways of its set that an older operation allocated and that
-have a queued write in the write queue. A tracker that has read a line holds
-no LLC way.
+reached the RAM output of a younger read (P2 to P4). The PLRU rows and the
+LFSR step are bypassed in the same way, so the victim pick sees every older
+update whatever the spacing of the passes.
+
+The victim pick does not look at the write queue or at allocations still in
+the pipeline. When the victim's data write is still queued, the victim read
+at P5 takes the line from the queue (the forward path that every P5 read
+has), and the pass's own write of the same way cancels the queued entry and
+reports it done to its tracker. A tracker that has read a line holds no LLC
+way.
 
 The write at P5 reaches the P4 lookup of the next operation in the same
 cycle, so it is arranged to come last. Whether the two operations share a set
@@ -172,6 +178,9 @@ Home and pipeline
      - logic, ``line_addr_t`` for each tracker
      - the trackers in use and their lines, which the filter victim must not
        hold (P4)
+   * - ``room``
+     - logic
+     - registered; a pass that books room may be issued in this cycle
 
 ``rl_pipe_decode`` is a combinational module inside P4 with inputs
 ``pipe_op_t`` and ``pipe_lookup_t`` and output ``pipe_action_t``. Its
@@ -199,6 +208,49 @@ rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The b
 alternates with the trackers as before. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
 
+Room bookings
+-------------
+
+A pass that can place a line over a dirty victim books one write-queue entry
+and one write-back buffer entry at issue (``books_room`` in ``rl_pkg``): a fill,
+a WRITEBACK's pass and the snoop-data pass of RD_SHARED. These are the only
+passes that read a victim, and the only ones that push into the write queue.
+The arbiter issues such a pass only while ``room`` is high, so the decode
+never turns a pass back for want of a buffer in the LLC. Waiting for room
+delays the issue and never changes the outcome of the pass. Reads and other
+passes do not look at ``room``.
+
+The pipeline keeps two claim counts, from its stage registers, and registers
+``room`` a cycle ahead with the margins below. The margins cover the one
+booking that the arbiter may have made in the cycle that the count does not
+yet see and, for the write queue, a corrected write-back of a read hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Claims
+     - ``room`` next cycle when
+     - Other takers
+   * - write queue (``rl_data_array``)
+     - booked passes at P1 to P5
+     - free entries, less this cycle's pushes and the claims at P1 to P4, are
+       2 or more
+     - a corrected write-back is queued only when free entries, less the
+       push at P5 and the claims at P1 to P4, are 2 or more
+   * - write-back buffer (``rl_mem_if``)
+     - booked passes at P1 to P4 and victims at P5 to P7
+     - free general entries less claims are 3 or more, and claims are at
+       most ``WbVictimReserve`` - 2
+     - home, back-invalidation and eviction writes take a general entry only
+       while more than ``WbVictimReserve`` (6) are free
+
+Free entries never fall below the claims, so a booked pass finds its
+write-queue entry at P5 and its buffer entry at P7. Assertions in both units
+check it. Room comes back without any pass. The write queue drains in every
+P5 without a data access, and the age-limit bubble makes such a P5 when
+every slot is busy. The write-back buffer drains to memory.
+
 Trackers
 --------
 
@@ -217,12 +269,13 @@ the request queue keeps later requests to the line waiting behind it.
      - asks the back-invalidation buffer for an entry of its line, and waits
        for that entry to be freed if there is one
    * - ``PhaseIssue``, ``PhasePass``
-     - asks the issue arbiter for a pass, then waits for its result at P5
+     - asks the issue arbiter for a pass (a pass that books room waits for
+       ``room``), then waits for its result at P5
    * - ``PhaseSleep``
      - sleeps after a turned-back pass, for ``ResClosed`` until the block
        reopens (``commit``, raised by a migration's commit or open and by the
-       end of an owner write), and for ``ResNoWay`` and ``ResNoBuffer`` until
-       a way or buffer is freed
+       end of an owner write), and for ``ResNoWay`` and ``ResNoBuffer`` (a
+       filter way or back-invalidation entry) until one is freed
    * - ``PhaseSnoop``
      - sends its snoops and collects the answers and any dirty line
    * - ``PhaseMemory``
@@ -263,25 +316,31 @@ compares every way of the row with them beside the victim pick.
 
    * - Kind
      - Books data
+     - Books room
      - Data source
      - Writes at P5
    * - ``PopRead``, ``PopUpgrade``
      - yes
+     - no
      - none
      - filter entry, PLRU, data read for a hit
    * - ``PopWriteback``
      - no
+     - yes
      - line buffer (pulled)
      - tag, filter entry, PLRU and data for the owner, nothing when stale
    * - ``PopSnoopData``
      - no
+     - for RD_SHARED
      - line buffer (snooped)
      - filter entry, and tag and data for RD_SHARED
    * - ``PopFill``
      - no
+     - yes
      - line buffer (memory)
      - tag and data of the allocated way
    * - ``PopSfUpdate``
+     - no
      - no
      - none
      - filter entry left over by a read hit
@@ -290,9 +349,8 @@ A hit of RD_SHARED, RD_UNIQUE or WRITEBACK therefore takes one pass. The data
 array has one port, so a pass makes at most one data RAM access at P5. A
 write-back hit and a write-back that allocates over a clean or invalid way
 write the data RAM directly. A write-back that allocates over a dirty victim
-reads the victim at P5 and puts its own line in the write queue, so it needs
-both a free write-queue entry and a free write-back buffer entry, and is
-turned back with ``ResNoBuffer`` otherwise.
+reads the victim at P5 and puts its own line in the write queue. It booked
+both entries at issue.
 
 The outcome of the write-back pass is one of these:
 
@@ -311,10 +369,10 @@ The outcome of the write-back pass is one of these:
    * - ``ResStale``
      - requester not the exclusive owner
      - WB_DONE, line dropped
-   * - ``ResClosed``, ``ResNoWay``, ``ResNoBuffer``
-     - block closed, no eligible way, no buffer
-     - sleep, then ``PhaseCheck`` and the same pass again, not counted as an
-       access
+   * - ``ResClosed``
+     - block closed
+     - sleep until the block reopens, then ``PhaseCheck`` and the same pass
+       again, not counted as an access
    * - an error status
      - partitioning error, or a filter miss at a filter-marked offset
      - ERROR, line dropped
@@ -400,7 +458,13 @@ Other unit boundaries
    * - tag pipeline
      - mem_if
      - ``vwb_valid``/``vwb`` (P7 dirty victim, ``mem_wr_req_t``, always taken
-       because the pipeline counts ``wbb_free`` before P5)
+       because the pass booked its entry at issue)
+   * - mem_if
+     - tag pipeline
+     - ``wbb_free`` (free general entries, for ``room``)
+   * - tag pipeline
+     - home
+     - ``room`` (registered, a pass that books room may issue)
    * - home, binv buffer, migrate
      - mem_if
      - ``wr_valid``/``wr_ready``/``wr`` (``mem_wr_req_t``) each; the
@@ -463,15 +527,16 @@ effect.
    has passed P5 before the first window row read reaches P2. Any pass that
    looks up a closed block is turned back to its tracker and replayed after
    the commit (the tracker sleeps on ``commit``). A miss reserves no LLC way,
-   the line is allocated only by the fill pass. A fill whose block is closed
-   sends its data to the requester only. Write-back and back-invalidation
-   data for a closed block waits in its tracker or entry until the commit.
+   the line is allocated only by the fill pass. A fill has sent its data to
+   the requester before its pass. When its block is closed, the fill, like
+   write-back and back-invalidation data, waits in its tracker or entry until
+   the commit.
    The window's source read takes any queued write of that way and cancels
    it. Trackers never keep a way number across passes.
 #. A tracker does not protect an LLC way once it has read the line's data and
-   has no queued write to it. The busy-way mask holds only queued writes and
-   allocations still in the pipeline. A later filter-only pass accepts an LLC
-   miss.
+   has no queued write to it. The LLC victim pick has no busy-way mask, and a
+   victim with a queued write is read through the write queue. A later
+   filter-only pass accepts an LLC miss.
 #. An owner write from the register port is two-phase: ``MigClose`` of the
    block, then at least one frame later ``MigOwnerWrite``, which checks the
    occupancy bit and writes or refuses. The occupancy bit is set by the tag

@@ -137,8 +137,9 @@ entry as a victim at any time.
    * - migration
      - the line's blocks close with no drain, the window moves the LLC line or
        filter entry or displaces it, then the commit opens the blocks. Every
-       pass waits while the blocks are closed, except a fill, which goes only
-       to the requester.
+       pass waits while the blocks are closed. A fill sends its line to the
+       requester at once, and its tracker places the line in the LLC once the
+       blocks reopen.
 
 A WRITEBACK is sent WB_PULL as soon as it gets its tracker, which, like every
 request, waits while a back-invalidation entry of its line is active. An entry
@@ -269,7 +270,8 @@ migration engine.
    * - P0
      - a ready tracker or back-invalidation entry issues a pass, or the slot
        stays empty. Two passes that book data-out cycles never issue back to
-       back.
+       back. A fill or write-back issues only with a write-queue entry booked
+       for it.
    * - P1
      - chunk map read. In slot 7 the close and the commit change the map and
        the closed blocks, seen from the next cycle.
@@ -277,8 +279,8 @@ migration engine.
      - tag and filter rows and the closed blocks read. A row written at P5 in
        the same cycle reads old.
    * - P3, P4
-     - bypass from the three older passes, compare, busy-way mask, victim
-       pick, back-invalidation and write-queue availability, action decode
+     - bypass from the three older passes, compare, victim pick,
+       back-invalidation availability, action decode
    * - P5
      - tag and filter writes, one data RAM access or a write-queue push, a
        write-queue drain when the port is free, back-invalidation push, result
@@ -306,9 +308,10 @@ outside a window only in its mapped set. Every LLC line and its queued write
 hold the current data, and a clean line matches memory. A filter entry is never
 duplicated, and every private copy is covered as in the message model. A read
 hit, a dirty victim, a moved line and a memory read must all return current
-data. A queued write must land on a way that still holds its line, and a victim
-read must find no queued write. A pass that sleeps on a closed block must have
-a commit still to come. The filter invariants can fail only in the two filter
+data, and a dirty victim whose write is still queued is read from the queue. A
+queued write must land on a way that still holds its line, and a push must
+find a free entry. A pass that sleeps on a closed block must have a commit
+still to come. The filter invariants can fail only in the two filter
 runs.
 
 Reductions
@@ -393,8 +396,11 @@ follows them.
 #. A write-back buffer answers the first snoop of its line with DATA and
    ``keep_shared`` 0, and every later snoop with NO_COPY. It still answers
    WB_PULL with its data, and answering WB_PULL does not count as a snoop.
-#. The busy-way mask counts a write-queue push made at P5 in the same cycle
-   (a corrected write-back) as a queued write.
+#. A pass that can place a line over a dirty victim (a fill or a write-back)
+   books its write-queue entry at issue. The victim pick ignores the write
+   queue, and a victim whose write is still queued is read from the queue,
+   whose entry the pass's own write then cancels. A corrected write-back is
+   queued only while it leaves an entry for a booking made in the same cycle.
 #. A pass turned back by a closed block sleeps on the commit only if its
    blocks are still closed when its result leaves P5. Otherwise it is replayed
    at once.
@@ -406,10 +412,10 @@ follows them.
    retires only after the write, and the write waits while the block is
    closed.
 
-Outside a window, the read forwarding and the write cancelling of the write
-queue are never exercised, because a tracker does not retire before its
-queued write lands. Only the window's move read needs the forward (settled
-decision 1). The write queue matches entries by set and way.
+A read hit and a dirty victim read take the line from the write queue when
+its write is still queued, and the window's move read takes and cancels it
+(settled decision 1). A pass's write of a way cancels an older queued write of
+that way. The write queue matches entries by set and way.
 
 The interface specification (Coherence, Per-address order) says that an
 entry waits for any active tracker of its line. Together with its rule that a
@@ -488,15 +494,17 @@ is taken as stale and discarded. The entry then waits for A's tracker, sends
 BACK_INV after WB_DONE, and gets NO_COPY, so A's data is lost. For a read,
 this is case 2. Rule 3 fixes it, and ``first_pass_binv_push.txt`` tests it.
 
-7. Corrected write-back missed by the busy-way mask
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+7. Victim read beside a corrected write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A set holds a dirty line in way 0. A read hit on way 0 is at P5 and queues a
-corrected write-back, while a fill of the same set is at P4. The queue was
-empty at the start of the cycle, so the fill picks way 0 and reads the victim
-with a write still queued. Its own data then cancels the corrected write.
-Nothing is lost only because the corrector sits in the victim path and the
-queue matches by way. Rule 8 fixes it, and ``corrected_writeback_victim.txt``
+corrected write-back, while a fill of the same set is at P4. The fill picks
+way 0 and reads the victim while the corrected write is queued. In the first
+model the victim read took only the RAM's copy, and nothing was lost only
+because the corrector sits in the victim path. A busy-way mask then kept such
+ways from being picked, but whether a way is still busy depends on when the
+queue drains, which other domains' passes decide. Rule 8 now reads the victim
+through the write queue instead, and ``corrected_writeback_victim.txt``
 tests it.
 
 8. Turned back after the commit
@@ -535,14 +543,16 @@ source way stays behind. It drains after the window has invalidated the way,
 and lands on a way that no longer holds its line. Settled decision 1 rules
 this out, and ``window_takes_queued_write.txt`` tests it.
 
-12. Busy-way mask without in-flight allocations
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+12. Victim read of an allocation in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the three-line run, with the mask holding only queued writes, a write-back
-data pass allocates a way and queues its data at P5 while the next pass of the
-set at P4 picks the same way as a dirty victim. The victim read finds a queued
-write. Settled decision 2 rules this out, and ``allocation_busy_way.txt``
-tests it.
+In the three-line run, a write-back data pass allocates a way and queues its
+data at P5 while the next pass of the set at P4 picks the same way as a dirty
+victim. With a victim read that took only the RAM's copy, the written-back
+victim was stale. The busy-way mask first kept such ways out of the pick, for
+as long as an allocation was within four stages, so the victim depended on
+how far apart the passes entered. Rule 8 and settled decision 2 now read the
+victim through the write queue, and ``allocation_busy_way.txt`` tests it.
 
 13. Write-back buffer silent after the pull
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -41,10 +41,7 @@ type
     MIG_MOVE_WRITE_0, MIG_MOVE_READ_1, MIG_MOVE_WRITE_1, MIG_COMMIT
   };
   DataAccess : enum { DATA_NONE, DATA_READ, DATA_WRITE, DATA_VICTIM_READ, DATA_MOVE_READ };
-  Status : enum {
-    RES_DONE, RES_MISS, RES_CLOSED, RES_BINV_WAIT, RES_NO_WAY, RES_NO_BUFFER,
-    RES_SF_PENDING
-  };
+  Status : enum { RES_DONE, RES_MISS, RES_CLOSED, RES_BINV_WAIT, RES_SF_PENDING };
   TrackerPhase : enum { T_IDLE, T_READY, T_BUSY, T_SLEEP, T_BINV_WAIT, T_QUEUED };
   BinvState : enum { BINV_NONE, BINV_SNOOPING, BINV_READY, BINV_BUSY, BINV_SLEEP };
 
@@ -70,7 +67,6 @@ type
     tag_set : SetName;
     tag_way : Way;
     tag_entry : TagEntry;
-    allocate : boolean;
     filter_write : boolean;
     filter_way : FilterWay;
     filter_entry : FilterEntry;
@@ -225,7 +221,6 @@ procedure clear_write(var w : RowWrite);
 begin
   undefine w;
   w.tag_write := false;
-  w.allocate := false;
   w.filter_write := false;
   w.filter_allocate := false;
 end;
@@ -343,27 +338,30 @@ begin
   end;
 end;
 
--- Ways that an older pass allocated in the bypass window, or that wait in the write queue
-function way_busy(s : SetName; w : Way) : boolean;
+-- A pass that can place a line over a dirty victim books a write-queue entry at issue
+function books_room(p : Pass) : boolean;
 begin
-  if queue_holds(s, w) then
-    return true;
-  end;
+  return p = POP_FILL | p = POP_WRITEBACK;
+end;
+
+-- Entries that the queue owes: the push of the pass at P5 and every booking not yet decided
+function queue_owed() : 0..QUEUE_ENTRIES + 6;
+var count : 0..QUEUE_ENTRIES + 6;
+begin
+  count := queue_in_use();
   if stage[5].valid then
-    if stage[5].write.allocate & stage[5].write.tag_set = s & stage[5].write.tag_way = w then
-      return true;
-    end;
-    -- a corrected write-back pushed in this cycle is already a queued write
-    if stage[5].corrected & stage[5].set = s & stage[5].data_way = w then
-      return true;
+    if stage[5].queue_push | stage[5].corrected then
+      count := count + 1;
     end;
   end;
-  for i : LogIndex do
-    if write_log[i].allocate & write_log[i].tag_set = s & write_log[i].tag_way = w then
-      return true;
+  for i : StageIndex do
+    if i <= 4 & stage[i].valid then
+      if stage[i].pass != POP_MIGRATION & books_room(stage[i].pass) then
+        count := count + 1;
+      end;
     end;
   end;
-  return false;
+  return count;
 end;
 
 function filter_way_busy(w : FilterWay) : boolean;
@@ -387,7 +385,7 @@ procedure decide(var op : StageRegister; pick : Way; correct : boolean);
 var row : TagRow; frow : FilterRow; hit_way : Way; found : boolean;
     victim_ok : boolean; victim : Way; filter_hit : boolean;
     filter_ok : boolean; filter_victim : FilterWay; binv_free : boolean;
-    queue_free : boolean; pending_binv : 0..1; pending_queue : 0..1;
+    scrub_room : boolean; pending_binv : 0..1;
 begin
   -- overlay the writes that the P2 read missed, oldest first
   row := op.row;
@@ -468,7 +466,7 @@ begin
     return;
   end;
 
-  -- turned back by a closed block; a fill still sends its data to the requester
+  -- turned back by a closed block; a fill has already sent its data to the requester
   if op.closed then
     op.status := RES_CLOSED;
     return;
@@ -504,34 +502,25 @@ begin
                 | exists w : FilterWay do frow[w].valid & frow[w].line = op.line end;
 
   pending_binv := 0;
-  pending_queue := 0;
   if stage[5].valid then
     if stage[5].binv_push then pending_binv := 1; end;
-    if stage[5].queue_push then pending_queue := 1; end;
   end;
   binv_free := binv_in_use() + pending_binv < BINV_ENTRIES;
-  queue_free := queue_in_use() + pending_queue < QUEUE_ENTRIES;
 
-  -- LLC victim: lowest free way, else the picked valid way, never a busy one
+  -- A corrected write-back leaves one entry for a booking made in the same cycle
+  scrub_room := queue_owed() + 2 <= QUEUE_ENTRIES;
+
+  -- LLC victim: lowest free way, else the picked way, whatever the write queue holds
   victim_ok := false;
   for w : Way do
-    if !victim_ok & !row[w].valid & !way_busy(op.set, w) then
+    if !victim_ok & !row[w].valid then
       victim_ok := true;
       victim := w;
     end;
   end;
   if !victim_ok then
-    if !way_busy(op.set, pick) then
-      victim_ok := true;
-      victim := pick;
-    else
-      for w : Way do
-        if !victim_ok & !way_busy(op.set, w) then
-          victim_ok := true;
-          victim := w;
-        end;
-      end;
-    end;
+    victim_ok := true;
+    victim := pick;
   end;
 
   -- filter victim, chosen the same way
@@ -565,7 +554,7 @@ begin
       if found then
         op.data := DATA_READ;
         op.data_way := hit_way;
-        op.corrected := correct & queue_free;
+        op.corrected := correct & scrub_room;
       else
         op.status := RES_MISS;
       end;
@@ -600,10 +589,6 @@ begin
       op.write.tag_way := hit_way;
       op.write.tag_entry := row[hit_way];
       op.write.tag_entry.dirty := true;
-    elsif !victim_ok then
-      op.status := RES_NO_WAY;
-    elsif row[victim].valid & row[victim].dirty & !queue_free then
-      op.status := RES_NO_BUFFER;
     else
       if row[victim].valid & row[victim].dirty then
         op.data := DATA_VICTIM_READ;
@@ -614,7 +599,6 @@ begin
       end;
       op.data_way := victim;
       op.write.tag_write := true;
-      op.write.allocate := true;
       op.write.tag_set := op.set;
       op.write.tag_way := victim;
       op.write.tag_entry.valid := true;
@@ -682,23 +666,15 @@ begin
   x := op.line;
   switch op.status
   case RES_CLOSED:
-    -- a commit between the P2 check and P5 has already passed, so replay at once
-    if op.pass = POP_FILL then
-      finish_tracker(x);
-    elsif closed then
+    -- a fill keeps its line and waits like any pass; a commit between the P2 check and P5
+    -- has already passed, so replay at once
+    if closed then
       tracker[x].phase := T_SLEEP;
     else
       tracker[x].phase := T_READY;
     end;
   case RES_BINV_WAIT:
     tracker[x].phase := T_BINV_WAIT;
-  -- a fill is never held back: with no way or buffer only the requester gets the line
-  case RES_NO_WAY, RES_NO_BUFFER:
-    if op.pass = POP_FILL then
-      finish_tracker(x);
-    else
-      tracker[x].phase := T_READY;
-    end;
   case RES_SF_PENDING:
     tracker[x].filter_due := true;
     if op.pass = POP_READ & !op.hit then
@@ -766,11 +742,10 @@ begin
     moved.dirty := source_row[op.data_way].dirty;
     moved.value := c.fresh;
   case DATA_VICTIM_READ:
-    if queue_holds(op.set, op.data_way) then
-      error "victim read of a way with a queued write";
-    end;
+    -- the victim comes through the write queue, and the pass's own push cancels its write
     x := op.victim_line;
-    if !current(data[op.set][op.data_way], x) then
+    c := queued_value(op.set, op.data_way);
+    if !current(c, x) then
       error "dirty victim written back with a stale value";
     end;
     memory[x] := true;
@@ -1030,6 +1005,10 @@ begin
   if tracker[x].pass = POP_SF_UPDATE & binv_in_use() >= BINV_ENTRIES then
     return false;
   end;
+  -- a pass that can place a line issues only with a write-queue entry booked for it
+  if books_room(tracker[x].pass) & queue_owed() + 1 > QUEUE_ENTRIES then
+    return false;
+  end;
   return true;
 end;
 
@@ -1278,6 +1257,24 @@ cover "the window's move read takes a queued write"
   MIGRATION_LIMIT = 0
   | (stage[5].valid & stage[5].pass = POP_MIGRATION & stage[5].data = DATA_MOVE_READ
      & queue_holds(stage[5].set, stage[5].data_way));
+
+-- With two lines and no window an idle P5 drains the queue before a victim read can meet it,
+-- and without write-backs the only dirty lines are back-invalidation data written on a hit
+cover "a victim read takes a queued write"
+  (LINE_COUNT < 3 & MIGRATION_LIMIT = 0) | WRITEBACKS = 0
+  | stage[5].valid & stage[5].pass != POP_MIGRATION & stage[5].data = DATA_VICTIM_READ
+  & queue_holds(stage[5].set, stage[5].data_way);
+
+cover "a fill sleeps on a closed block"
+  MIGRATION_LIMIT = 0
+  | exists x : Line do tracker[x].phase = T_SLEEP & tracker[x].pass = POP_FILL end;
+
+-- Two lines cannot fill the two-entry queue and still have a booked pass waiting
+cover "a pass waits for a write-queue booking"
+  LINE_COUNT < 3
+  | exists x : Line do
+    tracker[x].phase = T_READY & books_room(tracker[x].pass) & queue_owed() + 1 > QUEUE_ENTRIES
+  end;
 
 cover "a first pass waits for a back-invalidation entry"
   FILTER_MODEL = 0

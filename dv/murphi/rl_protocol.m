@@ -81,6 +81,7 @@ type
     value : Value;
     grant : CacheState;
     write_due : boolean;
+    fill_due : boolean;
     filter_due : boolean;
     acked : boolean;
   end;
@@ -610,6 +611,7 @@ ruleset l : Line do
       t.first_done := false;
       t.has_data := false;
       t.write_due := false;
+      t.fill_due := false;
       t.filter_due := false;
       t.acked := false;
       for c : Core do
@@ -779,17 +781,38 @@ ruleset l : Line do
     t.phase := FILL_PASS;
   end;
 
-  -- A fill is never turned back: with a closed block only the requester gets the line
+  -- The requester gets the line at once. With the blocks closed the tracker keeps the line
+  -- and places it once they reopen.
   rule "fill pass"
     t.active & t.phase = FILL_PASS
   ==>
+  var v : Value;
   begin
-    if blocks_open() & !home[l].llc.valid then
+    v := t.value;
+    grant_data(l, v);
+    if blocks_open() then
+      if !home[l].llc.valid then
+        home[l].llc.valid := true;
+        home[l].llc.dirty := false;
+        home[l].llc.value := v;
+      end;
+    else
+      t.fill_due := true;
+      t.value := v;
+    end;
+  end;
+
+  rule "held fill pass"
+    t.active & t.fill_due & blocks_open()
+  ==>
+  begin
+    if !home[l].llc.valid then
       home[l].llc.valid := true;
       home[l].llc.dirty := false;
       home[l].llc.value := t.value;
     end;
-    grant_data(l, t.value);
+    t.fill_due := false;
+    undefine t.value;
   end;
 
   rule "snoop data pass"
@@ -830,7 +853,7 @@ ruleset l : Line do
   end;
 
   rule "tracker retires"
-    t.active & t.phase = GRANTED & t.acked & !t.write_due & !t.filter_due
+    t.active & t.phase = GRANTED & t.acked & !t.write_due & !t.fill_due & !t.filter_due
   ==>
   begin
     retire_tracker(l);
@@ -1144,6 +1167,11 @@ cover "a write-back buffer answers BACK_INV with data"
     exists l : Line do
       cache[c][l].pending = WRITEBACK & links[c][l].response[BINV_ENTRY] = DATA
     end
+  end;
+
+cover "a fill waits for the blocks to reopen"
+  exists l : Line do
+    home[l].tracker.active & home[l].tracker.fill_due
   end;
 
 cover "a first pass waits while the blocks are closed"

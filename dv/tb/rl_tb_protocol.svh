@@ -412,7 +412,8 @@ task automatic test_wb_buffer_second_snoop();
   wait_idle(2000);
 endtask
 
-// A memory fill that returns while its block is closed goes to the requester only
+// A memory fill that returns while its block is closed goes to the requester at once and is
+// placed in the LLC after the commit
 task automatic test_fill_closed_block();
   core_done_t done;
   line_addr_t addr;
@@ -452,7 +453,7 @@ task automatic test_fill_closed_block();
             ));
     protocol_migrate_done(1'b0, $sformatf("fill_closed_block_%0d", round));
 
-    // The LLC kept no copy, so the next read goes to memory
+    // The fill was placed after the commit, so the next read hits
     memory.latency = 80;
     expect_true(cores[0].drop(addr), "core 0 drops its clean copy");
     reads = memory.reads;
@@ -461,8 +462,8 @@ task automatic test_fill_closed_block();
                 ));
     expect_true(cores[1].cache[addr].version == 0, $sformatf(
                 "round %0d: core 1 read the memory value", round));
-    expect_true(memory.reads == reads + 1, $sformatf(
-                "round %0d: the fill for the closed block was not kept (%0d memory reads)",
+    expect_true(memory.reads == reads, $sformatf(
+                "round %0d: the fill for the closed block was kept (%0d memory reads)",
                 round,
                 memory.reads - reads
                 ));
