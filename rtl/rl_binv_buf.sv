@@ -312,6 +312,7 @@ module rl_binv_buf
           txn: '0,
           first: 1'b0,
           books_data: 1'b0,
+          books_room: 1'b0,
           dirty: 1'b1,
           data_src: DataSrcBinv,
           flags: '0

@@ -10,7 +10,8 @@ module rl_data_array
     localparam int unsigned CodeWidth = WordsPerLine * (WordWidth + CheckWidth),
     localparam int unsigned EntryWidth = (Cfg.WqEntries > 1) ? $clog2(Cfg.WqEntries) : 1,
     localparam int unsigned FreeWidth = $clog2(Cfg.WqEntries + 1),
-    localparam int unsigned AgeWidth = $clog2(Cfg.WqAgeLimit + 1)
+    localparam int unsigned AgeWidth = $clog2(Cfg.WqAgeLimit + 1),
+    localparam int unsigned BookedWidth = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,10 +36,12 @@ module rl_data_array
     input logic     wr_tracked_i,
     input home_id_t wr_id_i,
 
-    // Write-queue state for the lookup at P4
-    input  set_idx_t                  query_set_i,
-    output way_mask_t                 busy_ways_o,
-    output logic      [FreeWidth-1:0] wq_free_o,
+    // Write-queue room: passes at P1 to P4 that booked an entry, and whether a pass that books
+    // one may issue next cycle, with none or one booking at P1 then
+    input  logic [BookedWidth-1:0] booked_i,
+    output logic [  FreeWidth-1:0] wq_free_o,
+    output logic                   room_one_o,
+    output logic                   room_two_o,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Line out at P7
@@ -270,9 +273,31 @@ module rl_data_array
 
   assign wq_free_o = free_count;
 
-  // Write a corrected line back only while it leaves room for the pass now at P4
+  // Write a corrected line back only while it leaves an entry for every booked pass and one more
+  // for a pass booked in this cycle
+  logic scrub_room;
+
+  assign scrub_room = 32'(free_count) >= 32'(wr_push) + 32'(booked_i) + 2;
   assign scrub_push = p7_valid && p7_core && |word_single && !(|word_double) && !p7_killed
-      && !p7_write_hit && free_count >= FreeWidth'(32'(wr_push) + 2);
+      && !p7_write_hit && scrub_room;
+
+  // Compare next cycle's free entries with its claims at P2 to P5. A corrected write-back may
+  // still take an entry in this cycle, and drains and cancels only add room.
+  logic [ 1:0] room_q;
+  logic [31:0] room_claimed;
+
+  assign room_claimed = 32'(wr_push) + 32'(p7_valid && p7_core) + 32'(booked_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      room_q <= {32'(free_count) >= room_claimed + 2, 32'(free_count) >= room_claimed + 1};
+    end
+  end
+
+  assign room_one_o = room_q[0];
+  assign room_two_o = room_q[1];
 
   // Free slots for the two pushes
   logic [EntryWidth-1:0] push_entry;
@@ -463,19 +488,6 @@ module rl_data_array
       holdoff_q <= 3'(BubbleHoldoff);
     end else if (holdoff_q != '0) begin
       holdoff_q <= holdoff_q - 1'b1;
-    end
-  end
-
-  // Busy ways of the set at P4, the push at P5 included
-  always_comb begin
-    busy_ways_o = '0;
-    for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
-      if (entry_valid_q[entry] && queue_q[entry].set == query_set_i[SetWidth-1:0]) begin
-        busy_ways_o[queue_q[entry].way] = 1'b1;
-      end
-    end
-    if (wr_push && wr_set_i[SetWidth-1:0] == query_set_i[SetWidth-1:0]) begin
-      busy_ways_o[wr_way_i[WayWidth-1:0]] = 1'b1;
     end
   end
 

@@ -48,6 +48,7 @@ module rl_home
     // Tag pipeline
     output logic         op_valid_o,
     input  logic         op_ready_i,
+    input  logic         room_i,
     output pipe_op_t     op_o,
     input  logic         result_valid_i,
     input  pipe_result_t result_i,
@@ -409,16 +410,18 @@ module rl_home
   // Give a cycle that could book to the other passes when the last tracker pass was a read
   // and a write-back waits. Slot 7 never books, so reads alone would take every first slot of a
   // frame and leave write-backs three slots in seven. Fills and snoop data keep yielding to
-  // reads, which start the misses.
-  assign read_turn = !last_read || !writebacks_waiting;
+  // reads, which start the misses. A write-back that waits for buffer room does not hold the
+  // reads back.
+  assign read_turn = !last_read || !(writebacks_waiting && room_i);
   assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
 
   // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
   // free data credits and no booking in the cycle before, so a cycle spent on another pass
-  // would leave the waiting read with a closed cycle next.
+  // would leave the waiting read with a closed cycle next. A pass that can place a line waits
+  // for buffer room.
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_allowed[t] = issue_req[t] &&
+      issue_allowed[t] = issue_req[t] && (room_i || !issue_op[t].books_room) &&
           (issue_op[t].books_data ? (can_book_i && !booked_last && read_turn) : !booking_open);
     end
   end
@@ -774,6 +777,11 @@ module rl_home
   else $error("rl_home: bookings in adjacent cycles");
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |-> can_book_i)
   else $error("rl_home: booking without data credits");
+
+  // Issue a pass that can place a line only with buffer room booked for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_o && op_ready_i && op_o.books_room |-> room_i)
+  else $error("rl_home: pass that can place a line issued without buffer room");
 
   // Spend a cycle open to bookings on a booking pass or the back-invalidation buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt != '0)

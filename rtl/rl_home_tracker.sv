@@ -518,6 +518,7 @@ module rl_home_tracker
     issue_op_o.txn = request.txn;
     issue_op_o.first = pass_first;
     issue_op_o.books_data = (pass_kind == PopRead) || (pass_kind == PopUpgrade);
+    issue_op_o.books_room = pass_books_room(pass_kind, request.op);
     issue_op_o.dirty = (pass_kind == PopWriteback) || (pass_kind == PopSnoopData);
     issue_op_o.data_src   = (pass_kind inside {PopFill, PopWriteback, PopSnoopData}) ?
         DataSrcTracker : DataSrcNone;

@@ -105,6 +105,7 @@ module rl_llc_top
   // Home and pipeline
   logic op_valid;
   logic op_ready;
+  logic room;
   pipe_op_t op;
   logic [2:0] frame_count;
   logic result_valid;
@@ -369,6 +370,7 @@ module rl_llc_top
       .fwd_o            (fwd),
       .op_valid_o       (op_valid),
       .op_ready_i       (op_ready),
+      .room_i           (room),
       .op_o             (op),
       .result_valid_i   (result_valid),
       .result_i         (result),
@@ -414,6 +416,7 @@ module rl_llc_top
       .op_i               (op),
       .op_ready_o         (op_ready),
       .frame_count_o      (frame_count),
+      .room_o             (room),
       .result_valid_o     (result_valid),
       .result_o           (result),
       .lbuf_rd_en_o       (lbuf_rd_en),

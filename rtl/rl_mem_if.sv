@@ -58,10 +58,6 @@ module rl_mem_if
   localparam int unsigned GeneralEntries = Entries - 1;
   localparam int unsigned EvictEntry = Entries - 1;
 
-  // Victims that the pipeline may have counted on at P4 to P7. Other writers take a general entry
-  // only while more than this many are free.
-  localparam int unsigned VictimReserve = 4;
-
   // A read takes its tracker number as AXI ID and a write its buffer entry. Every ID then has at
   // most one transaction outstanding, so responses of one ID can never return out of order.
   localparam int unsigned ReadIds = Cfg.NumTrackers;
@@ -123,7 +119,8 @@ module rl_mem_if
   entry_idx_t                 lowest_free_general;
   logic                       use_evict_entry;
 
-  assign general_room = int'(general_free) > VictimReserve;
+  // Leave the entries that passes booked at issue may still need
+  assign general_room = int'(general_free) > WbVictimReserve;
   assign evict_room = !valid[EvictEntry] || general_room;
 
   // Home and back-invalidation writes need the eviction-buffer query, which a waiting read gets
@@ -652,9 +649,9 @@ module rl_mem_if
 
   // Buffer size must leave room for the victim reserve and the eviction entry
   initial begin
-    assert (Entries >= VictimReserve + 2)
+    assert (Entries >= WbVictimReserve + 2)
     else
-      $fatal(1, "rl_mem_if: %0d buffer entries, at least %0d needed", Entries, VictimReserve + 2);
+      $fatal(1, "rl_mem_if: %0d buffer entries, at least %0d needed", Entries, WbVictimReserve + 2);
     assert (Cfg.NumTrackers <= (1 << AxiIdWidth) && Entries <= (1 << AxiIdWidth))
     else $fatal(1, "rl_mem_if: IDs do not fit in %0d bits", AxiIdWidth);
   end

@@ -49,15 +49,11 @@ module rl_pipe_decode
     return action;
   endfunction
 
-  // LLC can allocate a line, writing back a dirty victim through the write queue
-  function automatic logic llc_can_allocate(pipe_lookup_t lookup);
-    return lookup.llc_victim_ok &&
-        (!(lookup.llc_victim_valid && lookup.llc_victim_dirty) ||
-         (lookup.wbb_avail && lookup.wq_avail));
-  endfunction
-
-  function automatic res_status_e llc_full_status(pipe_lookup_t lookup);
-    return lookup.llc_victim_ok ? ResNoBuffer : ResNoWay;
+  // LLC cannot take a line that misses: the domain is closing, the offset is marked, or every
+  // owned way holds an uncorrectable entry. A pass that can place a line booked its buffers at
+  // issue, so a victim way is all that it needs.
+  function automatic logic llc_no_place(pipe_lookup_t lookup);
+    return lookup.domain_closed || lookup.llc_marked || !lookup.llc_victim_ok;
   endfunction
 
   // Write the line into the hit way, or allocate the victim way
@@ -242,14 +238,12 @@ module rl_pipe_decode
           end else if (lookup_i.llc_hit) begin
             action        = llc_write(action, lookup_i, 1'b1);
             action.status = ResDone;
-          end else if (lookup_i.domain_closed || lookup_i.llc_marked) begin
+          end else if (llc_no_place(lookup_i)) begin
             // No allocation while the domain closes or on a marked offset
             action.status = ResMiss;
-          end else if (llc_can_allocate(lookup_i)) begin
+          end else begin
             action        = llc_write(action, lookup_i, 1'b1);
             action.status = ResDone;
-          end else begin
-            action.status = llc_full_status(lookup_i);
           end
 
           // Drop the owner from the filter
@@ -269,13 +263,13 @@ module rl_pipe_decode
           end else if (!shared_request) begin
             // RD_UNIQUE or UPGRADE: the requester now holds the line in M
             action.status = ResDone;
-          end else if (lookup_i.llc_unowned || (!lookup_i.llc_hit && lookup_i.domain_closed)) begin
+          end else if (lookup_i.llc_unowned || (!lookup_i.llc_hit && llc_no_place(lookup_i))) begin
+            // Every owned way may have turned uncorrectable since the first pass, so a miss
+            // that finds nowhere to go writes the line to memory
             action.status = ResMiss;
-          end else if (lookup_i.llc_hit || llc_can_allocate(lookup_i)) begin
+          end else begin
             action        = llc_write(action, lookup_i, 1'b1);
             action.status = ResDone;
-          end else begin
-            action.status = llc_full_status(lookup_i);
           end
 
           // Record the new holders
@@ -310,13 +304,15 @@ module rl_pipe_decode
           end
         end
 
-        // Memory data: allocate clean, or leave the line to the requester alone
+        // Memory data: allocate clean, wait for a closed block, or leave the line to the
+        // requester alone
         PopFill: begin
-          if (no_translation || lookup_i.llc_unowned || lookup_i.llc_closed ||
-              lookup_i.domain_closed || op_i.flags[PopFlagPoison] || lookup_i.llc_hit ||
-              !llc_can_allocate(
-                  lookup_i
-              )) begin
+          if (no_translation || lookup_i.llc_unowned || lookup_i.domain_closed ||
+              op_i.flags[PopFlagPoison] || lookup_i.llc_hit) begin
+            action.status = ResStale;
+          end else if (lookup_i.llc_closed) begin
+            action.status = ResClosed;
+          end else if (!lookup_i.llc_victim_ok) begin
             action.status = ResStale;
           end else begin
             action        = llc_write(action, lookup_i, 1'b0);
@@ -369,6 +365,15 @@ module rl_pipe_decode
   always_comb begin
     assert final (!(op_i.valid && replay_or_error && writes_state))
     else $error("rl_pipe_decode: status %s with a write", action.status.name());
+  end
+
+  // Allocate only into a victim way, and only for a pass that booked its buffers
+  always_comb begin
+    assert final (!(op_i.valid && action.llc_tag_we && action.llc_way_sel == WaySelVictim
+                    && !lookup_i.llc_victim_ok))
+    else $error("rl_pipe_decode: allocation without a victim way");
+    assert final (!(op_i.valid && action.victim_wb && !op_i.books_room))
+    else $error("rl_pipe_decode: dirty victim of a pass that booked no room");
   end
 
   // Read the LLC only for a booked pass, and never with a victim write-back

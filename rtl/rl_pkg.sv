@@ -466,6 +466,16 @@ package rl_pkg;
     DataSrcBinv    = 2'd2
   } data_src_e;
 
+  // A pass that can place a line over a dirty victim books a write-queue entry and a write-back
+  // buffer entry at issue
+  function automatic logic pass_books_room(pipe_kind_e kind, req_op_e req);
+    return (kind inside {PopFill, PopWriteback}) || (kind == PopSnoopData && req == ReqRdShared);
+  endfunction
+
+  // General write-back buffer entries kept for booked passes. Other writers take an entry only
+  // while more than this many are free.
+  localparam int unsigned WbVictimReserve = 6;
+
   // pipe_op_t.flags bits
   localparam int unsigned PopFlagPoison = 0;
   localparam int unsigned PopFlagSnoopDone = 1;
@@ -482,6 +492,7 @@ package rl_pkg;
     txn_id_t    txn;
     logic       first;
     logic       books_data;
+    logic       books_room;
     logic       dirty;
     data_src_e  data_src;
     logic [7:0] flags;
@@ -523,10 +534,8 @@ package rl_pkg;
     logic       sf_victim_excl;
     line_addr_t sf_victim_addr;
     sharers_t   sf_victim_sharers;
-    // Buffers that a pass may take at P5
+    // Back-invalidation entry that a filter victim may take at P5
     logic       binv_avail;
-    logic       wbb_avail;
-    logic       wq_avail;
   } pipe_lookup_t;
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,7 @@ module rl_tag_pipe
     input  pipe_op_t       op_i,
     output logic           op_ready_o,
     output logic     [2:0] frame_count_o,
+    output logic           room_o,
 
     // Pass result (P5)
     output logic         result_valid_o,
@@ -159,6 +160,16 @@ module rl_tag_pipe
     end
   end
 
+  // Passes at P1 to P4 that booked buffer room
+  logic       p1_booked;
+  logic [2:0] booked_count;
+  logic       wq_room_one;
+  logic       wq_room_two;
+
+  assign p1_booked = p1_op.valid && p1_op.books_room;
+  assign booked_count = 3'(p1_booked) + 3'(p2_op.valid && p2_op.books_room)
+      + 3'(p3_op.valid && p3_op.books_room) + 3'(p4_op.valid && p4_op.books_room);
+
   // Translation (P1 to P3)
   // A smaller build ties the upper chunk bits to zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -245,7 +256,6 @@ module rl_tag_pipe
   pipe_lookup_t p5_lookup;
   pipe_action_t p5_action;
   logic         p5_allow;
-  way_mask_t    queued_ways;
   mig_row_t     llc_mig_row;
   mig_row_t     sf_mig_row;
   logic         llc_init_done;
@@ -266,7 +276,6 @@ module rl_tag_pipe
       .p4_addr_i        (p4_op.addr),
       .p4_columns_i     (p4_res.llc_columns),
       .p4_mig_i         (p4_mig),
-      .p4_queued_ways_i (queued_ways),
       .p4_hit_o         (lookup.llc_hit),
       .p4_hit_way_o     (lookup.llc_hit_way),
       .p4_hit_dirty_o   (lookup.llc_hit_dirty),
@@ -326,14 +335,11 @@ module rl_tag_pipe
   assign init_done_o = init_done;
 
   // Victims still on their way to the write-back buffer
-  logic p6_victim;
-  logic p7_victim;
-  logic p5_victim;
-  logic [1:0] victims_in_flight;
+  logic                   p6_victim;
+  logic                   p7_victim;
+  logic                   p5_victim;
   logic [WqFreeWidth-1:0] wq_free;
-  logic p5_push;
-
-  assign victims_in_flight = 2'(p5_victim) + 2'(p6_victim) + 2'(p7_victim);
+  logic                   p5_push;
 
   // Lookup at P4
   always_comb begin
@@ -347,8 +353,6 @@ module rl_tag_pipe
     lookup.group = p4_res.group;
     lookup.slot = p4_res.slot;
     lookup.binv_avail = binv_avail_i;
-    lookup.wbb_avail = 32'(wbb_free_i) > 32'(victims_in_flight);
-    lookup.wq_avail = 32'(wq_free) > 32'(p5_push);
   end
 
   // Decode each outcome of the filter victim beside the pick, and select by the victim's ok and
@@ -460,9 +464,10 @@ module rl_tag_pipe
       .wr_poison_i    (wr_poison),
       .wr_tracked_i   (data_write),
       .wr_id_i        (p5_op.id),
-      .query_set_i    (p4_llc_set),
-      .busy_ways_o    (queued_ways),
+      .booked_i       (booked_count),
       .wq_free_o      (wq_free),
+      .room_one_o     (wq_room_one),
+      .room_two_o     (wq_room_two),
       .rd_valid_o     (data_valid),
       .rd_data_o      (data_line),
       .rd_poison_o    (data_poison),
@@ -504,6 +509,31 @@ module rl_tag_pipe
 
   assign p6_victim = p6_data.victim;
   assign p7_victim = p7_data.victim;
+
+  // Write-back buffer claims of the next cycle at P2 to P7: bookings now at P1 to P4 (the one at
+  // P4 stands for a victim at P5) and victims now at P5 and P6. At most one entry is taken in
+  // this cycle, by the victim at P7 or by another writer while more than the reserve are free.
+  logic [2:0] wbb_claims;
+  logic       wbb_take;
+  logic [1:0] wbb_room_q;
+
+  assign wbb_claims = booked_count + 3'(p5_victim) + 3'(p6_victim);
+  assign wbb_take   = p7_victim || (32'(wbb_free_i) > WbVictimReserve);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbb_room_q <= '0;
+    end else begin
+      wbb_room_q[0] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 1
+          && 32'(wbb_claims) + 1 <= WbVictimReserve;
+      wbb_room_q[1] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 2
+          && 32'(wbb_claims) + 2 <= WbVictimReserve;
+    end
+  end
+
+  // A pass that books room may issue when both buffers have an entry for it, beside the one
+  // booked at P1
+  assign room_o = p1_booked ? (wq_room_two && wbb_room_q[1]) : (wq_room_one && wbb_room_q[0]);
 
   // Victim line and moved line at P7
   always_comb begin
@@ -592,13 +622,23 @@ module rl_tag_pipe
       !(p5_allow && p5_action.data_read_core && p5_action.victim_wb))
   else $error("rl_tag_pipe: core read and victim read in one pass");
 
-  // A queued write needs a free entry
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p5_push |-> p5_lookup.wq_avail)
-  else $error("rl_tag_pipe: queued data write without wq_avail");
+  // Keep an entry of each buffer for every booked pass
+  logic p5_booked;
 
-  // A victim write-back needs a buffer entry
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p5_victim |-> p5_lookup.wbb_avail)
-  else $error("rl_tag_pipe: victim write-back without wbb_avail");
+  assign p5_booked = p5_op.valid && p5_op.books_room;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(wq_free) >= 32'(booked_count) + 32'(p5_booked))
+  else $error("rl_tag_pipe: write queue holds fewer free entries than booked passes");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(wbb_free_i) >= 32'(booked_count) + 32'(p5_victim) + 32'(p6_victim) + 32'(p7_victim)
+      && 32'(booked_count) + 32'(p5_victim) + 32'(p6_victim) + 32'(p7_victim)
+      <= WbVictimReserve)
+  else $error("rl_tag_pipe: write-back buffer holds fewer free entries than booked passes");
+
+  // A queued write and a victim write-back belong to a pass that booked room
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p5_push || p5_victim) |-> p5_booked)
+  else $error("rl_tag_pipe: queued write or victim of a pass that booked no room");
 
   // A read hit reaches the mesh port exactly at P8
   assert property (@(posedge clk_i) disable iff (!rst_ni) p7_data.core |=> dout_valid_o)

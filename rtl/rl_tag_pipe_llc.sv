@@ -34,7 +34,6 @@ module rl_tag_pipe_llc
     input  line_addr_t   p4_addr_i,
     input  column_mask_t p4_columns_i,
     input  mig_op_t      p4_mig_i,
-    input  way_mask_t    p4_queued_ways_i,
     output logic         p4_hit_o,
     output way_idx_t     p4_hit_way_o,
     output logic         p4_hit_dirty_o,
@@ -245,8 +244,6 @@ module rl_tag_pipe_llc
   ways_t                   entry_bad;
   ways_t                   entry_single;
   ways_t                   match;
-  ways_t                   allocated;
-  ways_t                   busy;
   ways_t                   eligible;
   ways_t                   free;
 
@@ -304,23 +301,9 @@ module rl_tag_pipe_llc
     end
   end
 
-  // Ways allocated by the four older passes
-  logic        alloc;
-  logic  [2:0] alloc_valid;
-  set_t  [2:0] alloc_set;
-  ways_t [2:0] alloc_way;
-
-  always_comb begin
-    allocated = (alloc && p5_same_set) ? new_ways : '0;
-    for (int older = 0; older < 3; older++) begin
-      if (alloc_valid[older] && alloc_set[older] == p4_set) begin
-        allocated = allocated | alloc_way[older];
-      end
-    end
-  end
-
-  assign busy     = p4_queued_ways_i[Ways-1:0] | allocated;
-  assign eligible = owned & ~entry_bad & ~busy;
+  // Victims ignore the write queue and allocations in flight. A queued victim is read through
+  // the queue, so the pick depends on the domain's own ways alone.
+  assign eligible = owned & ~entry_bad;
   assign free     = eligible & ~entry_valid;
 
   // Victim pick
@@ -488,6 +471,7 @@ module rl_tag_pipe_llc
   logic     tag_victim;
   entry_t   new_entry;
   logic     new_bad;
+  logic     alloc;
 
   // Errors count in the ways of the pass's own domain, or of the migrated blocks
   assign watched = p5_lookup ? p5_owned : (mig_row_read ? p5_mig_ways : '0);
@@ -582,24 +566,10 @@ module rl_tag_pipe_llc
   assign write_valid = tag_write || mig_move_write || mig_move_read || p5_clear_any
       || (p5_scrub_any && !(p5_lookup && !p5_allow_i));
 
-  // Track allocations for the busy-way mask
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_valid <= '0;
-    end else begin
-      alloc_valid <= {alloc_valid[1:0], alloc};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    alloc_set <= {alloc_set[1:0], p5_set};
-    alloc_way <= {alloc_way[1:0], new_ways};
-  end
-
   // Replacement updates
   assign touch_valid = p5_lookup && p5_allow_i && p5_action_i.llc_touch;
-  assign touch_way   = tag_way;
-  assign step_valid  = p5_lookup && p5_allow_i && p5_action_i.llc_lfsr_step;
+  assign touch_way = tag_way;
+  assign step_valid = p5_lookup && p5_allow_i && p5_action_i.llc_lfsr_step;
 
   // Marks
   ways_t p5_bad_watched;

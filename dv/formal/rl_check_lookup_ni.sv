@@ -5,7 +5,6 @@ module rl_check_lookup_ni
 (
     input logic                     clk_i,
     input logic                     rst_ni,
-    input logic                     enable_i,
     input logic         [1:0]       p4_a_i,
     input pipe_lookup_t [1:0]       lookup_i,
     input pipe_action_t [1:0]       action_i,
@@ -39,10 +38,10 @@ module rl_check_lookup_ni
   logic same_lookup;
   logic same_line;
 
-  assign same_slots = !enable_i || ((p4_a_i[0] == p4_a_i[1]) && (p7_a_i[0] == p7_a_i[1]));
-  assign same_lookup = !enable_i || !p4_a_i[0] ||
+  assign same_slots = (p4_a_i[0] == p4_a_i[1]) && (p7_a_i[0] == p7_a_i[1]);
+  assign same_lookup = !p4_a_i[0] ||
       ((seen(lookup_i[0]) == seen(lookup_i[1])) && (action_i[0] == action_i[1]));
-  assign same_line = !enable_i || !(p7_a_i[0] && p7_read_i[0]) ||
+  assign same_line = !(p7_a_i[0] && p7_read_i[0]) ||
       ((p7_read_i[0] == p7_read_i[1]) && (p7_line_i[0] == p7_line_i[1]) &&
        (p7_poison_i[0] == p7_poison_i[1]));
 

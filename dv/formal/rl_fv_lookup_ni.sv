@@ -28,16 +28,9 @@ module rl_fv_lookup_ni
     input line_t       a_data_i,
     input line_t [1:0] b_data_i,
 
-    // Write-queue ways and room, used when the data array is left out
-    input way_mask_t       a_queued_i,
-    input way_mask_t [1:0] b_queued_i,
-    input logic            a_wq_avail_i,
-    input logic      [1:0] b_wq_avail_i,
-
     // Status for a testbench
     output logic       init_done_o,
     output logic       setup_o,
-    output logic       diverged_o,
     output logic [1:0] a_hit_o,
     output logic [1:0] a_line_o
 );
@@ -47,7 +40,6 @@ module rl_fv_lookup_ni
   localparam int unsigned OffsetWidth = offset_width(Cfg);
   localparam int unsigned ChunkWidth = llc_chunk_width(Cfg);
   localparam int unsigned SetWidth = llc_set_width(Cfg);
-  localparam int unsigned WqFreeWidth = $clog2(Cfg.WqEntries + 1);
   localparam domain_id_t DomainA = '0;
   localparam domain_id_t DomainB = domain_id_t'(1);
   localparam int unsigned FixedOps = 10;
@@ -102,6 +94,7 @@ module rl_fv_lookup_ni
   logic [Copies-1:0] init_done;
   logic [Copies-1:0] bubble_hold;
   logic [Copies-1:0] op_ready;
+  logic [Copies-1:0] room;
   logic              a_take;
   mig_op_t           setup_op;
 
@@ -138,8 +131,9 @@ module rl_fv_lookup_ni
         && !bubble_hold[copy];
   end
 
-  // Give A's pass to both copies in one slot, or nothing
-  assign a_take = a_valid_i && (&op_ready);
+  // Give A's pass to both copies in one slot, or nothing. A pass that can place a line waits for
+  // write-queue room in each copy, as the home makes it wait.
+  assign a_take = a_valid_i && (&op_ready) && (!a_op_i.books_room || (&room));
 
 `ifdef FORMAL
   // Clear the fields that the lookup only carries, and keep the filter answers in range
@@ -147,7 +141,7 @@ module rl_fv_lookup_ni
     return ((op.addr >> AddrBits) == '0)
         && (!FixedTables || (op.addr[OffsetWidth+:ChunkWidth] == '0))
         && (op.id == '0) && (op.txn == '0) && (32'(op.core) < Cfg.NumCores)
-        && ((op.flags & ~8'h0b) == '0);
+        && ((op.flags & ~8'h0b) == '0) && (op.books_room == pass_books_room(op.kind, op.req));
   endfunction
 
   function automatic logic narrow_outside(pipe_lookup_t lookup);
@@ -179,7 +173,6 @@ module rl_fv_lookup_ni
   logic         [Copies-1:0] p7_read;
   line_t        [Copies-1:0] p7_line;
   logic         [Copies-1:0] p7_poison;
-  logic         [Copies-1:0] p4_wq_avail;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     pipe_op_t p0_op;
@@ -197,7 +190,8 @@ module rl_fv_lookup_ni
     // Form the pass of this copy
     always_comb begin
       p0_op = a_take ? a_op_i : b_op_i[copy];
-      p0_op.valid = a_take || (!a_valid_i && b_valid_i[copy] && op_ready[copy]);
+      p0_op.valid = a_take || (!a_valid_i && b_valid_i[copy] && op_ready[copy]
+                               && (!b_op_i[copy].books_room || room[copy]));
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,7 +287,6 @@ module rl_fv_lookup_ni
     pipe_action_t p5_action;
     logic         p5_allow;
     logic         p4_allow;
-    way_mask_t    queued_ways;
     mig_row_t     mig_row;
     logic         llc_init_done;
     err_event_t   err_tag;
@@ -312,7 +305,6 @@ module rl_fv_lookup_ni
         .p4_addr_i        (p4_op.addr),
         .p4_columns_i     (p4_res.llc_columns),
         .p4_mig_i         ('0),
-        .p4_queued_ways_i (queued_ways),
         .p4_hit_o         (lookup.llc_hit),
         .p4_hit_way_o     (lookup.llc_hit_way),
         .p4_hit_dirty_o   (lookup.llc_hit_dirty),
@@ -359,8 +351,6 @@ module rl_fv_lookup_ni
       lookup.sf_victim_addr = outside.sf_victim_addr;
       lookup.sf_victim_sharers = outside.sf_victim_sharers;
       lookup.binv_avail = outside.binv_avail;
-      lookup.wbb_avail = outside.wbb_avail;
-      lookup.wq_avail = p4_wq_avail[copy];
     end
 
     rl_pipe_decode #(
@@ -417,13 +407,19 @@ module rl_fv_lookup_ni
     end
 
     if (WithData) begin : g_data
-      logic [WqFreeWidth-1:0] wq_free;
       logic                   bubble_req;
       logic                   bubble_q;
       logic                   data_valid;
       logic                   data_corrected;
       logic                   wq_done_valid;
       home_id_t               wq_done_id;
+      logic                   room_one;
+      logic                   room_two;
+      logic [            2:0] booked_count;
+
+      assign booked_count = 3'(p1_op.valid && p1_op.books_room)
+          + 3'(p2_op.valid && p2_op.books_room) + 3'(p3_op.valid && p3_op.books_room)
+          + 3'(p4_op.valid && p4_op.books_room);
 
       rl_data_array #(
           .Cfg(Cfg)
@@ -443,9 +439,10 @@ module rl_fv_lookup_ni
           .wr_poison_i    (p5_op.flags[PopFlagPoison]),
           .wr_tracked_i   (data_write),
           .wr_id_i        (p5_op.id),
-          .query_set_i    (p4_set),
-          .busy_ways_o    (queued_ways),
-          .wq_free_o      (wq_free),
+          .booked_i       (booked_count),
+          .wq_free_o      (),
+          .room_one_o     (room_one),
+          .room_two_o     (room_two),
           .rd_valid_o     (data_valid),
           .rd_data_o      (p7_line[copy]),
           .rd_poison_o    (p7_poison[copy]),
@@ -464,11 +461,10 @@ module rl_fv_lookup_ni
       end
 
       assign bubble_hold[copy] = bubble_q;
-      assign p4_wq_avail[copy] = 32'(wq_free) > 32'(p5_push);
+      assign room[copy] = (p1_op.valid && p1_op.books_room) ? room_two : room_one;
     end else begin : g_no_data
-      assign queued_ways = p4_a_q ? a_queued_i : b_queued_i[copy];
       assign bubble_hold[copy] = 1'b0;
-      assign p4_wq_avail[copy] = p4_a_q ? a_wq_avail_i : b_wq_avail_i[copy];
+      assign room[copy] = 1'b1;
       assign p7_line[copy] = '0;
       assign p7_poison[copy] = 1'b0;
     end
@@ -478,26 +474,7 @@ module rl_fv_lookup_ni
     assign p4_action[copy] = action;
   end
 
-  // Compare only while the shared write queue answers A alike in both copies. B's queued writes
-  // and reads can take entries or delay the drain in one copy, which turns A's pass back there.
-  logic queue_alike;
-  logic diverged_q;
-
-  assign queue_alike = !p4_a[0] || (p4_wq_avail[0] == p4_wq_avail[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      diverged_q <= 1'b0;
-    end else if (!queue_alike) begin
-      diverged_q <= 1'b1;
-    end
-  end
-
-  assign diverged_o = diverged_q || !queue_alike;
-
 `ifdef FORMAL
-  always_comb assume (queue_alike);
-
   // Reach a hit, a victim and a returned line of domain A
   cover property (@(posedge clk_i) rst_ni && p4_a[0] && p4_lookup[0].llc_hit);
   cover property (@(posedge clk_i) rst_ni && p4_a[0] && p4_action[0].victim_wb);
@@ -640,7 +617,6 @@ module rl_fv_lookup_ni
   rl_check_lookup_ni u_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .enable_i  (!diverged_o),
       .p4_a_i    (p4_a),
       .lookup_i  (p4_lookup),
       .action_i  (p4_action),

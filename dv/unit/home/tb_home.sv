@@ -146,6 +146,7 @@ module tb_home;
       .fwd_o            (fwd),
       .op_valid_o       (op_valid),
       .op_ready_i       (op_ready),
+      .room_i           (1'b1),
       .op_o             (op),
       .result_valid_i   (result_valid),
       .result_i         (result),
@@ -417,8 +418,6 @@ module tb_home;
     lookup.sf_victim_addr = line_addr(63);
     lookup.sf_victim_sharers = sf_pressure ? sharers_t'(1) : '0;
     lookup.binv_avail = binv_avail;
-    lookup.wbb_avail = 1'b1;
-    lookup.wq_avail = 1'b1;
     return lookup;
   endfunction
 

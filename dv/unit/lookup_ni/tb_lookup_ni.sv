@@ -40,7 +40,6 @@ module tb_lookup_ni;
   line_t        [1:0]        b_data;
   logic                      init_done;
   logic                      setup;
-  logic                      diverged;
   logic         [1:0]        a_hit;
   logic         [1:0]        a_line;
 
@@ -59,13 +58,8 @@ module tb_lookup_ni;
       .b_outside_i (b_outside),
       .a_data_i    (a_data),
       .b_data_i    (b_data),
-      .a_queued_i  ('0),
-      .b_queued_i  ('0),
-      .a_wq_avail_i(1'b0),
-      .b_wq_avail_i('0),
       .init_done_o (init_done),
       .setup_o     (setup),
-      .diverged_o  (diverged),
       .a_hit_o     (a_hit),
       .a_line_o    (a_line)
   );
@@ -73,10 +67,9 @@ module tb_lookup_ni;
   // Count what the checker compared
   int unsigned hits;
   int unsigned lines;
-  int unsigned restarts;
 
   always @(posedge clk) begin
-    if (rst_n && !diverged) begin
+    if (rst_n) begin
       if (a_hit[0]) hits++;
       if (a_line[0]) lines++;
     end
@@ -145,11 +138,10 @@ module tb_lookup_ni;
     setup_op <= '0;
   endtask
 
-  function automatic pipe_op_t random_op(domain_id_t domain, logic clean);
+  function automatic pipe_op_t random_op(domain_id_t domain);
     pipe_op_t op;
     op = '0;
-    op.kind = clean ? ($urandom_range(1) ? PopRead : PopFill)
-                    : pipe_kind_e'($urandom_range(int'(PopFlushData), int'(PopRead)));
+    op.kind = pipe_kind_e'($urandom_range(int'(PopFlushData), int'(PopRead)));
     op.id = $urandom;
     op.req = req_op_e'($urandom_range(3));
     op.addr = $urandom_range((1 << AddrBits) - 1);
@@ -158,9 +150,10 @@ module tb_lookup_ni;
     op.txn = $urandom;
     op.first = $urandom_range(1);
     op.books_data = 1'b1;
-    op.dirty = clean ? 1'b0 : 1'($urandom_range(1));
+    op.books_room = pass_books_room(op.kind, op.req);
+    op.dirty = 1'($urandom_range(1));
     op.data_src = data_src_e'($urandom_range(2));
-    op.flags = clean ? 8'h00 : 8'($urandom) & 8'hfe;
+    op.flags = 8'($urandom) & 8'hfe;
     return op;
   endfunction
 
@@ -175,19 +168,19 @@ module tb_lookup_ni;
     lookup.sf_victim_way = $urandom_range(Cfg.SfWays - 1);
     lookup.sf_victim_valid = $urandom_range(1);
     lookup.binv_avail = $urandom_range(3) != 0;
-    lookup.wbb_avail = $urandom_range(3) != 0;
     return lookup;
   endfunction
 
-  // Drive A's passes into both copies and B's clean reads and fills into each
+  // Drive A's passes into both copies and B's passes of every kind into each. B's dirty victims
+  // and reads fill and delay the write queue differently in the two copies.
   always @(posedge clk) begin
     a_valid   <= $urandom_range(2) == 0;
-    a_op      <= random_op(DomainA, 1'b0);
+    a_op      <= random_op(DomainA);
     a_outside <= random_outside();
     a_data    <= line_t'($urandom);
     for (int copy = 0; copy < 2; copy++) begin
       b_valid[copy]   <= $urandom_range(3) != 0;
-      b_op[copy]      <= random_op(DomainB, 1'b1);
+      b_op[copy]      <= random_op(DomainB);
       b_outside[copy] <= random_outside();
       b_data[copy]    <= line_t'($urandom);
     end
@@ -198,7 +191,6 @@ module tb_lookup_ni;
     setup_op   = '0;
     hits       = 0;
     lines      = 0;
-    restarts   = 0;
 
     for (int round = 0; round < Rounds; round++) begin
       // Reset and set the tables
@@ -212,19 +204,12 @@ module tb_lookup_ni;
       setup_done <= 1'b1;
       @(posedge clk);
 
-      // Run traffic until the write queue turns A back in one copy only
-      for (int cycle = 0; cycle < RoundCycles; cycle++) begin
-        @(posedge clk);
-        if (diverged) begin
-          restarts++;
-          break;
-        end
-      end
+      // Run traffic for the whole round with the checker on
+      repeat (RoundCycles) @(posedge clk);
       $display("tb_lookup_ni: round %0d, %0d hits and %0d lines of A compared", round, hits,
                lines);
     end
 
-    $display("tb_lookup_ni: %0d rounds, %0d ended early on the write queue", Rounds, restarts);
     if (hits < MinHits || lines == 0) begin
       $error("tb_lookup_ni: too few hits (%0d) or lines (%0d) of A compared", hits, lines);
     end else begin

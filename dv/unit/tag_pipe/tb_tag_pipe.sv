@@ -59,6 +59,7 @@ module tb_tag_pipe;
   pipe_op_t                        op = '0;
   logic                            op_ready;
   logic         [             2:0] frame_count;
+  logic                            room;
   logic                            result_valid;
   pipe_result_t                    result;
   logic                            lbuf_rd_en;
@@ -102,6 +103,7 @@ module tb_tag_pipe;
       .op_i               (op),
       .op_ready_o         (op_ready),
       .frame_count_o      (frame_count),
+      .room_o             (room),
       .result_valid_o     (result_valid),
       .result_o           (result),
       .lbuf_rd_en_o       (lbuf_rd_en),
@@ -252,6 +254,7 @@ module tb_tag_pipe;
   int unsigned         wq_done_seen    [home_id_t];
   int unsigned         issue_cycles    [home_id_t];
   int unsigned         bubbles;
+  int unsigned         victim_forwards = 0;
   mig_row_t            rows            [        $];
   mig_line_t           moved_lines     [        $];
   err_event_t          tag_errors      [        $];
@@ -290,6 +293,12 @@ module tb_tag_pipe;
     end
     if (rst_n && vwb_valid) begin
       victims.push_back(vwb);
+    end
+
+    // Count victim reads that find their way's write still queued
+    if (rst_n && u_dut.u_data.rd_valid_i && !u_dut.u_data.rd_core_i && !u_dut.u_data.rd_take_i
+        && u_dut.u_data.rd_forward) begin
+      victim_forwards++;
     end
     if (rst_n && tbl_rsp.valid) begin
       check(!tbl_rsp.error, "table access refused");
@@ -422,14 +431,17 @@ module tb_tag_pipe;
     result_op.txn = txn_id_t'(next_id);
     result_op.first = (kind == PopRead);
     result_op.books_data = (kind == PopRead);
+    result_op.books_room = pass_books_room(kind, ReqRdShared);
     result_op.dirty = (kind == PopSnoopData);
     result_op.data_src = (kind == PopRead) ? DataSrcNone : DataSrcTracker;
     next_id = (next_id % 120) + 1;
     return result_op;
   endfunction
 
-  // Offer an operation in this cycle, which must be a request slot
+  // Offer an operation in this cycle, which must be a request slot. A pass that can place a line
+  // waits for buffer room as the home would make it.
   task automatic issue_now(input pipe_op_t issued, output int unsigned issue_cycle);
+    while (issued.books_room && !(room && op_ready)) @(negedge clk);
     check(op_ready, $sformatf("op_ready low at frame count %0d", frame_count));
     op = issued;
     op_valid = 1'b1;
@@ -964,11 +976,14 @@ module tb_tag_pipe;
       check_victims();
     end
 
-    // Ways just allocated or waiting in the write queue are never victims. With dirty victims
-    // the first allocations wait in the write queue while two direct writes keep every P5 busy,
-    // so the last pass of the burst sees them only there. Clean victims leave only the pipeline.
-    $display("tb_tag_pipe: busy-way mask");
+    // Ways just allocated or waiting in the write queue are victims like any other. With dirty
+    // victims the first allocations wait in the write queue while two direct writes keep every P5
+    // busy, so the last pass of the burst reads its victim from the queue. Clean victims leave
+    // only the pipeline.
+    $display("tb_tag_pipe: victims of busy ways");
     for (int unsigned variant = 0; variant < 2; variant++) begin
+      int unsigned forwards_before;
+      forwards_before = victim_forwards;
       pipe_op_t burst[$];
       pipe_op_t last_op;
       int unsigned burst_cycle;
@@ -996,15 +1011,13 @@ module tb_tag_pipe;
       foreach (burst[index]) begin
         issue_now(burst[index], burst_cycle);
       end
-      for (int unsigned index = 0; index + 1 < burst.size(); index++) begin
-        check_write(burst[index], index >= ColumnWays);
+      foreach (burst[index]) begin
+        check_write(burst[index], burst[index].domain == domain_id_t'(DomainB));
       end
-      wait_result(last_op.id);
-      check(results[last_op.id].action.status == ResNoWay, $sformatf(
-            "allocation with every owned way busy: status %s, expected ResNoWay",
-            results[last_op.id].action.status.name()
-            ));
       check_victims();
+      if (variant == 0) begin
+        check(victim_forwards > forwards_before, "no victim was read from the write queue");
+      end
     end
 
     // A queued write that finds every P5 busy asks for a bubble once it has aged
