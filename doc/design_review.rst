@@ -8,7 +8,8 @@ and the test or run that covers it. Rows 10 to 13 came from a second pass over
 the amended plan, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
-held at the close. The interface specification states the
+held at the close, and rows F1 to F10 from the change that keeps fills
+whatever other domains do. The interface specification states the
 visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
@@ -174,7 +175,8 @@ Findings
      - A tracker stops protecting an LLC way once it has read the line and
        has no queued write to it. The busy-way mask holds only queued writes
        and allocations still in the pipeline, so a write-back always finds an
-       LLC way. A later filter-only pass accepts an LLC miss.
+       LLC way. A later filter-only pass accepts an LLC miss. The mask was
+       later removed altogether (row F7).
      - ``way_deadlock`` (one set's LLC and filter ways filled with lines
        under active trackers of both kinds, and every request completes),
        passes. Pipeline protocol model (``make model``).
@@ -277,7 +279,8 @@ These were also fixed in the plan. Each is covered as shown.
        line with a queued write takes the queued data.
      - tag pipeline unit testbench (write-queue forward and cancel)
    * - The busy-way mask includes ways allocated by operations still in the
-       pipeline.
+       pipeline. The mask was later removed (rows F7 and F8), and the victim
+       of such a way is read through the write queue.
      - tag pipeline unit testbench (same-set operations in adjacent slots)
    * - The profile counters use two banks with a lazy clear, so counting
        keeps up with one lookup a cycle.
@@ -409,3 +412,130 @@ its RTL was written, and these cases broke the first version of it.
      - The sleep ends when the block reopens, by a commit, an open or the end
        of an owner write. The RTL already wakes on all three.
      - ``owner_write_race``
+
+Fills kept whatever other domains do
+------------------------------------
+
+A memory fill whose victim was dirty used to be dropped while the shared
+write-back buffer or write queue was full, so another domain's traffic decided
+whether a domain's next access hit. The change books buffer room at issue,
+picks the LLC victim without the busy-way mask and keeps a fill whose block is
+closed until the block reopens. It was reviewed before its RTL was written, and
+rows F1 to F5 are the reviewer's cases. Rows F6 to F10 are cases found while
+the change was designed and written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A fill of domain A is in flight when A's own MIGRATE closes its
+       block. If memory answers early, the fill is placed before the close
+       and the window may displace it. If another domain's reads slow memory
+       down, the fill meets the closed block, waits, and is placed after the
+       commit over another of A's lines. A's lines after the window differ
+       between the two runs.
+     - isolation break
+     - Not fixed. Whether a fill lands before the close is a matter of when
+       it enters the pipeline, and both outcomes follow the domain's own
+       rules. The interface specification lists it among the limits of
+       isolation. Holding the fill still makes the line survive in the cases
+       in which the fill meets the closed block.
+     - ``fill_closed_block`` (the fill that meets the window is placed after
+       the commit and the next read hits). The two-run comparison is not
+       written.
+   * - F2
+     - An RD_SHARED whose snoop returns dirty data finds, at its snoop-data
+       pass, every owned way of the set uncorrectable (the errors came after
+       its first pass). The pass had no victim and was turned back with
+       ``ResNoWay`` for ever, and later requests to the line waited behind
+       it.
+     - deadlock
+     - Snoop data of RD_SHARED that misses while the domain closes, at a
+       marked offset or with no victim way goes to memory (``ResMiss``), as a
+       write-back does. No LLC pass is turned back for want of a way any
+       more, and an assertion in the decode checks that an allocation always
+       has a victim way.
+     - Decode assertion in every run. A directed test with the tag errors
+       injected between the two passes is not yet written.
+   * - F3
+     - A fill waits on an owner-write close that frees the domain's only
+       column of the chunk, and its replay finds the chunk unowned and drops
+       the line. The new text listed only a flush, an AXI error and
+       uncorrectable ways as reasons to drop, and the per-address order text
+       did not cover a fill that holds its line after COMP_ACK.
+     - unclear specification
+     - Fills and allocation lists a lost slot, map entry or column, and
+       Per-address order counts a waiting fill as a write of the line.
+     - none needed
+   * - F4
+     - The protocol models kept the busy-way mask and the P4 buffer checks,
+       so ``make model`` would not have checked the change.
+     - unchecked change
+     - The pipeline model picks victims without the mask, reads a queued
+       victim through the queue, books the write-queue entry at issue and
+       holds a fill on a closed block. The message model places a held fill
+       after the commit. Protocol model cases 7 and 12 now describe victim
+       reads from the queue.
+     - ``make model``, every run clean, with covers for a victim read from
+       the queue, a fill asleep on a closed block and a pass that waits for
+       its booking
+   * - F5
+     - The lookup-path harness lost the decode's write-queue check, so a copy
+       could push into a full queue, and the proof text rested on the busy
+       mask.
+     - checker broken
+     - The harness issues a pass that can place a line only with room in its
+       copy, and A's only with room in both. The checker no longer stops at
+       the first differing queue answer, and B now sends every kind of pass.
+     - ``dv/unit/lookup_ni``. ``lookup_ni.sby`` was not run again.
+   * - F6
+     - A fill with a dirty victim is dropped while the write-back buffer or
+       the write queue is full, and both are shared, so another domain
+       decides whether the domain's next access hits.
+     - isolation break
+     - A fill, a WRITEBACK's pass and RD_SHARED snoop data book one entry of
+       each at issue and issue only with room, so the decode never turns
+       them back or drops them for want of a buffer.
+     - ``noninterference_full_buffers`` (being written). ``wbb_full``, the
+       buffer assertions in the tag pipeline and the home in every run.
+   * - F7
+     - The victim pick skipped ways with a queued write, and whether the
+       write has drained depends on which P5 cycles other domains leave free.
+     - isolation break
+     - The pick ignores the write queue. A victim with a queued write is
+       read from the queue, and the pass's own write cancels the entry and
+       completes it for its tracker.
+     - Tag pipeline unit testbench (victims of busy ways). ``dv/unit/lookup_ni``
+       with other domains' dirty victims. Pipeline model.
+   * - F8
+     - The pick also skipped ways allocated by the four older passes, so the
+       victim depended on how many other domains' passes entered between
+       two of the domain's passes.
+     - isolation break
+     - Removed with the busy mask. The tag row, the PLRU row and the LFSR
+       step are bypassed for every older pass, so the pick does not depend on
+       spacing.
+     - As F7. ``corrected_writeback_victim``.
+   * - F9
+     - A write-back that waits for buffer room still counted as waiting in
+       the arbiter's read-turn rule, so reads lost every cycle that could
+       book until room came back.
+     - target missed
+     - Only a write-back that may issue holds the reads back.
+     - ``all_hit_mix``
+   * - F10
+     - A pass that needs a valid filter victim is turned back while other
+       domains hold all 16 shared back-invalidation entries, and the
+       domain's younger passes to the same filter set can take their victims
+       first. A corrected read's scrub write depends on queue room.
+     - isolation break (filter victims), log difference (scrub)
+     - Not fixed in this change. Booking a back-invalidation entry at issue
+       would need one for every read. Both are listed among the limits of
+       isolation.
+     - none

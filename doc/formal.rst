@@ -109,15 +109,16 @@ The harness ``rl_fv_lookup_ni`` holds two copies of the LLC lookup path:
 ``rl_pipe_decode`` and ``rl_data_array``. They are wired from P0 to P7 as
 ``rl_tag_pipe`` wires them, except that the harness decodes each pass with one
 ``rl_pipe_decode``, where ``rl_tag_pipe`` decodes the three outcomes of the
-filter victim side by side and selects one. No proof compares the two. The proof runs the harness without the data array
-(``WithData`` set to 0), and the write queue's busy ways and room are then
-free inputs, the same for A's pass in both copies. With the data array the
-proof had not finished step 27 after 14 minutes, so that variant runs in
-simulation only. Domain A is domain 0, and domain
+filter victim side by side and selects one. No proof compares the two. The
+proof runs the harness without the data array (``WithData`` set to 0). The
+victim pick and the decode do not read the write queue, so nothing of the
+queue enters that form. With the data array the proof had not finished step
+27 after 14 minutes, so that variant runs in simulation only. Domain A is domain 0, and domain
 B stands for every other domain. In each slot either a pass of domain A
 enters both copies, the same in each, or each copy takes its own free pass of
 domain B, or nothing enters. A pass of A enters only in a slot where both
-copies are ready. The kind, address, flags, requester and written line of
+copies are ready, and a pass that can place a line enters a copy only while
+that copy's write queue has room for it, as the home issues it. The kind, address, flags, requester and written line of
 every pass are free.
 
 After the sweeps the harness writes the tables of both copies with ten owner
@@ -155,14 +156,10 @@ These parts are left out or narrowed:
   the back-invalidation and write-back buffers at P4 are free inputs, the
   same for A's pass in both copies. The filter's own isolation is not
   proved.
-* The write queue's room. B's queued writes and B's reads, which delay the
-  drain, can leave the queue full in one copy only, and A's pass is then
-  turned back in that copy. The interface specification lists this among the
-  limits of isolation, and the proof assumes that the queue answers A's pass
-  alike in both copies.
-* When a pass enters. The migration slot and the data array's bubbles hold
-  P0, and a bubble can come from B's queued writes. The property covers
-  outcomes, and A's pass waits for a slot where both copies are ready.
+* When a pass enters. The migration slot, the data array's bubbles and the
+  write-queue room hold P0, and B's queued writes decide the bubbles and the
+  room. The property covers outcomes, and A's pass waits for a slot where
+  both copies are ready.
 * Migrations and table writes during traffic, and other table layouts.
 * Address bits above the two-bit tag, logical chunks other than 0, and line
   data above one byte. The fields that the pipeline only carries (home ID,
@@ -173,15 +170,17 @@ pass enters at step 19. A pass is compared at P4 four steps after it enters
 and at P7 seven steps after. The migration slot of the first frame is at
 step 24.
 
-At 28 steps the proof covers the passes that enter in the five slots from
+At 28 steps the proof covered the passes that enter in the five slots from
 step 19 to step 23, each compared at P4. These include fills into free ways,
 hits on lines filled in the same run (reached at step 25), touches and LFSR
-steps of both domains. No pass evicts a valid line within the bound, because
-a way that a pass allocates stays busy for the next four passes, and the
-first eviction can reach P4 at step 29. The required bound is one frame of
-slots, the pipeline and a fill, which is 36 steps. Step 28 had not finished
-after nine minutes when the longest run was stopped, so the proof falls
-short of that bound.
+steps of both domains. In that run no pass evicted a valid line within the
+bound, because the busy-way mask of the time kept a newly allocated way from
+the next four passes. The mask has since been removed and the harness now
+gates passes on write-queue room, so evictions can come within the bound,
+but the proof has not been run on the changed harness. The required bound is
+one frame of slots, the pipeline and a fill, which is 36 steps. Step 28 had
+not finished after nine minutes when the longest run was stopped, so the
+proof falls short of that bound.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness, with
@@ -189,10 +188,9 @@ the data array, for 20 rounds of 2,000 cycles, so it also compares A's lines
 at P7. It writes the tables with owner and register-port table writes as
 the proof does, but for every chunk (A owns column 0 and B column 1 of every
 chunk in both arrays, and B's map is rotated by one chunk). It then sends
-passes of every kind for A and clean reads and fills for B, which leave no
-dirty victims in B's ways. The checker is disabled from the first pass of A
-for which the write queue answers differ between the copies, and the round
-ends there. The testbench fails when fewer than 200 hits of A were compared
+passes of every kind for A and for B. B's dirty victims fill the write queue
+and delay its drain differently in the two copies, and the checker stays on
+for the whole round. The testbench fails when fewer than 200 hits of A were compared
 or no line of A.
 
 Constant window

@@ -747,7 +747,9 @@ the request link. Requests to different lines may be served in any order.
 
 For this order, a tracker holds its line from its allocation until its
 requester's COMP_ACK has arrived and each write of the line that it started
-is done. A write-back's tracker holds it until it has sent WB_DONE or ERROR.
+is done. A fill that waits for a closed block counts as such a write until
+its pass has placed or dropped the line. A write-back's tracker holds its line
+until it has sent WB_DONE or ERROR.
 Because of this, the block never sends a snoop of a line to a core while a
 grant of that line to that core is on its way, and a core has at most one
 snoop of a line outstanding from any one home agent.
@@ -998,7 +1000,7 @@ The block reads a line when a read misses in the LLC and no core supplies the
 data. It writes a line for a dirty LLC victim, a dirty line displaced by a
 migration or swept by FLUSH_DOMAIN, dirty back-invalidation data that the LLC
 does not hold, and write-back or snoop data that the LLC does not take (the
-domain is being flushed, or a write-back misses at an LLC-marked offset).
+domain is being flushed, or the data misses at an LLC-marked offset).
 
 Transactions of one line never overlap at the port. A read of a line is
 issued only after all earlier writes of it have their write responses. A second
@@ -1305,8 +1307,9 @@ array at that chunk offset, in any chunk, complete with ERROR. The entry that
 was lost may have held the only current copy of a line or the list of its
 sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
-written in place on an LLC hit and to memory, without allocating, on a miss. A
-WRITEBACK that misses in the filter at a filter-marked offset has its pulled
+written in place on an LLC hit and to memory, without allocating, on a miss.
+Dirty data that answers a SNP_SHARED is handled in the same way when the mark
+is set after the read's first pass. A WRITEBACK that misses in the filter at a filter-marked offset has its pulled
 data dropped and completes with ERROR, because the block cannot tell whether
 the core still owns the line, and the loss is logged with the line address.
 Only FLUSH_DOMAIN clears the mark.
@@ -1544,6 +1547,13 @@ Two of these resources can still change an outcome for a domain:
   line back only while the write queue has room to spare. Whether the
   domain's next read of that line logs the error again can therefore depend
   on another domain's traffic. The data returned is the same either way.
+
+A migration window of the domain itself can also end with different lines in
+the LLC. A fill that lands before the close slot is placed and may then be
+displaced by the window, while a fill that meets the closed block is placed
+after the commit, possibly over another of the domain's lines. Which of the
+two happens to a fill in flight at the close depends on memory latency and
+issue arbitration, which other domains load.
 
 Performance targets
 -------------------

@@ -369,6 +369,12 @@ domain and P the number of its lines that can hold filter entries.
      - 16
      - the register read that sees the posted result
 
+A pass that can place a line also waits for buffer room before it issues
+(Microarchitecture, Room bookings). Room returns with one write-back buffer
+write every two cycles or one write-queue drain in each free P5, which fits in
+the 4 cycles a tracker that the pass-issue term allows, so the terms are
+unchanged.
+
 A tracker's chain is the sum of two issues, the snoop round, the memory read,
 the write-back buffer entry and the completion. For ``flush_under_traffic``
 and ``flush_request_storm`` the flushed domain owns two blocks of each array
