@@ -220,34 +220,39 @@ never turns a pass back for want of a buffer in the LLC. Waiting for room
 delays the issue and never changes the outcome of the pass. Reads and other
 passes do not look at ``room``.
 
-The pipeline keeps two claim counts, from its stage registers, and registers
-``room`` a cycle ahead with the margins below. The margins cover the one
-booking that the arbiter may have made in the cycle that the count does not
-yet see and, for the write queue, a corrected write-back of a read hit.
+The pipeline counts the claims on each buffer from its stage registers. One
+cycle ahead it compares each buffer's free entries with the claims that will
+still stand in the next cycle and registers two flags, one for the case that
+the pass then entering P1 has booked room and one for the case that it has
+not. A flag is set when at least one entry is left for a new pass, or two
+when the pass at P1 has booked as well. ``room`` selects between the flags
+with the booking bit of the P1 stage register, so no signal from the arbiter
+enters the compare.
 
 .. list-table::
    :header-rows: 1
 
    * - Buffer
      - Claims
-     - ``room`` next cycle when
+     - Taken from the free entries in the compare
      - Other takers
    * - write queue (``rl_data_array``)
      - booked passes at P1 to P5
-     - free entries, less this cycle's pushes and the claims at P1 to P4, are
-       2 or more
+     - this cycle's push, a corrected write-back of a read at P7, and the
+       bookings at P1 to P4
      - a corrected write-back is queued only when free entries, less the
-       push at P5 and the claims at P1 to P4, are 2 or more
+       push at P5 and the bookings at P1 to P4, are 2 or more
    * - write-back buffer (``rl_mem_if``)
      - booked passes at P1 to P4 and victims at P5 to P7
-     - free general entries less claims are 3 or more, and claims are at
-       most ``WbVictimReserve`` - 2
+     - the entry that the victim at P7 or another writer may take in this
+       cycle, the bookings at P1 to P4 and the victims at P5 and P6
      - home, back-invalidation and eviction writes take a general entry only
-       while more than ``WbVictimReserve`` (6) are free
+       while more than ``WbVictimReserve`` (7, one for each stage from P1 to
+       P7) are free
 
 Free entries never fall below the claims, so a booked pass finds its
-write-queue entry at P5 and its buffer entry at P7. Assertions in both units
-check it. Room comes back without any pass. The write queue drains in every
+write-queue entry at P5 and its buffer entry at P7. Assertions in the tag
+pipeline check it. Room comes back without any pass. The write queue drains in every
 P5 without a data access, and the age-limit bubble makes such a P5 when
 every slot is busy. The write-back buffer drains to memory.
 

@@ -62,7 +62,7 @@ The pipeline model runs four times. The makefile makes each run from
      - one way
      - back-invalidations against the window, with no write-backs
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 49 to 58)
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 32 to 66)
    :header-rows: 1
 
    * - Run
@@ -71,37 +71,38 @@ The pipeline model runs four times. The makefile makes each run from
      - Check time
      - Result
    * - ``rl_protocol``
-     - 638,300
-     - 2,905,772
-     - 36 s
+     - 645,705
+     - 2,937,593
+     - 77 s
      - no error
    * - ``rl_pipeline``
-     - 236,324
-     - 432,448
-     - 7 s
+     - 218,738
+     - 402,753
+     - 14 s
      - no error
    * - ``rl_pipeline_three``
-     - 483,801
-     - 1,554,140
-     - 90 s
+     - 367,405
+     - 1,266,469
+     - 67 s
      - no error
    * - ``rl_pipeline_filter``
-     - 91,093
-     - 206,553
-     - 7 s
+     - 90,199
+     - 205,412
+     - 12 s
      - no error
    * - ``rl_pipeline_filter_window``
-     - 421,502
-     - 765,892
-     - 24 s
+     - 392,046
+     - 713,967
+     - 34 s
      - no error
 
-Check times follow the machine's load. In an earlier run of the same state
-spaces, before the covers were added and at a load average of 63 to 91, the
-five runs took 84 s, 18 s, 77 s, 8 s and 27 s. Most of the message model's
-time goes on its liveness proof, which rumur runs on one thread after the
-search. The whole target took 7 to 10 minutes from an empty build folder, most
-of it in generating and compiling the verifiers.
+Check times follow the machine's load. The pipeline runs reach fewer states
+than before the busy-way mask was removed (483,801 for ``rl_pipeline_three``),
+because a logged write no longer carries an allocation flag and the victim
+pick changed. Most of the message model's time goes on its liveness proof,
+which rumur runs on one thread after the search. The whole target took 7 to
+10 minutes from an empty build folder, most of it in generating and compiling
+the verifiers.
 
 Message model
 -------------

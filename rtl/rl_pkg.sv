@@ -472,9 +472,10 @@ package rl_pkg;
     return (kind inside {PopFill, PopWriteback}) || (kind == PopSnoopData && req == ReqRdShared);
   endfunction
 
-  // General write-back buffer entries kept for booked passes. Other writers take an entry only
-  // while more than this many are free.
-  localparam int unsigned WbVictimReserve = 6;
+  // General write-back buffer entries kept for booked passes, one for each stage from P1 to P7,
+  // so the passes in flight never need more. Other writers take an entry only while more than
+  // this many are free.
+  localparam int unsigned WbVictimReserve = 7;
 
   // pipe_op_t.flags bits
   localparam int unsigned PopFlagPoison = 0;

@@ -524,10 +524,8 @@ module rl_tag_pipe
     if (!rst_ni) begin
       wbb_room_q <= '0;
     end else begin
-      wbb_room_q[0] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 1
-          && 32'(wbb_claims) + 1 <= WbVictimReserve;
-      wbb_room_q[1] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 2
-          && 32'(wbb_claims) + 2 <= WbVictimReserve;
+      wbb_room_q[0] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 1;
+      wbb_room_q[1] <= 32'(wbb_free_i) >= 32'(wbb_take) + 32'(wbb_claims) + 2;
     end
   end
 
