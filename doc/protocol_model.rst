@@ -606,9 +606,16 @@ in turn from a copy of the model, and the run named found the fault.
    * - settled decision 1, the move read takes a queued write (case 11)
      - ``rl_pipeline``
      - read of an undefined value, the data cell that the queued write hides
-   * - settled decision 2, in-flight allocations in the busy-way mask (case 12)
+   * - rule 8, a victim read takes a queued write (cases 7 and 12)
      - ``rl_pipeline_three``
-     - victim read of a way with a queued write
+     - read of an undefined value, the data cell that the queued write hides
+
+Two further removals found nothing at the model's size: issuing a fill or a
+write-back without its write-queue booking, and queuing a corrected write-back
+without the entry it leaves for a booking of the same cycle. Both ran
+``rl_pipeline_three`` to the end with no error (397,523 and 392,092 states),
+so the model at this size does not show either rule to be needed. The tag
+pipeline's assertions check both rules in every simulation instead.
 
 For the first row the home also ignored a CompAck that finds no tracker,
 because otherwise the early retirement shows first as a CompAck with no
