@@ -817,10 +817,10 @@ other way is turned back until a tracker retires. An LLC way whose data write
 is still queued can be chosen, and its victim data is then taken from the
 write queue. The LLC victim therefore depends only on the domain's own
 entries, replacement state and LFSR, not on when earlier writes drain or how
-far apart the domain's operations enter the pipeline. Which
-valid way is chosen is not part of this specification. A reference model
-must accept any owned, eligible way, and it can predict a hit exactly only
-where no eviction in that set could have happened.
+far apart the domain's operations enter the pipeline. Which valid way is
+chosen is not part of this specification. A reference model must accept any
+owned, eligible way, and it can predict a hit exactly only where no eviction
+in that set could have happened.
 
 Read-hit latency
 ----------------
@@ -1309,9 +1309,10 @@ sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
 written in place on an LLC hit and to memory, without allocating, on a miss.
 Dirty data that answers a SNP_SHARED is handled in the same way when the mark
-is set after the read's first pass. A WRITEBACK that misses in the filter at a filter-marked offset has its pulled
-data dropped and completes with ERROR, because the block cannot tell whether
-the core still owns the line, and the loss is logged with the line address.
+is set after the read's first pass. A WRITEBACK that misses in the filter at a
+filter-marked offset has its pulled data dropped and completes with ERROR,
+because the block cannot tell whether the core still owns the line, and the
+loss is logged with the line address.
 Only FLUSH_DOMAIN clears the mark.
 
 Each error event is counted and logged with its kind, domain, set, way and
@@ -1478,8 +1479,9 @@ reference model must accept both.
        and then uses the new map. Passes that looked up before the close slot
        complete normally. A fill for a closed block goes to the requester at
        once and is placed in the LLC after the commit. Write-back and
-       back-invalidation data for a closed block wait until the commit. A WRITEBACK turned back this way keeps the data that it pulled
-       and is not pulled again. A pass turned back by an owner write is
+       back-invalidation data for a closed block wait until the commit. A
+       WRITEBACK turned back this way keeps the data that it pulled and is
+       not pulled again. A pass turned back by an owner write is
        issued again when the owner write reopens the block. Data and states
        are as if the request had arrived after the commit.
    * - a request of another domain during a window
@@ -1517,9 +1519,8 @@ The lookup path is isolated. Given the same sequence of a domain's operations
 entering the tag pipeline, its hits, misses, LLC victims, data and window
 lengths are the same whatever other domains do. In particular, whether a
 memory fill is kept, and which victim it takes, depend only on the domain's
-own state and operations. When an operation enters the
-pipeline can still depend on other domains, because they share these
-resources:
+own state and operations. When an operation enters the pipeline can still
+depend on other domains, because they share these resources:
 
 * the request queue and its credits,
 * the shared pool of trackers beyond each domain's reservation,

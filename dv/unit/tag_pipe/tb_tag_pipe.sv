@@ -983,10 +983,10 @@ module tb_tag_pipe;
     $display("tb_tag_pipe: victims of busy ways");
     for (int unsigned variant = 0; variant < 2; variant++) begin
       int unsigned forwards_before;
-      forwards_before = victim_forwards;
       pipe_op_t burst[$];
       pipe_op_t last_op;
       int unsigned burst_cycle;
+      forwards_before = victim_forwards;
       offset = 5 + variant;
       burst.delete();
       for (int unsigned line = 0; line < ColumnWays; line++) begin
