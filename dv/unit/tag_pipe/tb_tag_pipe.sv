@@ -1079,6 +1079,36 @@ module tb_tag_pipe;
       check_victims();
     end
 
+    // Snoop data of RD_SHARED that finds every owned way uncorrectable goes to memory and is not
+    // turned back, because no way will come free
+    $display("tb_tag_pipe: snoop data with every owned way uncorrectable");
+    begin
+      pipe_op_t snoop_op;
+      int unsigned set;
+      int unsigned issue_cycle;
+      offset = 13;
+      for (int unsigned line = 0; line < ColumnWays; line++) begin
+        write_line(PopFill, DomainA, make_addr(tag_base + 1300 + 2 * line, 1, offset), 1'b0);
+      end
+      set = model_set(DomainA, make_addr(tag_base + 1300, 1, offset));
+      for (int unsigned way = 0; way < Cfg.LlcWays; way++) begin
+        if (model_owned(DomainA, set, way)) begin
+          flip_tag_bits(set, way, CodeWidth'(3) << 2);
+          model_tags[set][way].valid = 1'b0;
+        end
+      end
+      snoop_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 1400, 1, offset));
+      lbuf[snoop_op.id] = random_line();
+      wait_count(0);
+      issue_now(snoop_op, issue_cycle);
+      wait_result(snoop_op.id);
+      check(results[snoop_op.id].action.status == ResMiss, $sformatf(
+            "snoop data with no usable way: status %s, expected ResMiss",
+            results[snoop_op.id].action.status.name()));
+      check(!results[snoop_op.id].action.llc_tag_we, "snoop data with no usable way wrote a tag");
+      check_victims();
+    end
+
     repeat (20) @(negedge clk);
     foreach (dout_expect[expected_cycle]) begin
       check(1'b0, $sformatf(
