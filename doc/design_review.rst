@@ -461,8 +461,10 @@ the change was designed and written.
        write-back does. No LLC pass is turned back for want of a way any
        more, and an assertion in the decode checks that an allocation always
        has a victim way.
-     - Decode assertion in every run. A directed test with the tag errors
-       injected between the two passes is not yet written.
+     - Tag pipeline unit testbench (snoop data with every owned way
+       uncorrectable, status ``ResMiss`` and no tag write). Decode assertion
+       in every run. A top-level test with the tag errors injected between
+       the two passes is not yet written.
    * - F3
      - A fill waits on an owner-write close that frees the domain's only
        column of the chunk, and its replay finds the chunk unowned and drops
