@@ -747,7 +747,9 @@ the request link. Requests to different lines may be served in any order.
 
 For this order, a tracker holds its line from its allocation until its
 requester's COMP_ACK has arrived and each write of the line that it started
-is done. A write-back's tracker holds it until it has sent WB_DONE or ERROR.
+is done. A fill that waits for a closed block counts as such a write until
+its pass has placed or dropped the line. A write-back's tracker holds its line
+until it has sent WB_DONE or ERROR.
 Because of this, the block never sends a snoop of a line to a core while a
 grant of that line to that core is on its way, and a core has at most one
 snoop of a line outstanding from any one home agent.
@@ -784,28 +786,41 @@ The LLC takes a line in these cases:
 * dirty data that answers a SNP_SHARED, as a dirty line,
 * the data of a WRITEBACK from the owner, as a dirty line.
 
-A write-back or snoop data that the LLC cannot take at once waits in its
-tracker and is passed again. A memory fill is never held back. It is sent to
-the requester, and the LLC does not keep it if its block is closed by a
-migration, if the domain is being flushed, if the line came with an AXI error,
-or if no way can take it at once (no eligible way, or a dirty victim while the
-write-back buffer or the data array's write queue is full). Dirty data that
-answers a BACK_INV is written into the LLC only if the LLC holds the line, and
-is written to memory otherwise. A line is placed only in a column that the
-domain owns. A dirty LLC victim is written to memory, and a clean victim is
-dropped. A filter victim is removed at once, and its line gets BACK_INV snoops
-to all listed cores.
+A pass that can place a line in the LLC (a memory fill, the data of a
+WRITEBACK and dirty data that answers a SNP_SHARED) is issued only when the
+block has booked room for a dirty victim in the write-back buffer and in the
+data array's write queue. Once issued, it never waits for either of them.
+A pass whose block is closed by a migration or an owner write waits in its
+tracker, keeps its line and is passed again when the block reopens.
+
+A memory fill is sent to the requester at once. The LLC then keeps it in
+every case but these:
+
+* the domain is being flushed,
+* the line came with an AXI error,
+* the domain has lost its slot, its map entry or its columns of the line's
+  chunk since the read looked up the line,
+* every way of the domain's columns of the set holds an uncorrectable entry.
+
+Dirty data that answers a BACK_INV is written into the LLC only if the LLC
+holds the line, and is written to memory otherwise. A line is placed only in
+a column that the domain owns. A dirty LLC victim is written to memory, and a
+clean victim is dropped. A filter victim is removed at once, and its line
+gets BACK_INV snoops to all listed cores.
 
 The victim is an invalid way of the domain's owned columns of the set if one
 exists (the lowest such way). Otherwise each owned column offers one way from
 its own pseudo-LRU state and the domain's own 16-bit LFSR chooses among the
-offers. A way with a write still queued, a way allocated by an operation still
-in flight, and a way holding an uncorrectable entry are not chosen. A filter
-entry whose line has an active tracker is not chosen either, and a lookup that
-finds no other filter way is turned back until a tracker retires. Which
-valid way is chosen is not part of this specification. A reference model
-must accept any owned, eligible way, and it can predict a hit exactly only
-where no eviction in that set could have happened.
+offers. A way holding an uncorrectable entry is not chosen, and neither is a
+filter entry whose line has an active tracker. A filter lookup that finds no
+other way is turned back until a tracker retires. An LLC way whose data write
+is still queued can be chosen, and its victim data is then taken from the
+write queue. The LLC victim therefore depends only on the domain's own
+entries, replacement state and LFSR, not on when earlier writes drain or how
+far apart the domain's operations enter the pipeline. Which valid way is
+chosen is not part of this specification. A reference model must accept any
+owned, eligible way, and it can predict a hit exactly only where no eviction
+in that set could have happened.
 
 Read-hit latency
 ----------------
@@ -985,7 +1000,7 @@ The block reads a line when a read misses in the LLC and no core supplies the
 data. It writes a line for a dirty LLC victim, a dirty line displaced by a
 migration or swept by FLUSH_DOMAIN, dirty back-invalidation data that the LLC
 does not hold, and write-back or snoop data that the LLC does not take (the
-domain is being flushed, or a write-back misses at an LLC-marked offset).
+domain is being flushed, or the data misses at an LLC-marked offset).
 
 Transactions of one line never overlap at the port. A read of a line is
 issued only after all earlier writes of it have their write responses. A second
@@ -1292,10 +1307,12 @@ array at that chunk offset, in any chunk, complete with ERROR. The entry that
 was lost may have held the only current copy of a line or the list of its
 sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
-written in place on an LLC hit and to memory, without allocating, on a miss. A
-WRITEBACK that misses in the filter at a filter-marked offset has its pulled
-data dropped and completes with ERROR, because the block cannot tell whether
-the core still owns the line, and the loss is logged with the line address.
+written in place on an LLC hit and to memory, without allocating, on a miss.
+Dirty data that answers a SNP_SHARED is handled in the same way when the mark
+is set after the read's first pass. A WRITEBACK that misses in the filter at a
+filter-marked offset has its pulled data dropped and completes with ERROR,
+because the block cannot tell whether the core still owns the line, and the
+loss is logged with the line address.
 Only FLUSH_DOMAIN clears the mark.
 
 Each error event is counted and logged with its kind, domain, set, way and
@@ -1460,10 +1477,11 @@ reference model must accept both.
    * - a request against a migration window on its block
      - a pass that looks up a closed block is issued again after the commit
        and then uses the new map. Passes that looked up before the close slot
-       complete normally. A fill for a closed block goes to the requester only.
-       Write-back and back-invalidation data for a closed block wait until the
-       commit. A WRITEBACK turned back this way keeps the data that it pulled
-       and is not pulled again. A pass turned back by an owner write is
+       complete normally. A fill for a closed block goes to the requester at
+       once and is placed in the LLC after the commit. Write-back and
+       back-invalidation data for a closed block wait until the commit. A
+       WRITEBACK turned back this way keeps the data that it pulled and is
+       not pulled again. A pass turned back by an owner write is
        issued again when the owner write reopens the block. Data and states
        are as if the request had arrived after the commit.
    * - a request of another domain during a window
@@ -1475,8 +1493,7 @@ reference model must accept both.
      - the later request waits for the fill's tracker and then hits the filled
        line if the LLC kept it (see `Fills and allocation`_)
    * - a fill against a later request to another line of the set
-     - order free. The later miss never chooses the way that the fill has just
-       allocated.
+     - order free
    * - the write queue against reads
      - a read of a line with a queued write returns the queued data. A newer
        write of a line cancels an older queued write of it. A migration's
@@ -1499,10 +1516,11 @@ Limits of isolation
 -------------------
 
 The lookup path is isolated. Given the same sequence of a domain's operations
-entering the tag pipeline, its hits, misses, victims, data and window lengths
-are the same whatever other domains do. When an operation enters the
-pipeline can still depend on other domains, because they share these
-resources:
+entering the tag pipeline, its hits, misses, LLC victims, data and window
+lengths are the same whatever other domains do. In particular, whether a
+memory fill is kept, and which victim it takes, depend only on the domain's
+own state and operations. When an operation enters the pipeline can still
+depend on other domains, because they share these resources:
 
 * the request queue and its credits,
 * the shared pool of trackers beyond each domain's reservation,
@@ -1514,12 +1532,29 @@ resources:
 * the command queue, the eviction buffer and the back-invalidation reserve,
   which decide when a migration can start (not how long it holds its blocks).
 
-This port and resource contention is a known limit of non-interference. One
-of these resources also changes an outcome. A memory fill whose victim is
-dirty is not kept when the write-back buffer or the write queue is full (see
-`Fills and allocation`_), and both are shared, so another domain's traffic can
-decide whether a domain's fill stays in the LLC and whether its next access to
-that line hits.
+This port and resource contention is a known limit of non-interference. The
+write-back buffer and the write queue only delay the issue of a pass that can
+place a line (see `Fills and allocation`_). They never decide whether the
+line is kept or which victim it takes.
+
+Two of these resources can still change an outcome for a domain:
+
+* A pass that needs a valid filter victim and finds all 16 shared
+  back-invalidation entries busy is turned back and issued again. The
+  domain's later passes to the same filter set can take their victims in the
+  meantime, so which filter entries the domain loses, and which of its cores
+  get BACK_INV, can depend on another domain's filter misses.
+* A read hit whose data word had a correctable error writes the corrected
+  line back only while the write queue has room to spare. Whether the
+  domain's next read of that line logs the error again can therefore depend
+  on another domain's traffic. The data returned is the same either way.
+
+A migration window of the domain itself can also end with different lines in
+the LLC. A fill that lands before the close slot is placed and may then be
+displaced by the window, while a fill that meets the closed block is placed
+after the commit, possibly over another of the domain's lines. Which of the
+two happens to a fill in flight at the close depends on memory latency and
+issue arbitration, which other domains load.
 
 Performance targets
 -------------------
