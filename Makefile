@@ -22,7 +22,7 @@ help:
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
-	@echo "make formal   proofs at the proof size (outside CI)"
+	@echo "make formal   proofs at the proof size, FORMAL_JOBS in parallel"
 	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
 	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
 
@@ -79,18 +79,15 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
-# Proofs at the proof size, one folder each, and any result but a pass fails
-FORMAL_SBY = $(sort $(wildcard dv/formal/*.sby))
+# Proofs at the proof size, FORMAL_JOBS at a time, each with a wall-clock limit in seconds.
+# Any result but a pass fails, a limit reached included.
+FORMAL_SBY   = $(sort $(wildcard dv/formal/*.sby))
+FORMAL_JOBS  ?= 3
+FORMAL_LIMIT ?= 600
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@failed=""; for sby in $(FORMAL_SBY); do \
-	  name=$$(basename $$sby .sby); echo "== formal $$name"; \
-	  TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$$name $$sby > $(BUILD_DIR)/formal/$$name.log 2>&1; \
-	  grep -E "summary: (Elapsed clock|engine_)|DONE" $(BUILD_DIR)/formal/$$name.log; \
-	  grep -q "DONE (PASS, rc=0)" $(BUILD_DIR)/formal/$$name.log || failed="$$failed $$name"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
+	  --limit $(FORMAL_LIMIT) $(FORMAL_SBY)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
