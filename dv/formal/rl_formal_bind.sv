@@ -19,7 +19,11 @@ bind rl_llc_top rl_check_own #(
     .cmd_taken_i (cmd_valid && cmd_ready),
     .cmd_i       (cmd),
     .cmd_done_i  (cmd_done),
-    .cmd_status_i(cmd_status)
+    .cmd_status_i(cmd_status),
+    .lookup_valid_i(u_tag_pipe.u_xlate.p2_valid_q && u_tag_pipe.u_xlate.p2_slot_hit_q),
+    .lookup_mapped_i(u_tag_pipe.u_xlate.p2_map_valid),
+    .lookup_columns_i({u_tag_pipe.u_xlate.p2_columns[1], u_tag_pipe.u_xlate.p2_columns[0]}),
+    .lookup_closing_i(u_tag_pipe.u_xlate.p2_closing)
 );
 
 bind rl_migrate rl_check_moves #(
@@ -44,8 +48,11 @@ bind rl_migrate rl_check_moves #(
     .line_valid_i(mig_line_valid_i),
     .line_i      (mig_line_i),
     .write_line_i(mig_line_o),
+    .write_row_i (mig_wrow_o),
     .evb_push_i  (evb_push),
-    .evb_addr_i  (evb_push_addr)
+    .evb_addr_i  (evb_push_addr),
+    .binv_push_i (mig_push_valid_o),
+    .binv_i      (mig_push_o)
 );
 
 bind rl_repl rl_check_repl #(

@@ -9,6 +9,7 @@ module rl_fv_window
     input logic rst_ni,
 
     input logic        start_i,
+    input logic        sf_i,
     input logic        sweep_i,
     input logic        release_i,
     input domain_id_t  domain_i,
@@ -26,6 +27,7 @@ module rl_fv_window
   localparam int unsigned LineLatency = 1;
   localparam int unsigned Chunks = llc_chunks(Cfg);
   localparam int unsigned Columns = llc_columns(Cfg);
+  localparam int unsigned Ways = Cfg.ColumnWays;
 
   // Hold reset in the first cycle only
   logic init_q = 1'b1;
@@ -57,7 +59,8 @@ module rl_fv_window
   // The engine gives every slot to a running window
   assign slot_taken = slot_q && busy;
 
-  // Command held for the whole window, two distinct LLC blocks in range
+  // Command held for the whole window, two distinct blocks in range. The LLC and the filter have
+  // the same shape in the proof build.
   logic        held_q;
   logic [3:0]  held_bits_q;
   chunk_idx_t  held_chunks_q [3];
@@ -65,7 +68,7 @@ module rl_fv_window
   domain_id_t  held_domain_q;
   always_ff @(posedge clk_i) begin
     held_q            <= busy;
-    held_bits_q       <= {sweep_i, release_i, 2'b00};
+    held_bits_q       <= {sweep_i, release_i, sf_i, 1'b0};
     held_chunks_q[0]  <= lchunk_i;
     held_chunks_q[1]  <= src_chunk_i;
     held_chunks_q[2]  <= dst_chunk_i;
@@ -74,7 +77,7 @@ module rl_fv_window
     held_domain_q     <= domain_i;
   end
   always_comb begin
-    assume (!held_q || (({sweep_i, release_i, 2'b00} == held_bits_q) &&
+    assume (!held_q || (({sweep_i, release_i, sf_i, 1'b0} == held_bits_q) &&
                         (lchunk_i == held_chunks_q[0]) && (src_chunk_i == held_chunks_q[1]) &&
                         (dst_chunk_i == held_chunks_q[2]) &&
                         (src_column_i == held_columns_q[0]) &&
@@ -88,13 +91,28 @@ module rl_fv_window
     assume (!(sweep_i && release_i));
   end
 
-  // Narrow the free data to keep the proof short: two tag bits, one data byte, no sharers
+  // Narrow the free data to keep the proof short: two tag bits, one data byte, and sharers of the
+  // build's cores in filter rows only. Logical chunks fit the array's field.
   always_comb begin
     assume (mig_line_i.data[LineWidth-1:8] == '0);
     for (int unsigned way = 0; way < MaxWays; way++) begin
       assume (mig_row_i[way].tag[MaxTagWidth-1:2] == '0);
-      assume (mig_row_i[way].sharers == '0);
+      assume (int'(mig_row_i[way].lchunk) < Chunks);
+      assume (mig_row_i[way].sharers[MaxCores-1:Cfg.NumCores] == '0);
+      assume (sf_i || (mig_row_i[way].sharers == '0));
       assume ((way < Cfg.LlcWays) || (mig_row_i[way] == '0));
+    end
+  end
+
+  // A filter row holds an address once in a block
+  always_comb begin
+    for (int unsigned way = 0; way < Cfg.SfWays; way++) begin
+      for (int unsigned other = way + 1; other < Cfg.SfWays; other++) begin
+        assume (!sf_i || ((way / Ways) != (other / Ways)) ||
+                !(mig_row_i[way].valid && mig_row_i[other].valid &&
+                  (mig_row_i[way].tag == mig_row_i[other].tag) &&
+                  (mig_row_i[way].lchunk == mig_row_i[other].lchunk)));
+      end
     end
   end
 
@@ -119,7 +137,7 @@ module rl_fv_window
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (start_i),
-      .sf_i             (1'b0),
+      .sf_i             (sf_i),
       .sweep_i          (sweep_i),
       .release_i        (release_i),
       .domain_i         (domain_i),
@@ -158,7 +176,7 @@ module rl_fv_window
       .start_i      (start_i),
       .slot_taken_i (slot_taken),
       .done_i       (done),
-      .sf_i         (1'b0),
+      .sf_i         (sf_i),
       .sweep_i      (sweep_i),
       .release_i    (release_i),
       .lchunk_i     (lchunk_i),
@@ -172,8 +190,11 @@ module rl_fv_window
       .line_valid_i (line_valid),
       .line_i       (mig_line_i),
       .write_line_i (mig_line),
+      .write_row_i  (mig_wrow),
       .evb_push_i   (evb_push),
-      .evb_addr_i   (evb_push_addr)
+      .evb_addr_i   (evb_push_addr),
+      .binv_push_i  (binv_push_valid),
+      .binv_i       (binv_push)
   );
 
 endmodule
