@@ -1399,7 +1399,12 @@ stays correct only if the hypervisor keeps these rules:
 
 #. Restore a map exactly as you saved it, updated by any LLC migrations that
    you ran for the domain while it was not resident. A map that differs leaves
-   lines unreachable.
+   lines unreachable. Before you write a valid CAM entry for a slot, write
+   every entry of both of the slot's maps that is valid with the new domain
+   as the restore domain, including entries left from the slot's previous
+   domain, which you write as invalid if the new domain does not map that
+   chunk. The block checks each restore against the owner table but does not
+   check the CAM write against the maps.
 #. Write back a domain's private caches, and wait for all WB_DONE
    completions, before you release its slot. A WRITEBACK from a domain that
    is not resident is refused and its data is lost.
@@ -1409,9 +1414,11 @@ stays correct only if the hypervisor keeps these rules:
    that the emptied column is freed. A logical chunk's lines can sit in any
    column that the domain owns in its chunk, and a migration to another chunk
    moves only those of the source block.
-#. Do not take away a domain's last column of a chunk that one of its resident
-   map entries points to. If you do, its requests to that chunk complete with
-   ERROR.
+#. Do not take away a domain's last column of a chunk that one of its map
+   entries points to, from the time you restore the entry until the domain
+   leaves its slot. This covers owner writes and MIGRATE with release whose
+   source chunk other map entries of the domain still point to. If you break
+   the rule, the domain's requests to that chunk complete with ERROR.
 #. Give a block to a domain by an owner write only while the block is empty.
    Before a migration into a block, the block must be owned by the domain.
 #. Keep each physical line in one domain. Domains share no memory, and before

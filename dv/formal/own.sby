@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 80
+depth 40
 
 [engines]
 abc bmc3

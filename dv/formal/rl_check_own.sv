@@ -16,7 +16,12 @@ module rl_check_own
     input logic                          cmd_taken_i,
     input mig_cmd_t                      cmd_i,
     input logic                          cmd_done_i,
-    input cmd_status_e                   cmd_status_i
+    input cmd_status_e                   cmd_status_i,
+    // Translation of a home pass at P2
+    input logic                          lookup_valid_i,
+    input logic         [           1:0] lookup_mapped_i,
+    input column_mask_t [           1:0] lookup_columns_i,
+    input logic                          lookup_closing_i
 );
 
   localparam owner_entry_t OwnerFree = '{free: 1'b1, domain: '0};
@@ -91,9 +96,16 @@ module rl_check_own
                  (owner_of(cmd_q.sf, cmd_q.src_chunk, cmd_q.src_column) == src_expect);
   end
 
+  // A mapped chunk holds a column of the domain in both arrays, unless the domain is being flushed
+  logic lookup_owned;
+  assign lookup_owned = !lookup_valid_i || lookup_closing_i ||
+                        ((!lookup_mapped_i[0] || (lookup_columns_i[0] != '0)) &&
+                         (!lookup_mapped_i[1] || (lookup_columns_i[1] != '0)));
+
 `ifdef FORMAL
   // Proof form: one clocked expression each
   assert property (@(posedge clk_i) !rst_ni || owners_in_range);
+  assert property (@(posedge clk_i) !rst_ni || lookup_owned);
   assert property (@(posedge clk_i) !rst_ni || !done_q || (cmd_q.kind == CmdFlushDomain) ||
                    pair_owned);
   assert property (@(posedge clk_i) !rst_ni || !done_q || (cmd_q.kind != CmdFlushDomain) ||
@@ -109,6 +121,8 @@ module rl_check_own
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_q && (cmd_q.kind == CmdFlushDomain) |-> flushed_clean)
   else $error("rl_check_own: flushed domain still owns a block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_owned)
+  else $error("rl_check_own: map entry of a resident domain points to a chunk it owns no column of");
   // verilator lint_on SYNCASYNCNET
 `endif
 

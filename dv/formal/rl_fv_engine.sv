@@ -23,6 +23,7 @@ module rl_fv_engine
 
     // Tag pipeline
     output mig_op_t   mig_op_o,
+    output mig_row_t  mig_wrow_o,
     input  logic      mig_row_valid_i,
     input  mig_row_t  mig_row_i,
     input  logic      mig_line_valid_i,
@@ -88,7 +89,6 @@ module rl_fv_engine
   logic [15:0] hold_cycles;
   tbl_rsp_t    tbl_rsp;
   mig_line_t   mig_line;
-  mig_row_t    mig_wrow;
   logic        mig_push_valid;
   binv_push_t  mig_push;
   logic        wr_valid;
@@ -117,7 +117,7 @@ module rl_fv_engine
       .frame_count_i      (frame_q),
       .mig_op_o           (mig_op_o),
       .mig_line_o         (mig_line),
-      .mig_wrow_o         (mig_wrow),
+      .mig_wrow_o         (mig_wrow_o),
       .mig_row_valid_i    (mig_row_valid_i),
       .mig_row_i          (mig_row_i),
       .mig_line_valid_i   (mig_line_valid_i),

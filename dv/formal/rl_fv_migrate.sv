@@ -54,6 +54,7 @@ module rl_fv_migrate
       .cmd_status_o       (cmd_status),
       .tbl_req_i          (tbl_req_i),
       .mig_op_o           (mig_op),
+      .mig_wrow_o         (),
       .mig_row_valid_i    (mig_row_valid_i),
       .mig_row_i          (mig_row_i),
       .mig_line_valid_i   (mig_line_valid_i),
