@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 120
+depth 32
 
 [engines]
 abc bmc3

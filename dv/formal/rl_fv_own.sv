@@ -626,7 +626,15 @@ module rl_fv_own
   assert property (@(posedge clk_i) init_q || lines_ok);
   assert property (@(posedge clk_i) init_q || (map_bound_ok && map_resident_ok));
 
-  // Reach a migration commit and the end of a flush
+  // Reach a migration commit and the end of a flush. The cover job quiets the other inputs, so
+  // that the search follows one command.
+`ifdef OWN_COVER
+  always_comb begin
+    assume (!tbl_req_i.valid && !home_valid_i && !evict_valid_i);
+    assume (reserve_free_i && wr_ready_i && (tracker_active_i == '0));
+  end
+`endif
+
   cover property (@(posedge clk_i) !init_q && u_check_own.done_q &&
                   (u_check_own.cmd_q.kind != CmdFlushDomain));
   cover property (@(posedge clk_i) !init_q && u_check_own.done_q &&

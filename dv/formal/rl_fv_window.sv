@@ -197,4 +197,8 @@ module rl_fv_window
       .binv_i       (binv_push)
   );
 
+  // Reach the commit of an LLC window and of a filter window
+  cover property (@(posedge clk_i) rst_ni && done && !sf_i);
+  cover property (@(posedge clk_i) rst_ni && done && sf_i);
+
 endmodule
