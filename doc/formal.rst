@@ -10,11 +10,17 @@ has no macro.
 
 You run every proof with::
 
-   make formal BUILD_DIR=build
+   make formal BUILD_DIR=build FORMAL_JOBS=3
 
-Each job writes its folder and log to ``build/formal/``. The target fails
-when any job ends in anything but a pass, so a failed, undecided or timed-out
-proof and a proof that cannot run all fail it.
+The target runs ``FORMAL_JOBS`` jobs at a time (3 by default) and prints a
+line when a job starts, a progress line with the step or frame that it has
+reached every minute, and its result and time when it ends. Each job writes
+its folder and log to ``build/formal/`` and gets a wall-clock limit of
+``FORMAL_LIMIT`` seconds (600 by default), after which it is stopped. The
+target fails when any job ends in anything but a pass, so a failed, undecided
+or timed-out proof, a limit reached and a job that cannot run all fail it.
+The last lines give the count of passed and failed jobs and each job's
+result.
 
 The harnesses of the window and ownership proofs share ``rl_fv_engine``,
 which holds reset for the first cycle, counts the slot frame, keeps a
@@ -54,11 +60,17 @@ Proofs
      - proved unbounded
      - 1 min 2 s
    * - ``own.sby``
-     - block ownership
+     - block ownership, map entries and lines
      - ``rl_fv_own``, ``rl_check_own``
      - abc bmc3
-     - bounded to 80 steps
-     - 6 min 32 s
+     - bounded to OWN_DEPTH steps from any state that meets the invariants
+     - OWN_TIME
+   * - ``own_cover.sby``
+     - a migration commit and a flush are reached
+     - ``rl_fv_own``
+     - smtbmc (yices)
+     - COVER_RESULT
+     - COVER_TIME
    * - ``regs_owner.sby``
      - owner writes of the register file
      - ``rl_fv_regs``
@@ -66,11 +78,17 @@ Proofs
      - proved unbounded
      - 7 s
    * - ``moves.sby``
-     - line conservation
+     - line and entry conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
-     - bounded to 120 steps
-     - 3 min 55 s
+     - bounded to MOVES_DEPTH steps
+     - MOVES_TIME
+   * - ``moves_cover.sby``
+     - an LLC and a filter window commit
+     - ``rl_fv_window``
+     - smtbmc (yices)
+     - both reached, at steps 30 and 22
+     - MCOVER_TIME
    * - ``window.sby``
      - constant window
      - ``rl_fv_migrate``, ``rl_check_window``
@@ -78,21 +96,24 @@ Proofs
      - proved unbounded
      - 2 min 54 s
 
-Run times are wall-clock times of one ``make formal`` run on a shared machine
-at a load average of 40 to 75, which took 16 minutes 20 seconds for all six
-jobs, except for the conservation proof. Its bound was raised from 40 to 120
-steps after that run, and its time is from a run of the job alone. A step is
-one clock cycle from reset.
+RUN_TIMES
 
 The ownership and conservation proofs use the bit-level bounded engine of
-abc, because the SMT engines had not passed 70 steps (ownership) and 33
-steps (conservation) after five minutes. abc pdr had not converged on the
-ownership proof after 5 minutes 38 seconds of engine time (13 minutes of
-wall-clock time, at frame 77), nor on the conservation proof after 3 minutes
-56 seconds of engine time (15 minutes of wall-clock time, at frame 16). With
-the bound of the ownership proof raised to 110 steps, abc bmc3 passed 86
-steps in 8 minutes 39 seconds and had not finished step 87 three minutes
-later.
+abc. Two attempts were made at an unbounded form of each. For the ownership
+proof, abc pdr had not converged after 20 minutes of wall-clock time (10
+minutes 38 seconds of engine time, at frame 13), and k-induction with smtbmc
+(yices) at depth 4 passed its base case but failed its induction step on the
+line invariant, from an engine state outside the sequencer's state encoding.
+Induction would need invariants of the whole engine. CONS_ATTEMPTS
+
+A step of the ownership proof costs far more than a step from reset, because
+every step must show the invariants again over any table contents. At the
+load above, abc bmc3 and smtbmc (yices) both took about a minute a step from
+step 4 on, so a migration (about 65 steps from the start state, 56 of them
+in the window) does not fit a bound that CI can run. The cover job shows that
+the start states reach both a migration commit and the end of a flush, and
+the owners after each command are checked in simulation by every top-level
+test.
 
 The lookup-path proof uses the SMT bounded engine, because it takes every
 assertion as proved at the steps it has passed, and the harness asserts
@@ -230,8 +251,37 @@ the migration slot, and table responses, owner rows and CAM entries go back
 to the engine. The frame count runs 0, 1, 2, 7, skipping the counts that the
 engine does not use, so that a window takes half the steps. A table write in
 the slot still reaches the tables before the engine's check at count 2, and a
-table response still returns before the next slot. Commands, register-port requests, home lookups and occupancy
-sets are free. The checker asserts:
+table response still returns before the next slot. Commands, register-port
+requests and home passes are free.
+
+The harness also holds a tag model of both arrays. Each stored line has a
+valid bit, its logical chunk and the domain that placed it, which the harness
+keeps in the low tag bits, so the engine carries it along when it copies an
+entry. The model is changed by these events:
+
+* A home pass allocates at P5 in a way of its choice in an owned column of
+  the chunk that it translated to, unless it has no translation in either
+  array, a closed block or a closing domain, as the decoder decides at P4.
+  Every allocation sets the block's occupancy bit.
+* An eviction invalidates any line of a block that is not closed.
+* A migration row read returns the row at P2, with the dirty, exclusive,
+  uncorrectable and sharer fields free. A move read invalidates its way, a
+  move write or a filter row write stores the entries that the engine sends
+  and sets the occupancy bit of a block that receives a line.
+
+Allocations reach P5 in the first three cycles of a frame and slot
+operations reach P1 in the fourth, so the two never meet in one cycle.
+
+The tables, the map RAMs, the CAM, the occupancy bits and the tag model take
+no reset. They start from any state in which the invariants below hold, with
+no block closed, no domain closing, no table response in flight and distinct
+domains of the build in the CAM. The engine starts from reset. A completed
+migration and a completed flush can therefore fall inside the bound.
+
+The harness notes, for each map entry, the domain that it was last restored
+or committed for. A slot that leaves residency (its CAM entry is cleared or
+changed, or its domain's flush ends) drops these notes. The checker and the
+harness assert:
 
 * every block of both owner tables is free or held by one domain below
   ``NumDomains``,
@@ -239,13 +289,30 @@ sets are free. The checker asserts:
   held by the command's domain and the source block by that domain, by
   ``src_new_owner`` or by nobody, as the command asks,
 * one cycle after a FLUSH_DOMAIN ends with ``CmdOk``, no block of either
-  array is held by the flushed domain.
+  array is held by the flushed domain,
+* every valid map entry of a resident domain that is not being flushed
+  points to a chunk in which the domain owns a column, in both arrays, and a
+  home pass with a valid map entry finds an owned column at P2,
+* every valid line of the tag model sits in a block that is held by the
+  line's domain and whose occupancy bit is set,
+* as lemmas, every valid entry of a resident slot was noted for the slot's
+  domain, and every noted valid entry points to a chunk in which its domain
+  owns a column, unless the domain is being flushed.
 
-At 80 steps the proof covers register-port owner writes, CAM and map
-accesses, rejected commands and the start of a window. A migration that
-completes from reset needs more steps, because the domain must first get
-both blocks by owner writes and the window then takes 14 slots, so the
-second property is checked in simulation only.
+The proof assumes the two software rules that the block does not check (see
+Software rules in the interface specification):
+
+* A CAM write that makes a slot resident for a domain finds every valid entry
+  of the slot's maps noted for that domain, that is, restored with that
+  domain since the slot last held another one.
+* No commit or owner write takes away a domain's last column of a chunk that
+  a noted valid entry of the domain points to, unless the domain is being
+  flushed. The entry that the same commit rewrites is exempt.
+
+The block's own checks carry the rest: a restore is refused for a resident
+slot and for a domain that owns no column of the chunk, a commit writes the
+map entry of the slot that the check found, and register accesses to the
+migrating domain's CAM entry, map and blocks are held until the command ends.
 
 The harness drives the register-port requests itself and assumes that an
 owner write names a domain of the build or FREE. The register file refuses
@@ -254,26 +321,30 @@ any other owner write with PSLVERR and never sends it to the tables, and
 register file`_). Without the assumption the proof finds an owner write that
 gives a block to domain 8 of a two-domain build.
 
-The proof leaves out the chunk maps. That every map entry points to a chunk
-that its domain owns rests on software rules (restore a map as it was saved,
-never remove a domain's last column of a mapped chunk, release a source
-block only when no other map entry of the domain uses it), and the proof does
-not model them. It also leaves out the tag array, so that no domain's line
-sits in another's block is not proved here.
+OWN_RESULT
+
+In simulation, ``rl_check_own`` is bound into ``rl_llc_top``. It checks the
+owner range, the owners after each command and the owned column of every
+home pass with a valid map entry. The map RAMs and the lines' domains are not
+visible there, so the map and line invariants are checked in the proof only.
+``rl_tag_pipe_llc`` asserts in simulation that an allocation takes a way of
+an owned column.
 
 Line conservation
 ~~~~~~~~~~~~~~~~~
 
-The harness runs ``rl_migrate_window`` alone on LLC windows and gives every
-slot to the window. The window needs only that a row or line read comes back
-before the next slot, so the harness shortens the frame to two cycles and
-returns rows and lines one cycle after their slot, where the tag pipeline
-returns them at P4 and P7 of an eight-cycle frame. Row contents, line data and
-the command (migrate, release or sweep of blocks in range, two distinct ones
-for a migrate, held for the window) are free, except that tags are narrowed
-to two bits, line data to one byte and sharers to zero to keep the proof
-short. The checker follows every way of every offset of the source block
-through the window and asserts, at the commit:
+The harness runs ``rl_migrate_window`` alone on LLC and filter windows and
+gives every slot to the window. The window needs only that a row or line read
+comes back before the next slot, so the harness shortens the frame to two
+cycles and returns rows and lines one cycle after their slot, where the tag
+pipeline returns them at P4 and P7 of an eight-cycle frame. Row contents,
+line data and the command (LLC or filter, migrate, release or sweep of blocks
+in range, two distinct ones for a migrate, held for the window) are free,
+except that tags are narrowed to two bits, line data to one byte and sharers
+to the cores of the build (zero in LLC rows) to keep the proof short. A
+filter row holds an address at most once in a block, as the filter does. The
+checker follows every way of every offset of the source block through the
+window and asserts, at the commit of an LLC window:
 
 * each way is read for a move at most once, and its line is written to the
   destination or pushed to the eviction buffer at most once,
@@ -283,19 +354,37 @@ through the window and asserts, at the commit:
   sweeps the block, and then a dirty one (every one for a sweep) is pushed
   exactly once.
 
+At the commit of a filter window it asserts:
+
+* an entry of the migrated logical chunk is copied to the destination or
+  pushed to the back-invalidation reserve, exactly once, and cleared from
+  the source once,
+* an entry of another logical chunk is pushed exactly once and cleared once
+  if the window releases or sweeps the block, and is otherwise left alone,
+* an uncorrectable entry is cleared without a push on release or sweep, and
+  is otherwise left alone.
+
 The checker also asserts at every slot that a move write follows its read
 and carries the line that the read returned and the source way's entry, that
-a push carries the line's address, and that a destination way is filled at
-most once and only when its row read found it free. A clean line of the
-migrated chunk that finds no free way is dropped, which the memory copy
-allows.
+an eviction push carries the line's address, and that a destination way is
+filled at most once and only when its row read found it free. A filter fill
+must carry a wanted entry of the source row, and every back-invalidation push
+must carry the address and sharers of a displaced entry, with the reserve
+flag set. A clean LLC line of the migrated chunk that finds no free way is
+dropped, which the memory copy allows. A filter entry is never dropped,
+because its sharers would lose their tracking.
 
-A window from start to commit takes 29 steps, so the 120-step bound covers
-every window that starts in the first 91 cycles after reset, with any
-data and command.
+The cover job ``moves_cover.sby`` reaches the first commit of a filter window
+at step 22 and of an LLC window at step 30. The 32-step bound therefore holds
+every window whose commit comes by step 31, that is, LLC windows that start
+in the first two cycles after reset and filter windows that start in the
+first ten, with any data and command. The earlier 120-step bound covered LLC
+windows only. With filter windows added, abc bmc3 took 15 minutes of
+wall-clock time for 40 steps at the load above, so the bound was cut to fit
+CI.
 
-The proof leaves out filter windows (their row writes and back-invalidation
-pushes), the eviction buffer's drain to memory, and the tag pipeline itself.
+The proof leaves out the eviction buffer's drain to memory, the
+back-invalidation buffer and the tag pipeline itself.
 
 Non-interference of victim picks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

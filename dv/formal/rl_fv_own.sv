@@ -629,9 +629,29 @@ module rl_fv_own
   // Reach a migration commit and the end of a flush. The cover job quiets the other inputs, so
   // that the search follows one command.
 `ifdef OWN_COVER
+  // Start with domain 0 resident in slot 0, owning both columns of chunk 0 in each array with its
+  // logical chunk 0 mapped there, and domain 1 resident in slot 1 with no block. Send a MIGRATE
+  // of domain 0 inside chunk 0 or a FLUSH_DOMAIN of domain 1.
   always_comb begin
     assume (!tbl_req_i.valid && !home_valid_i && !evict_valid_i);
     assume (reserve_free_i && wr_ready_i && (tracker_active_i == '0));
+    assume (((cmd_i.kind == CmdFlushDomain) && (cmd_i.domain == domain_id_t'(1))) ||
+            ((cmd_i.kind == CmdMigrate) && !cmd_i.sf && (cmd_i.domain == '0) &&
+             (cmd_i.lchunk == '0) && (cmd_i.src_chunk == '0) && (cmd_i.dst_chunk == '0) &&
+             (cmd_i.src_column == '0) && (cmd_i.dst_column == column_idx_t'(1))));
+    if (init_q) begin
+      assume (cam[0] == cam_entry_t'('{valid: 1'b1, domain: '0}));
+      assume (cam[1] == cam_entry_t'('{valid: 1'b1, domain: domain_id_t'(1)}));
+      for (int unsigned array = 0; array < NumArrays; array++) begin
+        for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+          assume (owner[array][chunk] == {Columns{owner_entry_t'(
+                  '{free: (chunk != 0), domain: '0})}});
+          assume (map[array][0][chunk].valid == (chunk == 0));
+          assume (map[array][0][chunk].pchunk == '0);
+          assume (!map[array][1][chunk].valid);
+        end
+      end
+    end
   end
 `endif
 
