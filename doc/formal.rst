@@ -33,7 +33,8 @@ implications. The simulation form is a concurrent assertion. The top-level
 testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
 binds them into ``rl_migrate`` and ``rl_llc_top`` of the large and small
 builds. The lookup-path checker compares two copies, so its simulation form
-runs in a unit testbench of its own instead.
+runs in a unit testbench of its own instead. The ownership harness also
+asserts the map and line invariants itself, in the proof only.
 
 Proofs
 ------
@@ -63,7 +64,7 @@ Proofs
      - block ownership, map entries and lines
      - ``rl_fv_own``, ``rl_check_own``
      - abc bmc3
-     - bounded to OWN_DEPTH steps from any state that meets the invariants
+     - bounded to 10 steps from any state that meets the invariants
      - OWN_TIME
    * - ``own_cover.sby``
      - a migration commit and a flush are reached
@@ -81,7 +82,7 @@ Proofs
      - line and entry conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
-     - bounded to MOVES_DEPTH steps
+     - bounded to 32 steps
      - MOVES_TIME
    * - ``moves_cover.sby``
      - an LLC and a filter window commit
@@ -96,7 +97,12 @@ Proofs
      - proved unbounded
      - 2 min 54 s
 
-RUN_TIMES
+Run times are wall-clock times from one ``make formal`` run with
+``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
+to 50, with the limit raised to 2,700 seconds so that every job could end.
+RUN_TOTAL The rows of the lookup-path and victim-pick proofs keep their
+own figures. A step is one clock cycle from reset, or from the start state in
+the ownership jobs.
 
 The ownership and conservation proofs use the bit-level bounded engine of
 abc. Two attempts were made at an unbounded form of each. For the ownership
@@ -104,13 +110,19 @@ proof, abc pdr had not converged after 20 minutes of wall-clock time (10
 minutes 38 seconds of engine time, at frame 13), and k-induction with smtbmc
 (yices) at depth 4 passed its base case but failed its induction step on the
 line invariant, from an engine state outside the sequencer's state encoding.
-Induction would need invariants of the whole engine. CONS_ATTEMPTS
+Induction would need invariants of the whole engine. For the conservation proof, abc pdr had
+not converged after 15 minutes of wall-clock time (4 minutes 51 seconds of
+engine time, at frame 10), and k-induction with smtbmc (yices) at depth 30
+passed its base case but failed its induction step at a commit reached from a
+window that had been in its body for all 30 steps with no start, so the
+checker's counts were free. Both proofs therefore stay bounded.
 
 A step of the ownership proof costs far more than a step from reset, because
-every step must show the invariants again over any table contents. At the
-load above, abc bmc3 and smtbmc (yices) both took about a minute a step from
-step 4 on, so a migration (about 65 steps from the start state, 56 of them
-in the window) does not fit a bound that CI can run. The cover job shows that
+every step must show the invariants again over any table contents. In the
+runs made while the bound was chosen, at a load average of 50 to 65, abc
+bmc3 and smtbmc (yices) both took about a minute a step from step 4 on, so a
+migration (COVER_MIG steps from the start state in the cover, 56 of them in
+the window) does not fit a bound that CI can run. The cover job shows that
 the start states reach both a migration commit and the end of a flush, and
 the owners after each command are checked in simulation by every top-level
 test.
@@ -321,7 +333,25 @@ any other owner write with PSLVERR and never sends it to the tables, and
 register file`_). Without the assumption the proof finds an owner write that
 gives a block to domain 8 of a two-domain build.
 
-OWN_RESULT
+The bound is 10 steps from the start state. Within it an owner write
+can complete, because its close and its write take two slots and a slot
+comes every four cycles. Register writes of the CAM and the maps reach the
+tables, home passes allocate, lines are evicted, and a command is taken and
+checked. A window's close
+comes after the bound, so no migration and no flush completes inside it. The
+cover job ``own_cover.sby`` starts from one state that meets the invariants
+(domain 0 resident with both columns of chunk 0 in each array and its
+logical chunk 0 mapped there, domain 1 resident with no block), keeps the
+register port, home passes and evictions quiet and sends one MIGRATE of
+domain 0 inside chunk 0 or one FLUSH_DOMAIN of domain 1. It reaches the
+migration's ``CmdOk`` at step COVER_MIG and the flush's at step COVER_FLUSH.
+The flushed domain holds no block, so that cover has no sweep window.
+
+The harness decides allocations by the decoder's rules written out again, not
+by ``rl_pipe_decode``, and it applies slot operations to the tag model at P1,
+where the tag pipeline applies them at P2 to P5. The compressed frame moves
+the stages relative to each other, so an ordering fault that needs the real
+stage distances can be missed.
 
 In simulation, ``rl_check_own`` is bound into ``rl_llc_top``. It checks the
 owner range, the owners after each command and the owned column of every

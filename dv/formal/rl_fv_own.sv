@@ -630,8 +630,8 @@ module rl_fv_own
   // that the search follows one command.
 `ifdef OWN_COVER
   // Start with domain 0 resident in slot 0, owning both columns of chunk 0 in each array with its
-  // logical chunk 0 mapped there, and domain 1 resident in slot 1 with no block. Send a MIGRATE
-  // of domain 0 inside chunk 0 or a FLUSH_DOMAIN of domain 1.
+  // logical chunk 0 mapped there and one line in each array, and domain 1 resident in slot 1 with
+  // no block. Send a MIGRATE of domain 0 inside chunk 0 or a FLUSH_DOMAIN of domain 1.
   always_comb begin
     assume (!tbl_req_i.valid && !home_valid_i && !evict_valid_i);
     assume (reserve_free_i && wr_ready_i && (tracker_active_i == '0));
@@ -649,6 +649,12 @@ module rl_fv_own
           assume (map[array][0][chunk].valid == (chunk == 0));
           assume (map[array][0][chunk].pchunk == '0);
           assume (!map[array][1][chunk].valid);
+        end
+        // One line of domain 0 in the source block, every other way empty
+        for (int unsigned set = 0; set < Sets; set++) begin
+          for (int unsigned way = 0; way < Ways; way++) begin
+            assume (lines_q[array][set][way].valid == ((set == 0) && (way == 0)));
+          end
         end
       end
     end
