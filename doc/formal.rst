@@ -65,42 +65,47 @@ Proofs
      - ``rl_fv_own``, ``rl_check_own``
      - abc bmc3
      - bounded to 10 steps from any state that meets the invariants
-     - OWN_TIME
+     - 3 min 39 s
    * - ``own_cover.sby``
      - a migration commit and a flush are reached
      - ``rl_fv_own``
-     - smtbmc (yices)
-     - COVER_RESULT
+     - btormc
+     - both reached, at steps 71 and 55
      - COVER_TIME
    * - ``regs_owner.sby``
      - owner writes of the register file
      - ``rl_fv_regs``
      - abc pdr
      - proved unbounded
-     - 7 s
+     - 5 s
    * - ``moves.sby``
      - line and entry conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
      - bounded to 32 steps
-     - MOVES_TIME
+     - 1 min 55 s
    * - ``moves_cover.sby``
      - an LLC and a filter window commit
      - ``rl_fv_window``
      - smtbmc (yices)
      - both reached, at steps 30 and 22
-     - MCOVER_TIME
+     - 13 s
    * - ``window.sby``
      - constant window
      - ``rl_fv_migrate``, ``rl_check_window``
      - abc pdr
      - proved unbounded
-     - 2 min 54 s
+     - 14 min 43 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
 to 50, with the limit raised to 2,700 seconds so that every job could end.
-RUN_TOTAL The rows of the lookup-path and victim-pick proofs keep their
+The run took 24 minutes 13 seconds. The ownership cover still ran
+smtbmc (yices) then, which had not passed step 55 after 20 minutes, so it
+was stopped and the job was moved to btormc. Its time is from a run of that
+job alone. The constant-window proof took 2 minutes 54 seconds in an earlier
+run and 14 minutes 43 seconds in this one, so at this load it passes only
+with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
 own figures. A step is one clock cycle from reset, or from the start state in
 the ownership jobs.
 
@@ -117,11 +122,15 @@ passed its base case but failed its induction step at a commit reached from a
 window that had been in its body for all 30 steps with no start, so the
 checker's counts were free. Both proofs therefore stay bounded.
 
+The window cover uses smtbmc (yices). The ownership cover uses btormc,
+because smtbmc had not passed step 55 after 20 minutes, where btormc reached
+both covers in 9 minutes 31 seconds.
+
 A step of the ownership proof costs far more than a step from reset, because
 every step must show the invariants again over any table contents. In the
 runs made while the bound was chosen, at a load average of 50 to 65, abc
 bmc3 and smtbmc (yices) both took about a minute a step from step 4 on, so a
-migration (COVER_MIG steps from the start state in the cover, 56 of them in
+migration (71 steps from the start state in the cover, 56 of them in
 the window) does not fit a bound that CI can run. The cover job shows that
 the start states reach both a migration commit and the end of a flush, and
 the owners after each command are checked in simulation by every top-level
@@ -287,8 +296,8 @@ operations reach P1 in the fourth, so the two never meet in one cycle.
 The tables, the map RAMs, the CAM, the occupancy bits and the tag model take
 no reset. They start from any state in which the invariants below hold, with
 no block closed, no domain closing, no table response in flight and distinct
-domains of the build in the CAM. The engine starts from reset. A completed
-migration and a completed flush can therefore fall inside the bound.
+domains of the build in the CAM. The engine starts from reset, so a command
+can start on tables that already hold owned blocks, mapped chunks and lines.
 
 The harness notes, for each map entry, the domain that it was last restored
 or committed for. A slot that leaves residency (its CAM entry is cleared or
@@ -333,19 +342,21 @@ any other owner write with PSLVERR and never sends it to the tables, and
 register file`_). Without the assumption the proof finds an owner write that
 gives a block to domain 8 of a two-domain build.
 
-The bound is 10 steps from the start state. Within it an owner write
-can complete, because its close and its write take two slots and a slot
-comes every four cycles. Register writes of the CAM and the maps reach the
-tables, home passes allocate, lines are evicted, and a command is taken and
-checked. A window's close
-comes after the bound, so no migration and no flush completes inside it. The
-cover job ``own_cover.sby`` starts from one state that meets the invariants
-(domain 0 resident with both columns of chunk 0 in each array and its
-logical chunk 0 mapped there, domain 1 resident with no block), keeps the
-register port, home passes and evictions quiet and sends one MIGRATE of
-domain 0 inside chunk 0 or one FLUSH_DOMAIN of domain 1. It reaches the
-migration's ``CmdOk`` at step COVER_MIG and the flush's at step COVER_FLUSH.
-The flushed domain holds no block, so that cover has no sweep window.
+The bound is 10 steps from the start state. Within it an owner write can
+complete, because its close and its write take two slots and a slot comes
+every four cycles. Register writes of the CAM and the maps reach the tables,
+home passes allocate, lines are evicted, and a command is taken and checked.
+A window's close comes after the bound, so no migration and no flush
+completes inside it.
+
+The cover job ``own_cover.sby`` starts from one state that meets the
+invariants: domain 0 is resident with both columns of chunk 0 in each array,
+its logical chunk 0 mapped there and one line in set 0, way 0 of each array,
+and domain 1 is resident with no block. It keeps the register port, home
+passes and evictions quiet and sends one MIGRATE of domain 0 inside chunk 0
+or one FLUSH_DOMAIN of domain 1. It reaches the migration's ``CmdOk`` at
+step 71 and the flush's at step 55. The flushed domain holds no block, so
+that cover has no sweep window.
 
 The harness decides allocations by the decoder's rules written out again, not
 by ``rl_pipe_decode``, and it applies slot operations to the tag model at P1,
