@@ -1399,12 +1399,13 @@ stays correct only if the hypervisor keeps these rules:
 
 #. Restore a map exactly as you saved it, updated by any LLC migrations that
    you ran for the domain while it was not resident. A map that differs leaves
-   lines unreachable. Before you write a valid CAM entry for a slot, write
-   every entry of both of the slot's maps that is valid with the new domain
-   as the restore domain, including entries left from the slot's previous
-   domain, which you write as invalid if the new domain does not map that
-   chunk. The block checks each restore against the owner table but does not
-   check the CAM write against the maps.
+   lines unreachable. Before you write a valid CAM entry for a slot, restore
+   both of the slot's maps for the new domain. Every entry that is valid
+   afterwards must have been written with the new domain as the restore
+   domain, and an entry left valid from the slot's previous domain must be
+   written again, as invalid if the new domain does not map that chunk. The
+   block checks each restore against the owner table but does not check the
+   CAM write against the maps.
 #. Write back a domain's private caches, and wait for all WB_DONE
    completions, before you release its slot. A WRITEBACK from a domain that
    is not resident is refused and its data is lost.
