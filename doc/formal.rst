@@ -71,7 +71,7 @@ Proofs
      - ``rl_fv_own``
      - btormc
      - both reached, at steps 71 and 55
-     - COVER_TIME
+     - 3 min 41 s
    * - ``regs_owner.sby``
      - owner writes of the register file
      - ``rl_fv_regs``
@@ -124,7 +124,7 @@ checker's counts were free. Both proofs therefore stay bounded.
 
 The window cover uses smtbmc (yices). The ownership cover uses btormc,
 because smtbmc had not passed step 55 after 20 minutes, where btormc reached
-both covers in 9 minutes 31 seconds.
+both covers in 3 minutes 41 seconds.
 
 A step of the ownership proof costs far more than a step from reset, because
 every step must show the invariants again over any table contents. In the
