@@ -16,9 +16,10 @@ all: lint test elab
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
-	@echo "make test     unit and top-level tests in the simulator and Verilator"
+	@echo "make test     unit and top-level tests in the simulator and Verilator, with coverage data"
 	@echo "make test-macros  top-level tests in the simulator on the RAM macro models (outside CI)"
-	@echo "make coverage every test in Verilator with line and branch coverage (outside CI)"
+	@echo "make coverage line, branch and cover-point report of the last make test's data"
+	@echo "              (runs make test first if there is none; exclusions in dv/coverage_exclusions.txt)"
 	@echo "make elab     synthesis elaboration check on every build"
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
@@ -38,20 +39,23 @@ $(BUILDS:%=lint-%): lint-%:
 	@echo "== lint $* (slang)"
 	$(SLANG_LINT) rl_llc_$* -f rtl/rl_$*.f
 
+COVERAGE_DATA = $(BUILD_DIR)/coverage/data
+
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
 	  --build-dir $(BUILD_DIR)/test --builds $(subst $(space),$(comma),$(BUILDS)) \
-	  --simulators sim,verilator --top-simulators verilator --jobs $(JOBS) $(TEST_ARGS)
+	  --simulators sim,verilator --top-simulators verilator --jobs $(JOBS) \
+	  --coverage $(COVERAGE_DATA) $(TEST_ARGS)
 
-# Every test in Verilator with coverage, then the RTL's line and branch figures
+# Report the coverage data of the last make test, and run it first only when there is no data
 coverage:
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
-	  --build-dir $(BUILD_DIR)/coverage --builds $(subst $(space),$(comma),$(BUILDS)) \
-	  --simulators verilator --top-simulators verilator --jobs $(JOBS) \
-	  --coverage $(BUILD_DIR)/coverage/data $(TEST_ARGS) || status=1; \
-	$(PYTHON) dv/coverage.py --data $(BUILD_DIR)/coverage/data \
-	  --out $(BUILD_DIR)/coverage/report || status=1; \
+	if [ ! -e $(COVERAGE_DATA)/runs.txt ] && ! ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1; then \
+	  echo "coverage: no data in $(COVERAGE_DATA), running make test first"; \
+	  $(MAKE) --no-print-directory test || status=1; \
+	fi; \
+	$(PYTHON) dv/coverage.py --data $(COVERAGE_DATA) --out $(BUILD_DIR)/coverage/report \
+	  --exclusions dv/coverage_exclusions.txt || status=1; \
 	exit $$status
 
 # Top-level tests with the RAM wrappers tiled from the macro models, as synthesis maps them

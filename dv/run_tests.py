@@ -18,6 +18,7 @@ FAIL_LINE = re.compile(r"^(FAIL\b|%Error|%Fatal|Error|Fatal)", re.M)
 MEASURE_LINE = re.compile(r"^MEASURE .*$", re.M)
 SIMULATORS = ("sim", "verilator")
 RAM_MODELS = ("behavioral", "macros")
+RUN_LIST = "runs.txt"
 
 
 def read_list(path):
@@ -218,8 +219,7 @@ def execute(args, job):
         cmd = [job.model.exe, "+verilator+rand+reset+2", *job.cmd]
         if args.coverage:
             os.makedirs(args.coverage, exist_ok=True)
-            data = os.path.join(args.coverage, job.name.replace("/", "_") + ".dat")
-            cmd.append(f"+verilator+coverage+file+{data}")
+            cmd.append(f"+verilator+coverage+file+{coverage_file(args, job)}")
     else:
         cmd = job.cmd
     code, job.text, job.secs = run(cmd, ROOT, log, args.timeout)
@@ -282,7 +282,7 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--coverage", default="",
                         help="build the Verilator models with line, branch and user coverage "
-                             "and write each run's data into this folder")
+                             "and write each run's data and the list of runs into this folder")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
@@ -304,7 +304,7 @@ def main():
     if args.coverage and os.path.isdir(args.coverage):
         # Start from no data, so that a report never counts an earlier run
         for name in os.listdir(args.coverage):
-            if name.endswith(".dat"):
+            if name.endswith(".dat") or name == RUN_LIST:
                 os.remove(os.path.join(args.coverage, name))
     for name in args.simulators + args.top_simulators:
         if name not in SIMULATORS + ("none",):
@@ -370,9 +370,43 @@ def main():
             print(f"  {job.name}: {line}")
     print()
     print(f"known failures (listed in dv/tests/known_failures.txt): {expected}")
+    if args.coverage:
+        write_run_list(args, jobs, known)
+        print(f"coverage data: {args.coverage}")
     print(f"time: {time.time() - start:.0f}s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
+
+
+def coverage_file(args, job):
+    return os.path.join(args.coverage, job.name.replace("/", "_") + ".dat")
+
+
+# List every Verilator run with its result and data file once the suite has ended, so that the
+# report can tell a finished run from an interrupted one and a narrowed one from the whole suite
+def write_run_list(args, jobs, known):
+    narrowed = []
+    if args.only:
+        narrowed.append(f"--only {args.only}")
+    if sorted(args.builds) != ["large", "small"]:
+        narrowed.append(f"--builds {','.join(args.builds)}")
+    if "behavioral" not in args.ram_models:
+        narrowed.append(f"--ram-models {','.join(args.ram_models)}")
+    if "verilator" not in args.simulators:
+        narrowed.append("no unit testbench in Verilator")
+    if "verilator" not in args.top_simulators:
+        narrowed.append("no top-level test in Verilator")
+    os.makedirs(args.coverage, exist_ok=True)
+    path = os.path.join(args.coverage, RUN_LIST)
+    with open(path + ".new", "w") as out:
+        out.write("# Verilator runs of dv/run_tests.py, their results and coverage data\n")
+        out.write(f"scope {'narrowed ' + '; '.join(narrowed) if narrowed else 'whole'}\n")
+        for job in sorted(jobs, key=lambda j: j.name):
+            if job.simulator == "verilator":
+                out.write(f"run {status(job, known)} {job.name} "
+                          f"{os.path.basename(coverage_file(args, job))}\n")
+        out.write("end\n")
+    os.replace(path + ".new", path)
 
 
 def status(job, known):
