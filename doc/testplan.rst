@@ -454,20 +454,82 @@ Flush, credit loop and owner range tests
 Coverage
 --------
 
-``make coverage`` builds every Verilator model with line, branch and user
-coverage, runs every unit and top-level test on both builds, merges the data
-and prints three sets of figures: the RTL's lines and branches for each file
-and in total, and the bins of each covergroup with the list of bins that no
-test hit. The target is 90 % of the lines and branches and every bin of the
-cover points below. The target fails when any of them is missed, and also
-when a cover point of the table below is absent from the data. Merged data,
-annotated sources and the covergroup data are left in
-``build/coverage/report``.
+Coverage is collected in the Verilator runs of ``make test``. The runner
+builds every Verilator model, the unit testbenches and the top level of both
+builds, with line, branch and user coverage, and each Verilator run writes its
+own data file to ``build/coverage/data``. When the suite ends, the runner
+writes the list of those runs there (``runs.txt``), with the result of each
+and whether the suite was run whole or narrowed by ``--only`` or ``--builds``.
+The simulator runs collect no coverage, because the simulator counts no lines
+or branches. Each top-level test still runs in both.
 
-Lines between ```ifndef SYNTHESIS`` and its ```endif`` are left out of the
-line and branch figures. They hold the RTL's simulation-only checks, whose
-failure branches run only when a check fails, so no passing test can reach
-them. Nothing else is excluded.
+``make coverage`` reads that data and runs no test of its own. Only when the
+folder holds no data at all does it run ``make test`` first. It merges the
+data of the runs that passed and prints the RTL's lines and branches for each
+file and in total, every line never run and every branch never taken, the bins
+of each covergroup and every bin never hit. A failed run, known failures
+included, is named and left out of the merge. Merged data and annotated
+sources are left in ``build/coverage/report``.
+
+.. list-table:: Checks of ``make coverage``
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - RTL lines
+     - fewer than 90 % of the lines that are not excluded were run
+   * - RTL branches
+     - fewer than 90 % of the branches that are not excluded were taken
+   * - Cover points
+     - a bin of a covergroup was never hit and is not excluded, or a cover
+       point of the table below is absent from the data
+   * - Exclusions
+     - an exclusion matches no line, branch or bin in the data
+   * - Data
+     - the run list is missing or cut short, the suite was narrowed, a
+       passing run wrote no data file, a line of the data cannot be parsed,
+       or ``verilator_coverage`` fails
+
+Verilator places a coverage point on each block of procedural code and on
+each arm of an ``if``, an else-if chain, a ``case`` and a conditional operator
+(``?:``). A line counts as run when a point on it, or a point whose block
+holds it, was reached, as in Verilator's own annotation. Every arm is a
+branch, whether Verilator types it as a line or a branch point. Conditional
+operators are counted in continuous assignments as well as in procedural code,
+but a continuous assignment without one has no point and is not measured. A
+line or branch is counted once, however many instances, parameter values,
+builds and testbenches contain it, and it counts as covered when any of them
+reached it.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage_exclusions.txt``, with its kind, its
+fields and then its reason. Quote a field that holds spaces. The report lists
+each exclusion with the number of points that it matched and how many of those
+were hit, so you can see one that is no longer needed.
+
+.. list-table:: Exclusion kinds
+   :header-rows: 1
+
+   * - Kind and fields
+     - Leaves out
+   * - ``ifndef GLOB MACRO``
+     - the lines and branches from each ```ifndef MACRO`` to its own
+       ```endif``, in the RTL files that match ``GLOB``
+   * - ``line FILE TEXT``
+     - the lines of ``FILE`` that contain ``TEXT``, with their branches
+   * - ``branch FILE TEXT NAME``
+     - the branches called ``NAME`` (``if``, ``else``, ``elsif``, ``case``,
+       ``cond_then`` or ``cond_else``, as the report lists them) on the lines
+       of ``FILE`` that contain ``TEXT``
+   * - ``bin GROUP.POINT.BIN``
+     - one bin of a cover point
+
+The file holds one exclusion today. The lines between ```ifndef SYNTHESIS``
+and its ```endif`` are left out, because they hold the RTL's simulation-only
+checks and backdoor tasks, and the failure branch of a check runs only when
+the check fails. No cover-point bin is excluded.
 
 Cover points
 ~~~~~~~~~~~~

@@ -114,11 +114,10 @@ def read_data(path):
     return points
 
 
+# A point counts for its own line, where its condition is evaluated, and for the lines of its block
 def point_lines(fields, where):
-    if "S" not in fields:
-        return [int(fields["l"])]
-    lines = []
-    for span in fields["S"].split(","):
+    lines = [int(fields["l"])]
+    for span in fields.get("S", "").split(",") if fields.get("S") else []:
         match = SPAN.match(span)
         if not match:
             raise CoverageError(f"{where}: cannot parse the line span '{fields['S']}'")
@@ -167,7 +166,9 @@ def ifndef_lines(source, macro):
     return lines
 
 
-# RTL points keyed by file and line (lines) or by file, line, column and name (branches)
+# RTL points keyed by file and line (lines) or by file, line, column and arm (branches). Every
+# point but a plain block marks an arm of a decision, whether Verilator types it as a line or a
+# branch point, because it types the arms of a case and of an else-if chain as lines.
 def collect_rtl(points, sources):
     lines = {}
     branches = {}
@@ -181,8 +182,8 @@ def collect_rtl(points, sources):
         if fields["t"] in ("line", "branch"):
             for number in point_lines(fields, where):
                 lines[(name, number)] = lines.get((name, number), 0) + count
-        if fields["t"] == "branch":
-            key = (name, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        if fields["t"] in ("line", "branch") and fields.get("o", "block") != "block":
+            key = (name, int(fields["l"]), fields.get("n", ""), fields["o"])
             branches[key] = branches.get(key, 0) + count
         elif fields["t"] == "expr":
             key = (name, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
@@ -236,6 +237,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def figure(hit, total):
+    share = f"{percent(hit, total):5.1f}%" if total else "     -"
+    return f"{hit:6d}/{total:<6d}{share}"
+
+
 def report_rtl(args, points, rules):
     sources = Sources()
     lines, branches, expressions = collect_rtl(points, sources)
@@ -254,9 +260,8 @@ def report_rtl(args, points, rules):
         file_branches = [count for key, count in branches.items() if key[0] == name]
         line_hit = sum(1 for count in file_lines if count)
         branch_hit = sum(1 for count in file_branches if count)
-        print(f"{name:34s} {line_hit:6d}/{len(file_lines):<6d}"
-              f"{percent(line_hit, len(file_lines)):5.1f}% {branch_hit:6d}/{len(file_branches):<6d}"
-              f"{percent(branch_hit, len(file_branches)):5.1f}%")
+        print(f"{name:34s} {figure(line_hit, len(file_lines))} "
+              f"{figure(branch_hit, len(file_branches))}")
     line_hit = sum(1 for count in lines.values() if count)
     branch_hit = sum(1 for count in branches.values() if count)
     line_pct = percent(line_hit, len(lines))
@@ -347,7 +352,7 @@ def report_bins(points, rules):
                     missed.append(f"{group}.{point}.{name}")
         hit_all += hit
         total_all += total
-        print(f"{group:34s} {hit:6d}/{total:<6d}{percent(hit, total):5.1f}%")
+        print(f"{group:34s} {figure(hit, total)}")
 
     # Check that every cover point of the plan is in the data
     for group, point in plan_points():
@@ -385,9 +390,10 @@ def merge(runs, data, out):
     if os.path.exists(merged):
         os.remove(merged)
     print(f"coverage: merging the data of {len(inputs)} runs", flush=True)
-    subprocess.run(["verilator_coverage", "--write", merged, *inputs], check=True)
+    subprocess.run(["verilator_coverage", "--write", merged, *inputs], cwd=ROOT, check=True)
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
-                    "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+                    "--annotate-min", "1", merged], cwd=ROOT, check=True,
+                   stdout=subprocess.DEVNULL)
     return merged, ok
 
 
@@ -400,6 +406,8 @@ def main():
     parser.add_argument("--min-lines", type=float, default=90.0)
     parser.add_argument("--min-branches", type=float, default=90.0)
     args = parser.parse_args()
+    args.data = os.path.abspath(args.data)
+    args.out = os.path.abspath(args.out)
 
     try:
         # Read the run list and the exclusions
