@@ -18,7 +18,7 @@ DATA_HEADER = "# SystemC::Coverage-3"
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
 RTL_TYPES = ("line", "branch", "expr", "toggle")
-USER_TYPES = ("covergroup",)
+USER_TYPES = ("covergroup", "user")
 EXCLUSION_FIELDS = {"ifndef": 2, "line": 2, "branch": 3, "bin": 1}
 
 
