@@ -501,6 +501,41 @@ line or branch is counted once, however many instances, parameter values,
 builds and testbenches contain it, and it counts as covered when any of them
 reached it.
 
+Expression and toggle coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Continuous assignments are not measured, because no cheap Verilator option
+measures them. Expression coverage (``--coverage-expr``) does count the terms
+of a continuous assignment, but it nearly triples the C++ of a model. Toggle
+coverage (``--coverage-toggle``) counts the changes of every signal bit, which
+shows whether a net moved but not which terms of its assignment were
+exercised, and it adds half as much C++ again. Both were tried on the small
+build's top-level testbench, built by hand with the runner's options.
+
+.. list-table:: C++ of the small build's top-level testbench
+   :header-rows: 1
+
+   * - Coverage options
+     - C++ (MB)
+     - Result
+   * - none
+     - 38.2
+     - built in 220 s on 2 jobs
+   * - ``--coverage-line --coverage-user`` (as in ``make test``)
+     - 50.4
+     - built in 615 s on 2 jobs
+   * - the same and ``--coverage-expr``
+     - 143.6
+     - Verilator took 7 minutes, and the compiler was then killed for lack
+       of memory after 20 minutes
+   * - the same as ``make test`` and ``--coverage-toggle``
+     - 75.2
+     - Verilator took 160 s, against 39 s with line and user coverage
+       alone, and the C++ was not compiled
+
+The times were taken on the shared 8-core machine at load averages between
+14 and 90, so only the sizes compare well.
+
 Exclusions
 ~~~~~~~~~~
 
