@@ -109,7 +109,7 @@ in full.
 The test command, which continuous integration runs through `.ci/run`, is
 
 ```
-make lint elab mutants test
+make lint elab mutants test coverage
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
@@ -117,13 +117,15 @@ the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
 multiply driven nets. `make test` runs the unit testbenches and the top-level
 tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
-builds unless its row says why not) in the simulator and in Verilator, and
-prints the measurements. `make mutants` runs the mutant rows of the units
+builds unless its row says why not) in the simulator and in Verilator,
+prints the measurements and leaves the coverage data of the Verilator runs in
+`build/coverage/data`. `make coverage` reports the line, branch and
+cover-point coverage of that data and fails below the targets in the
+Coverage section of the test plan. `make mutants` runs the mutant rows of the units
 listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it needs
 where they are missing and ends with one `N passed, M failed` line.
 
-Outside CI, `make coverage` runs every test in Verilator with line, branch
-and user coverage and reports the RTL's figures, `make test-macros` runs the
+Outside CI, `make test-macros` runs the
 top-level tests on the RAM macro models, `make formal` runs the proofs,
 `make synth` synthesizes both builds at the slow corner, `make pnr` lays out
 the units listed in `syn/pnr_units.txt` and `make model` runs the protocol
@@ -170,4 +172,4 @@ listed there today.
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
 | Cover points not reached | Three bins of the test plan are reached by no test: an UPGRADE from a core that no other core shares the line with (the core model sends UPGRADE only from S, which is granted only beside another sharer), and backpressure on the inbound completion and data links. `doc/testplan.rst` gives the reasons. `make coverage` fails on missed bins and has not been run again since the last eight tests were added. Line and branch coverage counts procedural code only, so continuous assignments are not measured, and the macro tiling module is covered only by the macro-model runs, which `make coverage` does not make. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
-| Checks outside CI | `make coverage`, `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
+| Checks outside CI | `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
