@@ -230,7 +230,7 @@ def ranges(numbers):
             spans[-1][1] = number
         else:
             spans.append([number, number])
-    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+    return ", ".join(str(first) if first == last else f"{first}-{last}" for first, last in spans)
 
 
 def percent(hit, total):
@@ -389,7 +389,7 @@ def merge(runs, data, out):
     merged = os.path.join(out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
-    print(f"coverage: merging the data of {len(inputs)} runs", flush=True)
+    print(f"coverage: merging {len(inputs)} data files", flush=True)
     subprocess.run(["verilator_coverage", "--write", merged, *inputs], cwd=ROOT, check=True)
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
                     "--annotate-min", "1", merged], cwd=ROOT, check=True,
