@@ -149,7 +149,7 @@ builds unless the row says otherwise.
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,970 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small: +34 ps (static report), +21 ps (layout estimate); large: -219 ps (static report, 356 endpoints, all in the home engine), +74 ps (layout estimate) | `make synth` |
 | Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if` and `rl_migrate` (small build); `rl_binv_buf` fails with 716 router DRC violations; the home engine, tag pipeline and snoop filter not laid out | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins, in a run made before the last eight tests were added (their own coverage runs bring the plan to 144 of 147 bins) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.3% of lines (3,306 of 3,362), 97.1% of branches (1,350 of 1,391); 144 of 147 cover-point bins, the three below missed | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 151 of 151 runs in the simulator on both builds, with every measurement equal to the behavioural run's; the eight tests added after that run have not been run on the macro models | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership to 80, line conservation in the window to 120 | `make formal` |
@@ -170,6 +170,6 @@ listed there today.
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
-| Cover points not reached | Three bins of the test plan are reached by no test: an UPGRADE from a core that no other core shares the line with (the core model sends UPGRADE only from S, which is granted only beside another sharer), and backpressure on the inbound completion and data links. `doc/testplan.rst` gives the reasons. `make coverage` fails on missed bins and has not been run again since the last eight tests were added. Line and branch coverage counts procedural code only, so continuous assignments are not measured, and the macro tiling module is covered only by the macro-model runs, which `make coverage` does not make. |
+| Cover points not reached | Three bins of the test plan are reached by no test: an UPGRADE from a core that no other core shares the line with (the core model sends UPGRADE only from S, which is granted only beside another sharer), and backpressure on the inbound completion and data links. `doc/testplan.rst` gives the reasons. `make coverage` fails on these missed bins. A continuous assignment is measured only through its conditional operators, because Verilator's expression coverage, the option that would count it, was too costly to build. The macro tiling module (`rtl/rl_ram_tiles.sv`) is reached only by its unit testbench, at 12 of its 47 lines, because the macro-model runs collect no coverage. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
 | Checks outside CI | `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
