@@ -490,6 +490,17 @@ sources are left in ``build/coverage/report``.
        passing run wrote no data file, a line of the data cannot be parsed,
        or ``verilator_coverage`` fails
 
+Coverage makes the Verilator models larger and slower, and leaves the
+simulator runs, which take most of the suite's time, as they were. The C++ of
+the small build's top-level testbench grows from 38.2 MB to 50.4 MB, and
+``all_hit_mix`` on that build runs 4.55 billion instructions instead of 2.76
+billion (1.65 times, counted with callgrind). ``make test JOBS=3`` took
+3,815 s with coverage and 2,928 s without it, and both passed 360 of 360
+tests. The two runs shared the 8 cores with other work at load averages of 10
+to 90, and the Verilator builds and runs of the second met the highest load,
+so the ratio of 1.3 is rough. ``make test`` has not been timed at ``JOBS=8``
+on a quiet machine. ``make coverage`` on that data took 13 s.
+
 Verilator places a coverage point on each block of procedural code and on
 each arm of an ``if``, an else-if chain, a ``case`` and a conditional operator
 (``?:``). A line counts as run when a point on it, or a point whose block
