@@ -463,8 +463,10 @@ and whether the suite was run whole or narrowed by ``--only`` or ``--builds``.
 The simulator runs collect no coverage, because the simulator counts no lines
 or branches. Each top-level test still runs in both.
 
-``make coverage`` reads that data and runs no test of its own. Only when the
-folder holds no data at all does it run ``make test`` first. It merges the
+``make coverage`` reports from that data. It runs ``make test`` first only
+when the folder holds no data at all. A narrowed ``make test`` (with
+``TEST_ARGS``) replaces the data, so ``make coverage`` then fails until the
+whole suite has run again. The report merges the
 data of the runs that passed and prints the RTL's lines and branches for each
 file and in total, every line never run and every branch never taken, the bins
 of each covergroup and every bin never hit. A failed run, known failures
