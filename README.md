@@ -109,7 +109,7 @@ in full.
 The test command, which continuous integration runs through `.ci/run`, is
 
 ```
-make lint elab mutants test
+make lint elab mutants test coverage
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
@@ -117,13 +117,15 @@ the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
 multiply driven nets. `make test` runs the unit testbenches and the top-level
 tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
-builds unless its row says why not) in the simulator and in Verilator, and
-prints the measurements. `make mutants` runs the mutant rows of the units
+builds unless its row says why not) in the simulator and in Verilator,
+prints the measurements and leaves the coverage data of the Verilator runs in
+`build/coverage/data`. `make coverage` reports the line, branch and
+cover-point coverage of that data and fails below the targets in the
+Coverage section of the test plan. `make mutants` runs the mutant rows of the units
 listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it needs
 where they are missing and ends with one `N passed, M failed` line.
 
-Outside CI, `make coverage` runs every test in Verilator with line, branch
-and user coverage and reports the RTL's figures, `make test-macros` runs the
+Outside CI, `make test-macros` runs the
 top-level tests on the RAM macro models, `make formal` runs the proofs,
 `make synth` synthesizes both builds at the slow corner, `make netlist`
 runs each build's synthesized netlist in the simulator, `make pnr` lays out
@@ -149,7 +151,7 @@ builds unless the row says otherwise.
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small: +34 ps (static report), +21 ps (layout estimate); large: -219 ps (static report, 356 endpoints, all in the home engine), +74 ps (layout estimate) | `make synth` |
 | Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
 | Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if` and `rl_migrate` (small build); `rl_binv_buf` fails with 716 router DRC violations; the home engine, tag pipeline and snoop filter not laid out | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins, in a run made before the last eight tests were added (their own coverage runs bring the plan to 144 of 147 bins) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.3% of lines (3,306 of 3,362), 97.1% of branches (1,350 of 1,391); 144 of 147 cover-point bins, the three below missed | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds (`smoke_mix`, added later, passed in a run of its own); the measurements were not compared with a behavioural run this time | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership, map entries and lines to 10 steps from any state that meets the invariants, line and entry conservation in LLC and filter windows to 32; covers reach a migration commit, a flush and the commit of each kind of window | `make formal` |
@@ -174,4 +176,4 @@ both simulators (see the fill retention row below).
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
 | Cover points not reached | Two bins of the test plan are reached by no test: backpressure on the inbound completion and data links. `inbound_link_hold` holds one inbound link for 400 cycles with up to 64 DATA answers due, and the block still never ran the other link out of credits. An UPGRADE from a core that no other core shares the line with is now reached by `upgrade_sole_sharer`, in which the core model upgrades from E. The test plan, section Cover points not reached, gives the reasons. `make coverage` fails on missed bins and has not been run again since the last fourteen tests were added. Line and branch coverage counts procedural code only, so continuous assignments are not measured, and the macro tiling module is covered only by the macro-model runs, which `make coverage` does not make. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
-| Checks outside CI | `make coverage`, `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
+| Checks outside CI | `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
