@@ -105,8 +105,13 @@ module rl_home_resv
     end
   end
 
-  // Apply it one cycle later, unless that domain's count changes in the same cycle
-  assign pending_apply = pending_valid && !alloc_here_q[pending_domain] &&
+  // Apply it two cycles later, unless that domain's count changes in the same cycle. The cycle
+  // between registers the change it makes to the unused total, which keeps the domain's select
+  // and the subtractions off the rule's path.
+  logic                  pending_ready;
+  logic [TotalWidth-1:0] pending_delta;
+
+  assign pending_apply = pending_valid && pending_ready && !alloc_here_q[pending_domain] &&
       !(retire_i && retire_domain_i == pending_domain);
 
   // Unused part of a reservation
@@ -123,6 +128,8 @@ module rl_home_resv
   logic [   Domains-1:0][CountWidth-1:0] used_next;
   logic [   Domains-1:0][CountWidth-1:0] reserved_next;
   logic [CountWidth-1:0]                 free_next;
+  logic [TotalWidth-1:0]                 unused_kept;
+  logic [TotalWidth-1:0]                 unused_applied;
   logic [TotalWidth-1:0]                 unused_next;
 
   // An allocation and a retirement of one domain cancel out
@@ -132,18 +139,18 @@ module rl_home_resv
     used_next     = used;
     reserved_next = reserved;
     free_next     = free;
-    unused_next   = unused_total;
+    unused_kept   = unused_total;
 
     if (alloc_q && !same_domain) begin
       used_next[alloc_domain_q] = used[alloc_domain_q] + 1'b1;
       if (!alloc_pool_q) begin
-        unused_next = unused_next - 1'b1;
+        unused_kept = unused_kept - 1'b1;
       end
     end
     if (retire_i && !same_domain) begin
       used_next[retire_domain_i] = used[retire_domain_i] - 1'b1;
       if (not_over[retire_domain_i]) begin
-        unused_next = unused_next + 1'b1;
+        unused_kept = unused_kept + 1'b1;
       end
     end
     if (alloc_q && !retire_i) begin
@@ -154,18 +161,45 @@ module rl_home_resv
 
     if (pending_apply) begin
       reserved_next[pending_domain] = pending_value;
-      unused_next = unused_next - TotalWidth'(unused(reserved[pending_domain], used[pending_domain])
-          ) + TotalWidth'(unused(pending_value, used[pending_domain]));
     end
   end
 
-  // Prepare the terms of the next cycle's rule
+  assign unused_applied = unused_kept + pending_delta;
+  assign unused_next = pending_apply ? unused_applied : unused_kept;
+
+  // Find the pending domain's count after this cycle, for the change of the next cycle
+  logic [CountWidth-1:0] pending_used;
+  logic [CountWidth-1:0] pending_used_next;
+  logic [TotalWidth-1:0] pending_delta_next;
+
+  assign pending_used = used[pending_domain];
+
+  always_comb begin
+    pending_used_next = pending_used;
+    if (alloc_q && !same_domain && alloc_domain_q == pending_domain) begin
+      pending_used_next = pending_used + 1'b1;
+    end
+    if (retire_i && !same_domain && retire_domain_i == pending_domain) begin
+      pending_used_next = pending_used - 1'b1;
+    end
+  end
+
+  logic [CountWidth-1:0] pending_unused_new;
+  logic [CountWidth-1:0] pending_unused_old;
+
+  assign pending_unused_new = unused(pending_value, pending_used_next);
+  assign pending_unused_old = unused(reserved[pending_domain], pending_used_next);
+  assign pending_delta_next = TotalWidth'(pending_unused_new) - TotalWidth'(pending_unused_old);
+
+  // Prepare the terms of the next cycle's rule, for each choice of the reservation change
   logic               open_next;
   logic               open_tight_next;
   logic [Domains-1:0] under_one_next;
 
-  assign open_next = TotalWidth'(free_next) > unused_next;
-  assign open_tight_next = TotalWidth'(free_next) > unused_next + 1'b1;
+  assign open_next = pending_apply ? (TotalWidth'(free_next) > unused_applied)
+      : (TotalWidth'(free_next) > unused_kept);
+  assign open_tight_next = pending_apply ? (TotalWidth'(free_next) > unused_applied + 1'b1)
+      : (TotalWidth'(free_next) > unused_kept + 1'b1);
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
@@ -188,6 +222,8 @@ module rl_home_resv
       pending_valid  <= 1'b0;
       pending_domain <= '0;
       pending_value  <= '0;
+      pending_ready  <= 1'b0;
+      pending_delta  <= '0;
     end else begin
       used         <= used_next;
       reserved     <= reserved_next;
@@ -201,10 +237,14 @@ module rl_home_resv
         rule_pool[d] <= under_next[d] || open_tight_next;
       end
 
+      pending_delta <= pending_delta_next;
       if (!pending_valid || pending_apply) begin
         pending_valid  <= change_found;
         pending_domain <= change_domain;
         pending_value  <= CountWidth'(reservation_i[change_domain]);
+        pending_ready  <= 1'b0;
+      end else begin
+        pending_ready <= 1'b1;
       end
     end
   end
@@ -234,6 +274,45 @@ module rl_home_resv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_q |-> alloc_pool_q == !under[alloc_domain_q])
   else $error("rl_home_resv: pool use of the last allocation out of date");
+
+  // Keep the unused total equal to the sum over the domains, and the registered change exact
+  logic [TotalWidth-1:0] unused_sum;
+
+  always_comb begin
+    unused_sum = '0;
+    for (int d = 0; d < Domains; d++) begin
+      unused_sum += TotalWidth'(unused(reserved[d], used[d]));
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unused_total == unused_sum)
+  else $error("rl_home_resv: unused total %0d differs from the sum %0d", unused_total, unused_sum);
+  logic [TotalWidth-1:0] pending_delta_now;
+
+  logic [CountWidth-1:0] unused_applied_now;
+  logic [CountWidth-1:0] unused_kept_now;
+
+  assign unused_applied_now = unused(pending_value, used[pending_domain]);
+  assign unused_kept_now = unused(reserved[pending_domain], used[pending_domain]);
+  assign pending_delta_now = TotalWidth'(unused_applied_now) - TotalWidth'(unused_kept_now);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_valid && pending_ready |-> pending_delta == pending_delta_now)
+  else $error("rl_home_resv: registered reservation change out of date");
+
+  // Give a domain at or over its reservation only a tracker beyond every unused reservation,
+  // counting the allocation that the counters take a cycle late
+  logic [CountWidth-1:0] used_now;
+  logic [TotalWidth-1:0] free_now;
+  logic [TotalWidth-1:0] unused_now;
+
+  assign used_now   = used[alloc_domain_i] + CountWidth'(alloc_here_q[alloc_domain_i]);
+  assign free_now   = TotalWidth'(free) - TotalWidth'(alloc_q);
+  assign unused_now = unused_total - TotalWidth'(alloc_q && !alloc_pool_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_i && !(used_now < reserved[alloc_domain_i]) |-> free_now > unused_now)
+  else $error("rl_home_resv: allocation for domain %0d takes a reserved tracker", alloc_domain_i);
 
   // Keep the free count in range
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free) <= Cfg.NumTrackers)

@@ -121,6 +121,8 @@ module rl_home_tracker
   snp_op_e           snoop_op;
   sharers_t          snoop_todo;
   sharers_t          snoop_wait;
+  logic              snoop_offer;
+  logic              snoop_sent;
   logic              snoop_data;
   logic              rd_issued;
   logic              settled;
@@ -156,6 +158,13 @@ module rl_home_tracker
 
   // Pick the lowest core still to snoop
   assign snoop_next = snoop_todo & (~snoop_todo + 1'b1);
+
+  // Offer snoops from a register and take the grant a cycle late, so that neither the offer nor
+  // the grant's fan-out sits on the snoop arbiter's path. The offer drops for the cycle after a
+  // grant, while the lowest core is still in the list, and comes back only for a further core.
+  logic snoop_more;
+
+  assign snoop_more = (snoop_todo & ~snoop_next) != '0;
 
   always_comb begin
     snoop_core = '0;
@@ -200,6 +209,8 @@ module rl_home_tracker
       snoop_op        <= SnpShared;
       snoop_todo      <= '0;
       snoop_wait      <= '0;
+      snoop_offer     <= 1'b0;
+      snoop_sent      <= 1'b0;
       snoop_data      <= 1'b0;
       rd_issued       <= 1'b0;
       settled         <= 1'b0;
@@ -227,6 +238,9 @@ module rl_home_tracker
         wq_wait <= 1'b0;
       end
 
+      // Note the snoop grant for the next cycle
+      snoop_sent <= snp_gnt_i;
+
       unique case (phase)
         PhaseIdle: begin
           if (alloc_i) begin
@@ -243,6 +257,7 @@ module rl_home_tracker
             wq_wait     <= 1'b0;
             snoop_todo  <= '0;
             snoop_wait  <= '0;
+            snoop_offer <= 1'b0;
             snoop_data  <= 1'b0;
             beats       <= '0;
             unique case (req_i.op)
@@ -316,12 +331,13 @@ module rl_home_tracker
               end
 
               ResSnoop: begin
-                phase      <= PhaseSnoop;
-                snoop_op   <= (request.op == ReqRdShared) ? SnpShared : SnpInv;
-                snoop_todo <= result_i.lookup.sf_hit_sharers & ~requester;
-                snoop_wait <= '0;
-                snoop_data <= 1'b0;
-                beats      <= '0;
+                phase       <= PhaseSnoop;
+                snoop_op    <= (request.op == ReqRdShared) ? SnpShared : SnpInv;
+                snoop_todo  <= result_i.lookup.sf_hit_sharers & ~requester;
+                snoop_offer <= (result_i.lookup.sf_hit_sharers & ~requester) != '0;
+                snoop_wait  <= '0;
+                snoop_data  <= 1'b0;
+                beats       <= '0;
               end
 
               // A stale write-back drops its line, a stale fill went to the requester only
@@ -403,8 +419,12 @@ module rl_home_tracker
         // Snoop every other holder, then collect the answers and any dirty line
         PhaseSnoop: begin
           if (snp_gnt_i) begin
-            snoop_todo <= snoop_todo & ~snoop_next;
-            snoop_wait <= (snoop_wait | snoop_next) & ~(rsp_here ? responder : '0);
+            snoop_offer <= 1'b0;
+          end
+          if (snoop_sent) begin
+            snoop_todo  <= snoop_todo & ~snoop_next;
+            snoop_wait  <= (snoop_wait | snoop_next) & ~(rsp_here ? responder : '0);
+            snoop_offer <= snoop_more;
           end
           if (snoop_finished) begin
             snoop_done <= 1'b1;
@@ -527,7 +547,7 @@ module rl_home_tracker
   end
   assign issue_req_o = (phase == PhaseIssue);
 
-  assign snp_req_o = (phase == PhaseSnoop) && (snoop_todo != '0);
+  assign snp_req_o = snoop_offer;
   assign snp_op_o = snoop_op;
   assign snp_core_o = snoop_core;
 
@@ -544,5 +564,38 @@ module rl_home_tracker
   assign out_poison_o = from_memory && poison;
 
   assign retire_req_o = (phase == PhaseRetire) && !wq_wait;
+
+`ifndef SYNTHESIS
+  // Waive SYNCASYNCNET because rst_ni only disables these assertions
+  // verilator lint_off SYNCASYNCNET
+
+  // Keep the registered snoop offer equal to the cores still to snoop
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_offer == ((phase == PhaseSnoop) && (snoop_todo != '0) && !snoop_sent))
+  else $error("rl_home_tracker: snoop offer out of step with the cores to snoop");
+
+  // Apply a grant in the snoop phase, to a core still in the list
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_sent |-> phase == PhaseSnoop && (snoop_todo & snoop_next) != '0)
+  else $error("rl_home_tracker: snoop grant taken outside the snoop phase");
+
+  // Take a snoop grant only for an offer, and remove exactly the granted core a cycle later, so
+  // that no core is snooped twice
+  sharers_t granted_core;
+
+  always_ff @(posedge clk_i) begin
+    granted_core <= snoop_next;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_gnt_i |-> snoop_offer)
+  else $error("rl_home_tracker: snoop grant without an offer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_sent |-> snoop_next == granted_core)
+  else $error("rl_home_tracker: snoop list changed between the grant and its update");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_sent |=> (snoop_todo & granted_core) == '0)
+  else $error("rl_home_tracker: snooped core still waits to be snooped");
+
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

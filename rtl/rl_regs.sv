@@ -190,6 +190,7 @@ module rl_regs
   logic        [      NumErrKinds-1:0]                    err_mask_q;
   logic        [   Cfg.NumDomains-1:0][ ReserveWidth-1:0] reserve_q;
   logic        [  ReserveSumWidth-1:0]                    reserve_sum_q;
+  logic        [     ReserveWidth-1:0]                    reserve_old_q;
   logic                                                   snap_sent_q;
   logic        [      DomainWidth-1:0]                    reg_domain_snap_q;
   logic        [CounterIndexWidth-1:0]                    reg_counter_snap_q;
@@ -336,10 +337,21 @@ module rl_regs
     end
   end
 
-  // Check a reservation write against the tracker count
+  // Take the decoded domain's reservation in the setup phase as well
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_old_q <= '0;
+    end else if (apb_req_i.psel && !apb_req_i.penable) begin
+      reserve_old_q <= reserve_q[setup_domain];
+    end
+  end
+
+  // Check a reservation write against the tracker count. The domain's old value is taken in the
+  // setup phase, which keeps the domain select off the response path. Only an APB write changes
+  // a reservation, and it ends before the next setup phase.
   logic [ReserveSumWidth-1:0] reserve_new_sum;
   logic                       reserve_ok;
-  assign reserve_new_sum = reserve_sum_q - ReserveSumWidth'(reserve_q[reg_domain])
+  assign reserve_new_sum = reserve_sum_q - ReserveSumWidth'(reserve_old_q)
                          + ReserveSumWidth'(wdata[ReserveWidth-1:0]);
   assign reserve_ok = (reserve_new_sum <= ReserveSumWidth'(Cfg.NumTrackers));
 
@@ -423,7 +435,7 @@ module rl_regs
         endcase
       end
       RegBudget: respond_data = 32'(budget[reg_domain]);
-      RegReserve: respond_data = 32'(reserve_q[reg_domain]);
+      RegReserve: respond_data = 32'(reserve_old_q);
       default: respond_data = '0;
     endcase
 
@@ -712,6 +724,11 @@ module rl_regs
   // Reservations never exceed the trackers
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(reserve_sum_q) <= Cfg.NumTrackers)
   else $error("rl_regs: reservations sum to %0d", reserve_sum_q);
+
+  // Answer a reservation access with the value the setup phase took
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   access && decoded == RegReserve |-> reserve_old_q == reserve_q[reg_domain])
+  else $error("rl_regs: reservation of domain %0d changed since the setup phase", reg_domain);
 
   // PREADY is a single-cycle pulse inside an access phase
   assert property (@(posedge clk_i) disable iff (!rst_ni)

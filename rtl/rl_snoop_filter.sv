@@ -2,6 +2,7 @@
 
 module rl_snoop_filter
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge
 ) (
@@ -68,6 +69,8 @@ module rl_snoop_filter
   localparam int unsigned EntryWidth = sf_entry_width(Cfg);
   localparam int unsigned CheckWidth = rl_secded_pkg::secded_check_width(EntryWidth);
   localparam int unsigned StoredWidth = EntryWidth + CheckWidth;
+  localparam int unsigned Trackers = Cfg.NumTrackers;
+  localparam int unsigned TrackerWidth = $clog2(Trackers);
 
   typedef struct packed {
     logic                  valid;
@@ -181,6 +184,9 @@ module rl_snoop_filter
   ways_t                         write_mask;
   ways_t                         write_bad;
   row_t                          write_entries;
+  ways_t                         pass_mask;
+  ways_t                         mig_bad;
+  row_t                          pass_entries;
 
   rl_ram_1r1w #(
       .Depth(Sets),
@@ -251,36 +257,86 @@ module rl_snoop_filter
   end
 
   // ---------------------------------------------------------------------------
+  // P3 active-tracker check
+  // ---------------------------------------------------------------------------
+
+  // Compare every way with the active trackers a stage early, keeping the matching tracker,
+  // since a line has one tracker at most. A migration row write at P5 will replace the ways of
+  // its mask when this lookup is at P4, so those ways are compared with the row itself. The
+  // window unit holds that row steady until its slot.
+  logic p3_row_write;
+  row_t p3_check_row;
+
+  assign p3_row_write = p4_mig_op_i.valid && (p4_mig_op_i.kind == MigRowWrite) &&
+      p4_mig_op_i.sf && (p4_mig_op_i.set[SetWidth-1:0] == p3_set_q);
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      p3_check_row[way] = (p3_row_write && p4_mig_op_i.way_mask[way]) ?
+          from_mig_entry(p5_mig_row_i[way]) : p3_row[way];
+    end
+  end
+
+  ways_t                              p3_busy;
+  logic  [Ways-1:0][TrackerWidth-1:0] p3_busy_tracker;
+  logic  [Ways-1:0][    Trackers-1:0] p3_way_trackers;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      for (int tracker = 0; tracker < Trackers; tracker++) begin
+        p3_way_trackers[way][tracker] = tracker_active_i[tracker] &&
+            (tracker_addr_i[tracker] == line_addr_t'({p3_check_row[way].tag,
+                                                      p3_check_row[way].lchunk,
+                                                      p3_set_q[OffsetWidth-1:0]}));
+      end
+      p3_busy[way] = p3_check_row[way].valid && (p3_way_trackers[way] != '0);
+      p3_busy_tracker[way] = rl_onehot#(Trackers)::index(p3_way_trackers[way]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // P4 compare and victim
   // ---------------------------------------------------------------------------
 
-  logic                 p4_valid_q;
-  logic                 p4_row_read_q;
-  logic  [SetWidth-1:0] p4_set_q;
-  row_t                 p4_row_q;
-  ways_t                p4_owned_q;
-  ways_t                p4_single_q;
-  ways_t                p4_double_q;
-  ways_t                p4_bad_q;
+  logic                                   p4_valid_q;
+  logic                                   p4_row_read_q;
+  logic  [SetWidth-1:0]                   p4_set_q;
+  row_t                                   p4_row_q;
+  ways_t                                  p4_owned_q;
+  ways_t                                  p4_single_q;
+  ways_t                                  p4_double_q;
+  ways_t                                  p4_bad_q;
+  ways_t                                  p4_busy_q;
+  logic  [    Ways-1:0][TrackerWidth-1:0] p4_busy_tracker_q;
+  logic  [Trackers-1:0]                   p4_was_active_q;
+  ways_t                                  p4_mig_covered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p4_valid_q    <= 1'b0;
-      p4_row_read_q <= 1'b0;
+      p4_valid_q       <= 1'b0;
+      p4_row_read_q    <= 1'b0;
+      p4_busy_q        <= '0;
+      p4_was_active_q  <= '0;
+      p4_mig_covered_q <= '0;
     end else begin
-      p4_valid_q    <= p3_valid_q;
-      p4_row_read_q <= p3_row_read_q;
+      p4_valid_q       <= p3_valid_q;
+      p4_row_read_q    <= p3_row_read_q;
+      p4_busy_q        <= p3_busy;
+      p4_was_active_q  <= tracker_active_i;
+      p4_mig_covered_q <= p3_row_write ? p4_mig_op_i.way_mask[Ways-1:0] : '0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p4_busy_tracker_q <= p3_busy_tracker;
   end
 
   // Compare the set of the write at P5 with the set at P4 a cycle early
   logic p5_same_set_q;
-  logic p5_mig_same_set_q;
 
   always_ff @(posedge clk_i) begin
     p4_set_q    <= p3_set_q;
     p5_same_set_q <= p4_set_q == p3_set_q;
-    p5_mig_same_set_q <= p4_mig_op_i.set[SetWidth-1:0] == p3_set_q;
     p4_row_q    <= p3_row;
     p4_owned_q  <= p3_owned;
     p4_single_q <= p3_single & ~p3_covered;
@@ -288,8 +344,11 @@ module rl_snoop_filter
     p4_bad_q    <= p3_bad;
   end
 
-  // Take the write of the pass now at P5
+  // Take the write of the pass or the migration row write now at P5. The ways that a row write
+  // covers are found a stage early, which keeps its flag off the lookup's path. A pass and a row
+  // write never meet at P5.
   row_t                    p4_row;
+  ways_t                   p4_pass_covered;
   ways_t                   p4_covered;
   ways_t                   p4_bad;
   ways_t                   p4_scope;
@@ -299,13 +358,19 @@ module rl_snoop_filter
   logic  [ ChunkWidth-1:0] p4_lchunk;
   logic  [OffsetWidth-1:0] p4_offset;
 
-  assign p4_covered = (!sweep_active_q && (row_write ? p5_mig_same_set_q : p5_same_set_q))
-      ? write_mask : '0;
-  assign p4_bad = (p4_bad_q & ~p4_covered) | (p4_covered & write_bad);
+  assign p4_pass_covered = (!sweep_active_q && p5_same_set_q) ? pass_mask : '0;
+  assign p4_covered = p4_mig_covered_q | p4_pass_covered;
+  assign p4_bad = (p4_bad_q & ~p4_covered) | (p4_mig_covered_q & mig_bad);
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      p4_row[way] = p4_covered[way] ? write_entries[way] : p4_row_q[way];
+      if (p4_mig_covered_q[way]) begin
+        p4_row[way] = from_mig_entry(p5_mig_row_i[way]);
+      end else if (p4_pass_covered[way]) begin
+        p4_row[way] = pass_entries[way];
+      end else begin
+        p4_row[way] = p4_row_q[way];
+      end
     end
   end
 
@@ -340,7 +405,7 @@ module rl_snoop_filter
           (p4_row_q[way].lchunk == p4_lchunk);
       p4_match_moved[way] = p5_mig_row_i[way].valid && (TagWidth'(p5_mig_row_i[way].tag) == p4_tag)
           && (p5_mig_row_i[way].lchunk[ChunkWidth-1:0] == p4_lchunk);
-      p4_match_written[way] = row_write ? p4_match_moved[way]
+      p4_match_written[way] = p4_mig_covered_q[way] ? p4_match_moved[way]
           : ((fix_write && p5_fix_ways_q[way]) ? p4_match_fixed : p4_match_new);
       p4_match[way] = p4_owned_q[way] && !p4_bad[way] &&
           (p4_covered[way] ? p4_match_written[way] : p4_match_stored[way]);
@@ -420,16 +485,38 @@ module rl_snoop_filter
     end
   end
 
-  // Check every way against the active trackers beside the pick, which only selects the answer
-  ways_t busy_ways;
-  logic  victim_busy;
+  // Finish the tracker check beside the pick, which only selects the answer. A way matched at
+  // P3 stays busy while its tracker is active. A tracker that started since P3, one at most,
+  // is compared here. Only tracker passes write a new entry, so a way that the pass at P5 writes
+  // with its own line is busy. A corrected entry keeps the line compared at P3.
+  logic       [Trackers-1:0] started;
+  line_addr_t                started_addr;
+  logic                      p5_line_busy;
+  ways_t                     entry_covered;
+  ways_t                     busy_ways;
+  logic                      victim_busy;
+
+  assign started = tracker_active_i & ~p4_was_active_q;
+
+  always_comb begin
+    started_addr = '0;
+    for (int tracker = 0; tracker < Trackers; tracker++) begin
+      started_addr |= started[tracker] ? tracker_addr_i[tracker] : '0;
+    end
+  end
+
+  assign p5_line_busy  = p5_op_i.valid && !p5_op_i.id[HomeIdBinvBit];
+
+  assign entry_covered = p4_pass_covered & ~(fix_write ? p5_fix_ways_q : '0);
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      busy_ways[way] = 1'b0;
-      for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
-        busy_ways[way] |= tracker_active_i[tracker] && (tracker_addr_i[tracker] ==
-            line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset}));
+      if (entry_covered[way]) begin
+        busy_ways[way] = p5_line_busy;
+      end else begin
+        busy_ways[way] = (p4_busy_q[way] && tracker_active_i[p4_busy_tracker_q[way]]) ||
+            ((started != '0) &&
+             (started_addr == line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset})));
       end
       busy_ways[way] = busy_ways[way] && p4_row[way].valid;
     end
@@ -614,21 +701,26 @@ module rl_snoop_filter
       };
 
   always_comb begin
-    write_mask = '0;
-    write_bad  = '0;
-    write_set  = p5_set_q;
     for (int way = 0; way < Ways; way++) begin
-      write_entries[way] = (fix_write && p5_fix_ways_q[way]) ? p5_fix_entry_q : new_entry;
+      pass_entries[way] = (fix_write && p5_fix_ways_q[way]) ? p5_fix_entry_q : new_entry;
+      mig_bad[way] = p5_mig_op_i.way_mask[way] && p5_mig_row_i[way].uncorrectable;
     end
+  end
+
+  assign pass_mask = (fix_write ? p5_fix_ways_q : '0) | (entry_write ? entry_ways : '0);
+
+  always_comb begin
+    write_mask    = pass_mask;
+    write_bad     = '0;
+    write_set     = p5_set_q;
+    write_entries = pass_entries;
     if (row_write) begin
       write_set = p5_mig_op_i.set[SetWidth-1:0];
       for (int way = 0; way < Ways; way++) begin
         write_entries[way] = from_mig_entry(p5_mig_row_i[way]);
-        write_mask[way] = p5_mig_op_i.way_mask[way];
-        write_bad[way] = p5_mig_op_i.way_mask[way] && p5_mig_row_i[way].uncorrectable;
       end
-    end else begin
-      write_mask = (fix_write ? p5_fix_ways_q : '0) | (entry_write ? entry_ways : '0);
+      write_mask = p5_mig_op_i.way_mask[Ways-1:0];
+      write_bad  = mig_bad;
     end
   end
 
@@ -753,6 +845,53 @@ module rl_snoop_filter
   // Stay ready once initialized
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_o |=> init_done_o)
   else $error("rl_snoop_filter: init_done dropped");
+
+  // Match each way with one tracker at most at P3
+  for (genvar way = 0; way < Ways; way++) begin : gen_busy_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(p3_way_trackers[way]))
+    else $error("rl_snoop_filter: way %0d matches several trackers", way);
+  end
+
+  // Hold the migration row from P4 to P5 of its write, as the P3 check assumes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_mig_op_i.valid && p4_mig_op_i.kind == MigRowWrite && p4_mig_op_i.sf |=> $stable(
+      p5_mig_row_i
+  ))
+  else $error("rl_snoop_filter: migration row changed before its write");
+
+  // See the row write's ways at P4 as the write at P5 covers them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_covered == ((!sweep_active_q && (row_write ? $past(
+      p4_mig_op_i.set[SetWidth-1:0] == p3_set_q
+  ) : p5_same_set_q)) ? write_mask : '0))
+  else $error("rl_snoop_filter: early row-write cover differs from the write at P5");
+
+  // Start one tracker at most a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(started))
+  else $error("rl_snoop_filter: several trackers started in one cycle");
+
+  // Give the same answer as a compare of every way with every active tracker at P4
+  ways_t busy_reference;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      busy_reference[way] = 1'b0;
+      for (int tracker = 0; tracker < Trackers; tracker++) begin
+        busy_reference[way] |= tracker_active_i[tracker] && (tracker_addr_i[tracker] ==
+            line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset}));
+      end
+      busy_reference[way] = busy_reference[way] && p4_row[way].valid;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (p4_valid_q && !sweep_active_q) |-> busy_ways == busy_reference)
+  else
+    $error(
+        "rl_snoop_filter: tracker check %h differs from the full compare %h",
+        busy_ways,
+        busy_reference
+    );
 
   // verilator lint_on SYNCASYNCNET
 `endif
