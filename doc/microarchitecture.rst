@@ -108,10 +108,11 @@ and in the cycle after the data array asks for a write-queue bubble.
        PLRU RAM reads issued
    * - P3
      - RAM rows out, SECDED correction, bypass from the writes of older
-       operations, ``xlate_res_t`` registered
+       operations, active-tracker compare of the filter ways, ``xlate_res_t``
+       registered
    * - P4
-     - owner-masked compare, busy-way mask, victim pick, active-tracker check
-       of the filter ways, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
+     - owner-masked compare, busy-way mask, victim pick, rest of the
+       active-tracker check, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
        ``pipe_action_t``; booking released if no data; line-buffer read for a
        data write issued
    * - P5
@@ -224,7 +225,8 @@ the request queue keeps later requests to the line waiting behind it.
        end of an owner write), and for ``ResNoWay`` and ``ResNoBuffer`` until
        a way or buffer is freed
    * - ``PhaseSnoop``
-     - sends its snoops and collects the answers and any dirty line
+     - sends its snoops, one every other cycle at most, and collects the
+       answers and any dirty line
    * - ``PhaseMemory``
      - reads the line from memory into its line buffer
    * - ``PhasePull``
@@ -255,8 +257,24 @@ write-back that waits on the entry. The filter never picks as its victim an
 entry whose line has an active tracker, and the lookup is turned back with
 ``ResNoWay`` instead. A write-back pass therefore never meets a
 back-invalidation push of its own line. The home gives the pipeline every
-tracker's ``tracker_active`` bit and line (``tracker_addr``), and the filter
-compares every way of the row with them beside the victim pick.
+tracker's ``tracker_active`` bit and line (``tracker_addr``).
+
+The filter compares every way of the row with the active trackers at P3 and
+registers, for each way, whether a tracker holds its line and which one. A
+line has one tracker at most. At P4 a way counts as busy in these cases:
+
+* it matched at P3 and that tracker is still active,
+* a tracker that started after P3 holds its line (one tracker starts in a
+  cycle at most, and it is compared at P4 with every way),
+* the pass at P5 writes a new entry for its own line into it, because only a
+  tracker's pass writes a new entry.
+
+A corrected entry written at P5 keeps the line that P3 compared. A migration
+row write at P5 replaces the ways of its mask, so P3 compares those ways with
+the row that the window unit holds for that write. The victim pick only
+selects the busy bit of its way. In simulation an assertion checks every
+lookup's busy ways against a full compare of the P4 row with every active
+tracker.
 
 .. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
    :header-rows: 1

@@ -2,6 +2,7 @@
 
 module rl_home_queue
   import rl_pkg::*;
+  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
     localparam int unsigned Depth = Cfg.ReqQueueDepth,
@@ -108,21 +109,21 @@ module rl_home_queue
     end
   end
 
-  // Compare the new line with the queue and with the active trackers
+  // Compare the new line with the queue and with the active trackers. A line has one active
+  // tracker at most, so the match is encoded with an OR tree and not a priority chain.
+  logic [Trackers-1:0] insert_match;
+
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       insert_same[i] = valid[i] && (entries[i].addr == req_i.addr);
     end
 
-    insert_wait    = 1'b0;
-    insert_tracker = '0;
     for (int t = 0; t < Trackers; t++) begin
-      if (tracker_active_i[t] && (tracker_addr_i[t] == req_i.addr) &&
-          !(retire_i && retire_index_i == TrackerWidth'(t))) begin
-        insert_wait    = 1'b1;
-        insert_tracker = TrackerWidth'(t);
-      end
+      insert_match[t] = tracker_active_i[t] && (tracker_addr_i[t] == req_i.addr) &&
+          !(retire_i && retire_index_i == TrackerWidth'(t));
     end
+    insert_wait    = insert_match != '0;
+    insert_tracker = rl_onehot#(Trackers)::index(insert_match);
 
     // The request picked in this cycle becomes a tracker of the same line
     if (pick_valid_o && insert_same[pick_index]) begin
@@ -191,6 +192,10 @@ module rl_home_queue
   // Accept a request only with a free entry (the sender holds a credit)
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> room)
   else $error("rl_home_queue: request without a free entry");
+
+  // Match the new line with one tracker at most
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(insert_match))
+  else $error("rl_home_queue: new line matches several trackers");
 
   // Pick at most one entry, and never one blocked by an older request to its line
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick))
