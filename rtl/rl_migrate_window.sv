@@ -96,6 +96,10 @@ module rl_migrate_window
   column_mask_t                   src_clear;
   column_row_t                    dst_fill_row;
   column_row_t                    dst_fill_row_q;
+  column_mask_t                   plan_move_q;
+  column_mask_t                   plan_remove_q;
+  column_way_t  [ ColumnWays-1:0] plan_dst_way_q;
+  column_mask_t                   dst_fill_mask_q;
   mig_row_t                       dst_wrow;
 
   // Hold a line between its move read and write
@@ -116,7 +120,7 @@ module rl_migrate_window
   column_way_t                    step_way;
   logic                           step_is_write;
 
-  assign src_clear = plan_move | plan_remove;
+  assign src_clear = plan_move_q | plan_remove_q;
   assign last_step = sf_i ? StepWidth'(SfSteps - 1) : StepWidth'(LlcSteps - 1);
   assign last_offset = (offset_q == LastOffset);
   assign busy_o = (phase_q != PhaseIdle);
@@ -221,9 +225,9 @@ module rl_migrate_window
         end else if (sf_i) begin
           op_o.kind = MigRowWrite;
           if (step_q == StepWidth'(2)) begin
-            op_o.valid = (dst_fill_mask != '0);
+            op_o.valid = (dst_fill_mask_q != '0);
             op_o.set = dst_set;
-            op_o.way_mask = way_mask_t'(dst_fill_mask) << dst_way_base;
+            op_o.way_mask = way_mask_t'(dst_fill_mask_q) << dst_way_base;
             op_o.entry = dst_fill_row[0];
           end else begin
             op_o.valid = (src_clear != '0);
@@ -231,15 +235,15 @@ module rl_migrate_window
             op_o.way_mask = way_mask_t'(src_clear) << src_way_base;
           end
         end else if (!step_is_write) begin
-          op_o.valid = plan_move[step_way] || plan_remove[step_way];
+          op_o.valid = plan_move_q[step_way] || plan_remove_q[step_way];
           op_o.kind  = MigMoveRead;
           op_o.set   = src_set;
           op_o.way   = src_way_base + way_idx_t'(step_way);
         end else begin
-          op_o.valid = plan_move[step_way];
+          op_o.valid = plan_move_q[step_way];
           op_o.kind  = MigMoveWrite;
           op_o.set   = dst_set;
-          op_o.way   = dst_way_base + way_idx_t'(plan_dst_way[step_way]);
+          op_o.way   = dst_way_base + way_idx_t'(plan_dst_way_q[step_way]);
           op_o.entry = src_row_q[step_way];
         end
         if (!op_o.valid) begin
@@ -335,6 +339,23 @@ module rl_migrate_window
     binv_push_o.reserve = 1'b1;
   end
 
+  // Send the body operations from a registered copy of the plan, which keeps the plan's search
+  // off the path to the slot register. The rows settle at least three cycles before the next
+  // migration slot, so the copy of the cycle before is the same plan.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_move_q     <= '0;
+      plan_remove_q   <= '0;
+      plan_dst_way_q  <= '0;
+      dst_fill_mask_q <= '0;
+    end else begin
+      plan_move_q     <= plan_move;
+      plan_remove_q   <= plan_remove;
+      plan_dst_way_q  <= plan_dst_way;
+      dst_fill_mask_q <= dst_fill_mask;
+    end
+  end
+
   // Record where a move read's line goes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,6 +417,14 @@ module rl_migrate_window
       plan_move
   ))
   else $error("rl_migrate_window: destination way planned twice");
+
+  // The body operation of a slot comes from the plan of its rows
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_taken_i && (phase_q == PhaseBody) && (step_q >= StepWidth'(2)) |-> $past(
+      plan_move_q == plan_move && plan_remove_q == plan_remove &&
+      plan_dst_way_q == plan_dst_way && dst_fill_mask_q == dst_fill_mask
+  ))
+  else $error("rl_migrate_window: plan changed in the cycle before its slot");
 
   // The registered destination row is the row of the plan
   assert property (@(posedge clk_i) disable iff (!rst_ni)
