@@ -266,8 +266,8 @@ line has one tracker at most. At P4 a way counts as busy in these cases:
 * it matched at P3 and that tracker is still active,
 * a tracker that started after P3 holds its line (one tracker starts in a
   cycle at most, and it is compared at P4 with every way),
-* the pass at P5 writes a new entry for its own line into it, because only a
-  tracker's pass writes a new entry.
+* the pass at P5 writes a new entry for its own line into it, and a tracker
+  holds that line.
 
 A corrected entry written at P5 keeps the line that P3 compared. A migration
 row write at P5 replaces the ways of its mask, so P3 compares those ways with

@@ -487,8 +487,8 @@ module rl_snoop_filter
 
   // Finish the tracker check beside the pick, which only selects the answer. A way matched at
   // P3 stays busy while its tracker is active. A tracker that started since P3, one at most,
-  // is compared here. Only tracker passes write a new entry, so a way that the pass at P5 writes
-  // with its own line is busy. A corrected entry keeps the line compared at P3.
+  // is compared here. A way that the pass at P5 writes with its own line is busy if that line
+  // has a tracker. A corrected entry keeps the line compared at P3.
   logic       [Trackers-1:0] started;
   line_addr_t                started_addr;
   logic                      p5_line_busy;
@@ -500,12 +500,12 @@ module rl_snoop_filter
 
   always_comb begin
     started_addr = '0;
+    p5_line_busy = 1'b0;
     for (int tracker = 0; tracker < Trackers; tracker++) begin
       started_addr |= started[tracker] ? tracker_addr_i[tracker] : '0;
+      p5_line_busy |= tracker_active_i[tracker] && (tracker_addr_i[tracker] == p5_op_i.addr);
     end
   end
-
-  assign p5_line_busy  = p5_op_i.valid && !p5_op_i.id[HomeIdBinvBit];
 
   assign entry_covered = p4_pass_covered & ~(fix_write ? p5_fix_ways_q : '0);
 
