@@ -49,6 +49,11 @@ module rl_profile
     logic    miss;
   } count_stage_t;
 
+  // Count one event, holding at the top
+  function automatic counter_t bump_counter(counter_t count, logic bump);
+    return (bump && (count != '1)) ? count + 1'b1 : count;
+  endfunction
+
   // Sweep position
   logic                                 sweeping_q;
   domain_t                              sweep_domain_q;
@@ -63,7 +68,7 @@ module rl_profile
   count_stage_t                         stage1_q;
   count_stage_t                         stage2_q;
   counter_row_t                         ram_row          [Banks];
-  counter_row_t                         base_row;
+  counter_row_t                         ram_base_row;
   counter_row_t                         next_row;
   counter_row_t                         bypass_row_q;
 
@@ -166,17 +171,10 @@ module rl_profile
     end
   end
 
-  always_comb begin
-    if (stage2_bypass_q) begin
-      base_row = bypass_row_q;
-    end else if (stage2_fresh_q) begin
-      base_row = ram_row[stage2_q.bank];
-    end else begin
-      base_row = '0;
-    end
-  end
+  assign ram_base_row = ram_row[stage2_q.bank];
 
-  // Add the event with saturation
+  // Add the event with saturation to the bypassed row and to the RAM row side by side, and
+  // choose between them afterwards, so that the bypass select does not drive the adders
   always_comb begin
     logic [NumCounters-1:0] bump;
     bump = '0;
@@ -185,9 +183,12 @@ module rl_profile
     bump[2+2*int'(stage2_q.group)] = 1'b1;
     bump[3+2*int'(stage2_q.group)] = stage2_q.miss;
     for (int unsigned counter = 0; counter < NumCounters; counter++) begin
-      next_row[counter] = base_row[counter];
-      if (bump[counter] && (base_row[counter] != '1)) begin
-        next_row[counter] = base_row[counter] + 1'b1;
+      if (stage2_bypass_q) begin
+        next_row[counter] = bump_counter(bypass_row_q[counter], bump[counter]);
+      end else if (stage2_fresh_q) begin
+        next_row[counter] = bump_counter(ram_base_row[counter], bump[counter]);
+      end else begin
+        next_row[counter] = counter_t'(bump[counter]);
       end
     end
   end
