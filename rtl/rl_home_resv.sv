@@ -33,28 +33,28 @@ module rl_home_resv
 
   // The allocation comes late in the cycle, from the request pick, so it is only registered here
   // and counted a cycle later. The counts hold every event but the last allocation, and the rule
-  // adds that one from registers. Only the domain's decode and whether it took a tracker of the
-  // pool are made after the pick.
+  // adds that one from registers. Only the domain's decode is made after the pick. Whether the
+  // allocation took a tracker of the pool is found a cycle later from the registered terms.
   logic                  alloc_q;
   logic [DomainBits-1:0] alloc_domain_q;
   logic [   Domains-1:0] alloc_here_q;
-  logic                  alloc_pool_q;
+  logic                  alloc_pool;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_q        <= 1'b0;
       alloc_domain_q <= '0;
       alloc_here_q   <= '0;
-      alloc_pool_q   <= 1'b0;
     end else begin
       alloc_q        <= alloc_i;
       alloc_domain_q <= alloc_domain_i;
-      alloc_pool_q   <= alloc_i && !under_next[alloc_domain_i];
       for (int d = 0; d < Domains; d++) begin
         alloc_here_q[d] <= alloc_i && (alloc_domain_i == DomainBits'(d));
       end
     end
   end
+
+  assign alloc_pool = (alloc_here_q & ~under) != '0;
 
   // ---------------------------------------------------------------------------
   // Allocation rule
@@ -72,7 +72,7 @@ module rl_home_resv
     for (int d = 0; d < Domains; d++) begin
       if (alloc_here_q[d]) begin
         can_alloc_o[d] = rule_own[d];
-      end else if (alloc_pool_q) begin
+      end else if (alloc_pool) begin
         can_alloc_o[d] = rule_pool[d];
       end else begin
         can_alloc_o[d] = rule_kept[d];
@@ -143,7 +143,7 @@ module rl_home_resv
 
     if (alloc_q && !same_domain) begin
       used_next[alloc_domain_q] = used[alloc_domain_q] + 1'b1;
-      if (!alloc_pool_q) begin
+      if (!alloc_pool) begin
         unused_kept = unused_kept - 1'b1;
       end
     end
@@ -272,7 +272,7 @@ module rl_home_resv
     else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_q |-> alloc_pool_q == !under[alloc_domain_q])
+                   alloc_q |-> alloc_pool == !under[alloc_domain_q])
   else $error("rl_home_resv: pool use of the last allocation out of date");
 
   // Keep the unused total equal to the sum over the domains, and the registered change exact
@@ -308,7 +308,7 @@ module rl_home_resv
 
   assign used_now   = used[alloc_domain_i] + CountWidth'(alloc_here_q[alloc_domain_i]);
   assign free_now   = TotalWidth'(free) - TotalWidth'(alloc_q);
-  assign unused_now = unused_total - TotalWidth'(alloc_q && !alloc_pool_q);
+  assign unused_now = unused_total - TotalWidth'(alloc_q && !alloc_pool);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_i && !(used_now < reserved[alloc_domain_i]) |-> free_now > unused_now)

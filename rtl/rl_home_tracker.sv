@@ -242,30 +242,29 @@ module rl_home_tracker
       snoop_sent <= snp_gnt_i;
 
       unique case (phase)
+        // Load the request and clear the fields in every idle cycle, so that the allocation,
+        // which settles late, moves only the phase
         PhaseIdle: begin
           if (alloc_i) begin
-            phase       <= PhaseCheck;
-            request     <= req_i;
-            pass_first  <= 1'b1;
-            settled     <= 1'b0;
-            snoop_done  <= 1'b0;
-            grant       <= MesiI;
-            poison      <= 1'b0;
-            from_memory <= 1'b0;
-            to_memory   <= 1'b0;
-            ack_seen    <= 1'b0;
-            wq_wait     <= 1'b0;
-            snoop_todo  <= '0;
-            snoop_wait  <= '0;
-            snoop_offer <= 1'b0;
-            snoop_data  <= 1'b0;
-            beats       <= '0;
-            unique case (req_i.op)
-              ReqUpgrade:   pass_kind <= PopUpgrade;
-              ReqWriteback: pass_kind <= PopWriteback;
-              default:      pass_kind <= PopRead;
-            endcase
+            phase <= PhaseCheck;
           end
+          request <= req_i;
+          pass_first <= 1'b1;
+          settled <= 1'b0;
+          snoop_done <= 1'b0;
+          grant <= MesiI;
+          poison <= 1'b0;
+          from_memory <= 1'b0;
+          to_memory <= 1'b0;
+          ack_seen <= 1'b0;
+          wq_wait <= 1'b0;
+          snoop_todo <= '0;
+          snoop_wait <= '0;
+          snoop_offer <= 1'b0;
+          snoop_data <= 1'b0;
+          beats <= '0;
+          pass_kind   <= (req_i.op == ReqUpgrade) ? PopUpgrade
+              : ((req_i.op == ReqWriteback) ? PopWriteback : PopRead);
         end
 
         // Wait behind a back-invalidation of the same line, then pull a write-back once
