@@ -61,17 +61,27 @@ failing paths. The commands and options of the tool are described in
 Set ``SYNTH_KEEP_UNITS`` to a list of module names to keep those modules as
 levels of the netlist. The paths then show the units that they cross.
 
+The synthesis tool is deterministic. The same sources, constraints and
+options give the same netlist, byte for byte, at any number of threads, so
+``SYNTH_THREADS`` changes only the run time and the target needs no seed.
+Any change of the RTL, even far from a path, makes the tool place the gates
+in another order, and the slack of unrelated paths can then move by tens of
+picoseconds. Compare figures only between runs of the same tree.
+
 Results
 -------
 
-Both builds were synthesized whole with ``make synth BUILD_DIR=build
-SYNTH_THREADS=3``, one build at a time (``make synth-small`` and ``make
-synth-large``). Neither needed to be split into units.
+Both builds were synthesized whole, twice on the same tree, with ``make
+synth-small`` and ``make synth-large`` (the two targets of ``make synth``) at
+``SYNTH_THREADS=3``, the two builds side by side. The two runs gave the same
+netlists, byte for byte, and the same figures. Neither build meets the clock
+in the static report on the final tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Run
      - Cells
      - Registers
      - Area (um2)
@@ -80,25 +90,55 @@ synth-large``). Neither needed to be split into units.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 329,451
-     - 56,689
-     - 304,411
+     - 1
+     - 337,986
+     - 57,087
+     - 305,618
      - 521
-     - 21
-     - 34
-     - 0
+     - 37
+     - -108
+     - 62
+   * - small
+     - 2
+     - 337,986
+     - 57,087
+     - 305,618
+     - 521
+     - 37
+     - -108
+     - 62
    * - large
-     - 431,642
-     - 72,929
-     - 1,036,507
+     - 1
+     - 446,329
+     - 73,265
+     - 1,038,112
      - 841
-     - 74
-     - -219
-     - 356
+     - 3
+     - -53
+     - 148
+   * - large
+     - 2
+     - 446,329
+     - 73,265
+     - 1,038,112
+     - 841
+     - 3
+     - -53
+     - 148
+
+Each build met the clock in both figures on an earlier revision of the
+changes listed below, but the two builds never did on the same revision. The
+large build gave +50 ps in the static report and +79 ps by the layout
+estimate on a revision without the last three changes (the full compare of
+the line written at P5, the profile adders, and the idle tracker load with
+the pool use from registers). The small build gave +96 ps and +10 ps on a
+revision without the last four (the migration plan copy as well). Each later
+change moved the failing paths to other units, as the note on determinism
+above explains. These are the best figures of the attempts made.
 
 The area includes the macros, which take 256,234 um2 of the small build and
-972,552 um2 of the large one. Each build took four to twelve minutes and about
-1.6 GB of memory on a shared machine with 8 cores.
+972,552 um2 of the large one. Each build took six to twelve minutes and about
+1.6 GB of memory on a shared machine with 8 cores under heavy load.
 
 .. list-table:: Macros by kind
    :header-rows: 1
@@ -178,7 +218,9 @@ the false path from ``rst_ni``.
        the entry through AND-OR logic
    * - filter victim to the active-tracker check
      - every way of the row is compared with the lines of the active trackers
-       beside the victim pick, which only selects the answer
+       at P3, and P4 keeps only the tracker's active bit, the tracker that
+       started since P3 and the pass at P5 (see "Trackers" in the
+       Microarchitecture guide), so the victim pick only selects the answer
    * - filter victim to the action decode
      - the action is decoded for each outcome of the filter victim (none, a
        free way, a valid way) and selected by the victim's ok and valid bits
@@ -186,54 +228,90 @@ the false path from ``rst_ni``.
      - the window unit sends the destination row of the filter from a
        register, since the row and its plan do not change between the last
        row read of an offset and the next migration slot
+   * - migration row write at P5 to the filter lookup at P4
+     - the ways that a row write covers are found at P3 and registered, so
+       the row write's flag no longer selects the P4 bypass
+   * - migration window plan to the slot register (``op_q``)
+     - the body operations are sent from a registered copy of the plan
+   * - tracker ``snoop_todo`` through the snoop arbiter to the trackers'
+       snoop lists
+     - each tracker offers its snoop from a register and applies the grant a
+       cycle later, so a tracker sends a snoop every other cycle at most
+   * - ``rl_home_resv`` ``pending_domain`` to the reservation rule
+     - the change that a pending reservation makes to the unused total is
+       registered a cycle before it is applied, and the rule is formed for
+       both choices
+   * - tracker phase to the request queue's ``wait_tracker``
+     - the new request's match with the trackers is encoded with an OR tree,
+       because a line has one tracker at most
+   * - register file domain select (``reg_domain``) to the APB response and
+       the error log
+     - the domain's reservation is read in the setup phase
 
 Remaining paths
 ---------------
 
-The small build meets the clock in both figures. No path of the tag pipeline
-fails in either build. The large build still fails in the static report, in
-the home engine, while its layout estimate meets the clock. The table gives
-the worst path of each failing group of the large build.
+The failing groups of the final tree are listed below. Every one is within
+110 ps of the clock. The same paths met the clock on some earlier revisions
+and failed on others.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start and end
+   * - Build
+     - Start and end
      - Slack (ps)
-   * - tracker ``snoop_todo`` to another tracker's ``snoop_wait``, through
-       the snoop arbiter
-     - -219
-   * - tracker ``snoop_todo`` to another tracker's ``snoop_todo``
-     - -92
-   * - ``rl_home_resv`` ``alloc_pool_q`` to itself
-     - -73
-   * - ``rl_home_resv`` ``pending_domain`` to ``rule_own``
-     - -64
-   * - tracker ``phase`` to the request queue's ``wait_tracker``
-     - -51
-   * - ``rl_home_resv`` ``pending_domain`` to ``rule_kept``
-     - -13
+   * - small
+     - ``p5_action`` to ``p5_action``, through the filter's P5 bypass, the
+       P4 compare and the action decode
+     - -108
+   * - small
+     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``pass_kind``,
+       through the allocation rule and the request pick
+     - -59
+   * - small
+     - ``p5_action`` to ``p5_allow``
+     - -27
+   * - large
+     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``pass_kind``
+     - -53
+   * - large
+     - ``rl_home_resv`` ``alloc_here_q`` to itself
+     - -47
+   * - large
+     - ``rl_home_resv`` ``alloc_here_q`` to the home's ``alloc_index``
+     - -44
+   * - large
+     - ``p5_mig`` to ``p5_allow``
+     - -25
+   * - large
+     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``request``
+     - -10
 
-These paths run through nets of high fan-out that the static report leaves
-unbuffered. The snoop paths of the large build met the clock in a run before
-the changes above, and missed it by 131 ps to 219 ps in three runs after
-them. The per-way tracker check of the filter adds about 33,000 cells to the
-large build and loads the tracker outputs. With the filter's single victim
-query put back (and every other change kept), ``make synth-large`` gave
-398,265 cells, a worst static slack of -125 ps on the snoop path alone, and
-38 failing endpoints, none of them in the tag pipeline.
+The allocation paths run from the registered allocation through the pool
+use (an OR over the domains), the rule select, the request queue's age pick
+and the request select to every idle tracker. Registering the pick before
+the trackers would take them off, at the cost of a cycle before a request
+gets its tracker. The tag pipeline paths close the loop from the write at P5
+to the lookup at P4, which the bypass needs in one cycle.
+
+The filter's tracker check no longer sits on the P4 to P5 path, but it is
+not smaller. It still compares 16 ways with 48 trackers, now at P3. The
+large build grew from 429,056 cells (``make synth-large`` on the tree before
+these changes) to 446,329 over all of them. The latest path of the layout
+estimate runs from ``row_write`` through the filter's P3 bypass into
+``p4_busy_q`` in the small build (37 ps to spare), and from ``p4_op`` to
+``p5_action`` in the large build (3 ps).
 
 What was run
 ------------
 
-Synthesis of both builds at the slow corner was run, at the default effort,
-with ``make synth BUILD_DIR=build SYNTH_THREADS=3``. Synthesis times setup
-at one corner only. Hold, the fast corner, the layout, and the equivalence
-check of the netlist against the RTL were not run. The layout settings are in
-``syn/config.mk``, which reads the netlist from ``build/synth/BUILD``
-(``RL_BUILD``, small by default). They were checked only by printing the
-flow's variables. Both slack figures are estimates before placement. The
-worst tracker-to-tracker path of the large build moved from -137 ps to
--381 ps between two runs whose RTL differed only in the reservation counts,
-the register file and the data-out credit count, so only a routed layout
-settles whether a path meets the clock.
+Synthesis of both builds at the slow corner was run at the default effort,
+with ``make synth-small`` and ``make synth-large`` at ``SYNTH_THREADS=3``.
+The final tree was synthesized twice and the netlists and reports of the two
+runs compared. They were identical. Synthesis times setup at one corner
+only. Hold, the fast corner, the layout, and the equivalence check of the
+netlist against the RTL were not run. The layout
+settings are in ``syn/config.mk``, which reads the netlist from
+``build/synth/BUILD`` (``RL_BUILD``, small by default). Both slack figures
+are estimates before placement.
