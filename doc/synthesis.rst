@@ -303,6 +303,13 @@ estimate runs from ``row_write`` through the filter's P3 bypass into
 ``p4_busy_q`` in the small build (37 ps to spare), and from ``p4_op`` to
 ``p5_action`` in the large build (3 ps).
 
+``make elab`` passes with one new warning: the P4 part of the filter's
+tracker check reads ``tracker_active_i`` by the registered tracker number,
+which the tool sees can pass the last of the 48 trackers. The number is the
+encoding of a match vector that an assertion keeps to one bit at most, so it
+never passes 47, but the read should be padded to 64 entries. The padding
+was left out of this tree because any RTL change draws the cells anew.
+
 What was run
 ------------
 
