@@ -852,29 +852,19 @@ report. A cross is used only where the pair itself matters.
 The data array's write queue against reads cannot be seen at the ports, so
 that row of the requests that meet table has no cover point here.
 
-Cover points not reached
-~~~~~~~~~~~~~~~~~~~~~~~~
+Inbound backpressure
+~~~~~~~~~~~~~~~~~~~~
 
-No test reaches the bins below. They stay in the plan, and ``make coverage``
-reports them as missed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bin
-     - Reason
-   * - ``cg_backpressure.link.completion_in``, ``cg_backpressure.link.data_in``
-     - the mesh stop model sends at most one flit a cycle on each inbound
-       link, and in every test the block returned each inbound credit in
-       time for the next flit, so the 8 and 4 credits never ran out.
-       In ``inbound_link_hold`` the mesh stop holds one inbound link for 400
-       cycles while 16 (small) or 64 (large) DATA answers and their beats
-       are due, which the specification allows because a DATA answer and its
-       beats are not ordered. The block took everything sent on the other
-       link, and no message waited for a credit.
-
-``cg_coherence.row.upgrade_listed`` is reached by ``upgrade_sole_sharer``,
-seen in a simulator run. ``make coverage`` has not been run since.
+The block returns each inbound credit a fixed number of cycles after the
+flit or beat that used it, so with a short credit loop the 8 completion-in
+and 4 data-in credits never run out. ``inbound_link_hold`` holds one inbound
+link for 400 cycles while DATA answers and their beats are due, and no
+message waits for a credit there. ``inbound_credit_delay`` makes the credit
+pulses take 24 cycles to reach the mesh stop model, which the specification
+allows (only the throughput targets assume a short loop). Completion-in
+flits and data-in beats then wait for credits, which reaches
+``cg_backpressure.link.completion_in`` and ``cg_backpressure.link.data_in``.
+``cg_coherence.row.upgrade_listed`` is reached by ``upgrade_sole_sharer``.
 
 Coverage tests
 ~~~~~~~~~~~~~~
@@ -959,4 +949,10 @@ These tests reach cover points that the other tests leave open.
        served while its snoop data is held back. Once released, every read
        must be served with the latest data and every inbound credit must
        come back. The test reports the cycles in which a message waited for
-       a credit, which stay at zero (see `Cover points not reached`_).
+       a credit, which stay at zero (see `Inbound backpressure`_).
+   * - ``inbound_credit_delay``
+     - random traffic of two domains (3,000 requests) while every inbound
+       credit pulse takes 24 cycles to reach the mesh stop model. A
+       completion-in flit and a data-in beat must each wait for a credit at
+       least once, every inbound credit must come back, and every line must
+       match the reference model.

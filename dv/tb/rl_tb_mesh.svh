@@ -34,6 +34,11 @@ class rl_tb_mesh;
   // has no credit
   bit rsp_hold;
   bit din_hold;
+
+  // Inbound credit pulses reach the mesh stop in_credit_delay cycles after the block sends them
+  int unsigned in_credit_delay;
+  longint unsigned rsp_credit_due[$];
+  longint unsigned din_credit_due[$];
   longint unsigned rsp_starved;
   longint unsigned din_starved;
 
@@ -115,6 +120,8 @@ class rl_tb_mesh;
     first_credit = 0;
     rsp_credits  = 0;
     din_credits  = 0;
+    rsp_credit_due.delete();
+    din_credit_due.delete();
     for (int link = 0; link < 3; link++) begin
       out_held[link] = 0;
       out_owed[link] = out_limit[link];
@@ -179,13 +186,19 @@ class rl_tb_mesh;
       if (req_credits > SpecReqCredits)
         tb_error($sformatf("request credits held by the mesh rose to %0d", req_credits));
     end
-    if (rsp_credit) begin
+    if (rsp_credit) rsp_credit_due.push_back(tb_cycle + in_credit_delay);
+    if (din_credit) din_credit_due.push_back(tb_cycle + in_credit_delay);
+
+    // Take the inbound credits whose return path has run out
+    while (rsp_credit_due.size() > 0 && rsp_credit_due[0] <= tb_cycle) begin
+      void'(rsp_credit_due.pop_front());
       rsp_credits++;
       credit_pulses[1]++;
       if (rsp_credits > SpecRspCredits)
         tb_error($sformatf("completion-in credits held by the mesh rose to %0d", rsp_credits));
     end
-    if (din_credit) begin
+    while (din_credit_due.size() > 0 && din_credit_due[0] <= tb_cycle) begin
+      void'(din_credit_due.pop_front());
       note_din_credit();
       din_credits++;
       credit_pulses[2]++;

@@ -607,6 +607,52 @@ task automatic test_inbound_link_hold();
   wait_idle(5000);
 endtask
 
+// Random traffic while the inbound credits take a long way back to the mesh stop, so that
+// completion-in flits and data-in beats wait for credits. The specification allows any credit
+// loop on these links and only the throughput targets assume a short one.
+task automatic test_inbound_credit_delay();
+  int unsigned domains;
+  longint unsigned rsp_before;
+  longint unsigned din_before;
+
+  domains = 2;
+  watchdog_limit = 600000;
+  start_block(domains);
+  mesh.in_credit_delay = 24;
+  rsp_before = mesh.rsp_starved;
+  din_before = mesh.din_starved;
+  foreach (cores[core]) begin
+    cores[core].keep_percent = 30;
+    cores[core].keep_log = 1'b0;
+  end
+  make_pool(domains, 64);
+  traffic_mix = MixRandom;
+  traffic_percent = 60;
+  traffic_limit = 3000;
+  traffic_issued = 0;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(100);
+  traffic_on = 1'b0;
+  wait_idle(40000);
+  tick(2 * mesh.in_credit_delay);
+  tb_info($sformatf(
+          "credit return of %0d cycles: %0d requests, %0d completion-in and %0d data-in cycles without a credit",
+          mesh.in_credit_delay, traffic_issued, mesh.rsp_starved - rsp_before,
+          mesh.din_starved - din_before));
+
+  // Check the waits, every credit back and every line against the model
+  expect_true(mesh.rsp_starved > rsp_before, "a completion-in flit waited for a credit");
+  expect_true(mesh.din_starved > din_before, "a data-in beat waited for a credit");
+  expect_true(mesh.in_credits_full(), $sformatf(
+              "every inbound credit returned (request %0d, completion-in %0d, data-in %0d)",
+              mesh.req_credits, mesh.rsp_credits, mesh.din_credits));
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  mesh.in_credit_delay = 0;
+  final_check(domains);
+  wait_idle(5000);
+  report_hit_latency();
+endtask
+
 task automatic run_cover_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -620,6 +666,7 @@ task automatic run_cover_test(input string name, output bit found);
     "wb_no_column": test_wb_no_column();
     "upgrade_sole_sharer": test_upgrade_sole_sharer();
     "inbound_link_hold": test_inbound_link_hold();
+    "inbound_credit_delay": test_inbound_credit_delay();
     default: found = 1'b0;
   endcase
 endtask
