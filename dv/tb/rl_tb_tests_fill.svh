@@ -487,6 +487,311 @@ task automatic test_fill_retry_window();
   report_model();
 endtask
 
+localparam int unsigned FbPushDelay = 70;
+
+// A memory read of the line is open
+function automatic bit fb_read_open(line_addr_t addr);
+  foreach (memory.rd_jobs[index]) if (memory.rd_jobs[index].addr == addr) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Wait until the block has written what the last completion left behind
+task automatic fb_settle();
+  wait_idle(5000);
+  tick(200);
+  wait_idle(5000);
+endtask
+
+// RD_SHARED whose snoop returns dirty data finds every owned way of the set uncorrectable at
+// its snoop-data pass. The tags are broken while the snoop is held at the mesh stop, so the
+// first pass saw them intact.
+task automatic test_ecc_snoop_data_marked();
+  core_done_t done;
+  line_addr_t target;
+  line_addr_t filler;
+  line_addr_t fillers[$];
+  logic [31:0] info;
+  logic [31:0] result;
+  int unsigned set;
+  int unsigned reads;
+  int unsigned writes_from;
+  int unsigned count;
+  int unsigned tag;
+  int uid;
+  int way;
+  bit seen;
+  bit error;
+
+  watchdog_limit = 300000;
+  mig_ecc_partition();
+  memory.keep_logs = 1'b1;
+  target = tb_addr(1, 0, 5, 1);
+  set = bd_llc_set(0, target);
+
+  // Take the line modified in core 1
+  do_request(1, ReqRdUnique, target, done);
+  expect_true(!done.error && done.state == MesiM, $sformatf(
+              "core 1 holds the line in %s, expected M", mesi_str(done.state)));
+  fb_settle();
+
+  // Push it out of the LLC with write-backs of other lines of the set
+  tag = 100;
+  bd_find_llc_way(set, target, way);
+  while (way >= 0 && tag < 164) begin
+    filler = tb_addr(1, 0, 5, tag);
+    do_request(3, ReqRdUnique, filler, done);
+    do_request(3, ReqWriteback, filler, done);
+    fillers.push_back(filler);
+    tag++;
+    fb_settle();
+    bd_find_llc_way(set, target, way);
+  end
+  tb_info($sformatf("line left the LLC after %0d other lines of set %0d", fillers.size(), set));
+  expect_true(way < 0, "the line misses in the LLC while core 1 holds it");
+  expect_true(cores[1].state_of(target) == MesiM, "core 1 still holds the line in M");
+
+  // Hold snoops at the mesh stop and send core 2's read
+  reads = memory.reads;
+  writes_from = memory.write_log.size();
+  mesh.out_take_percent[LinkSnp] = 0;
+  request(2, ReqRdShared, target, uid);
+  seen = 1'b0;
+  for (int unsigned cycles = 0; cycles < 5000 && !seen; cycles++) begin
+    tick(1);
+    foreach (mesh.snp_buf[index]) if (mesh.snp_buf[index].addr == target) seen = 1'b1;
+  end
+  expect_true(seen, "snoop of the line sent after the first pass");
+
+  // Break every way that the domain owns in the set, then let core 1 answer. The model takes
+  // snoop data for a dirty LLC line, so its victim count is switched off with the errors.
+  model.check_victims = 1'b0;
+  foreach (fillers[index]) model.mark_lost(fillers[index]);
+  for (int unsigned column_way = 0; column_way < 2 * TbCfg.ColumnWays; column_way++)
+    bd_flip_llc_tag(set, column_way, 128'(3) << BdLlcEntryBits);
+  mesh.out_take_percent[LinkSnp] = 100;
+  wait_done(2, uid, done);
+  tb_info($sformatf("core 2 served %0d cycles after its request", done.cycle - done.start));
+  expect_true(!done.error && done.with_data, "core 2 gets the snooped data");
+  expect_true(cores[2].cache[target].version == model.latest_of(target), $sformatf(
+              "core 2 read version %0d, latest %0d", cores[2].cache[target].version,
+              model.latest_of(target)));
+  expect_true(memory.reads == reads, "no memory read for a line that core 1 supplied");
+
+  // The tracker retires and the dirty data reaches memory
+  fb_settle();
+  count = fb_writes_of(target, writes_from);
+  tb_info($sformatf("%0d memory writes of the line after the snoop", count));
+  expect_true(count == 1, $sformatf("the snooped dirty data written to memory once (seen %0d)",
+                                    count));
+  expect_true(model.mem_version_of(target) == model.latest_of(target), $sformatf(
+              "memory holds version %0d, latest %0d", model.mem_version_of(target),
+              model.latest_of(target)));
+
+  // Logged as uncorrectable tags of the set, with the interrupt raised
+  mig_err_count(ErrTagUncorrected, count);
+  tb_info($sformatf("%0d uncorrectable tag events logged", count));
+  expect_true(count > 0, "uncorrectable tags counted");
+  mig_check_log(ErrTagUncorrected, count, 1, set, 0, '0, 1'b1, 1'b0);
+  reg_read(reg_err(ErrTagUncorrected, 1), info, error);
+  expect_true(info[10:0] == set && info[19:16] < 2 * TbCfg.ColumnWays, $sformatf(
+              "logged set %0d way %0d, expected set %0d and an owned way", info[10:0],
+              info[19:16], set));
+  mig_check_irq(1'b1, "uncorrectable tags at the snoop-data pass");
+
+  // A miss at the marked offset completes with ERROR until the flush
+  reads = memory.reads;
+  do_request(3, ReqRdShared, target, done);
+  expect_true(done.error, "a later miss of the line at the marked offset answered with ERROR");
+  expect_true(memory.reads == reads, "no memory read for the ERROR completion");
+
+  // Flush the domain, then the line reads the new data from memory
+  mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(5000);
+  mig_ecc_restore();
+  void'(cores[1].drop(target));
+  void'(cores[2].drop(target));
+  do_request(5, ReqRdShared, target, done);
+  expect_true(!done.error && done.with_data, "after the flush the line is served");
+  expect_true(cores[5].cache[target].version == model.latest_of(target), $sformatf(
+              "after the flush core 5 read version %0d, latest %0d",
+              cores[5].cache[target].version, model.latest_of(target)));
+  wait_idle(5000);
+endtask
+
+// One run of A's MIGRATE of logical chunk 0 from column 0 of chunk 0 into column 0 of chunk 1,
+// whose ways at the offset hold four clean lines of logical chunk 1, while A's fill of a line of
+// chunk 0 at that offset is in flight. Returns 1 if the fill was placed after the commit.
+task automatic fb_own_fill_run(int unsigned run, bit loaded, output bit placed_after);
+  core_done_t done;
+  line_addr_t target;
+  line_addr_t dirty;
+  line_addr_t resident[$];
+  line_addr_t missing[$];
+  line_addr_t others[$];
+  int unsigned set;
+  int unsigned reads;
+  int unsigned kept;
+  longint unsigned pushed;
+  int uid;
+  int way;
+  bit error;
+
+  ni_start(run);
+  mig_set_budget(NiDomainA, 4);
+  target = tb_addr(NiDomainA, 0, 6, 1);
+  dirty = tb_addr(NiDomainA, 0, 7, 2);
+  set = bd_llc_set(1, target);
+
+  // Fill the destination ways at the offset with clean lines of logical chunk 1
+  for (int unsigned tag = 0; tag < TbCfg.ColumnWays; tag++) begin
+    others.push_back(tb_addr(NiDomainA, 1, 6, 20 + tag));
+    do_request(0, ReqRdShared, others[tag], done);
+    expect_true(!done.error && done.with_data, $sformatf("%s read", addr_str(others[tag])));
+    void'(cores[0].drop(others[tag]));
+  end
+  fb_settle();
+  foreach (others[index]) begin
+    bd_find_llc_way(set, others[index], way);
+    expect_true(way >= 0, $sformatf("%s placed in the destination set", addr_str(others[index])));
+  end
+
+  // Leave a dirty line of chunk 0 at the next offset, which the window must move
+  do_request(1, ReqRdUnique, dirty, done);
+  do_request(1, ReqWriteback, dirty, done);
+  wait_idle(5000);
+
+  // Load memory with B's reads, when asked
+  if (loaded) begin
+    ni_b_rng = new(seed * 313 + 17);
+    memory.latency = 600;
+    memory.set_backpressure(40);
+    fb_b_on = 1'b1;
+    fork
+      while (fb_b_on) begin
+        for (int unsigned core = NiCoresA; core < NumCores; core++)
+          if (ni_b_rng.chance(50))
+            void'(cores[core].issue(ReqRdShared, ni_pool_b[ni_b_rng.below(ni_pool_b.size())]));
+        for (int unsigned core = NiCoresA; core < NumCores; core++) begin
+          line_addr_t addr;
+          if (ni_pick(cores[core], MesiS, ni_b_rng, addr) ||
+              ni_pick(cores[core], MesiE, ni_b_rng, addr))
+            void'(cores[core].drop(addr));
+        end
+        tick(1);
+      end
+    join_none
+    tick(2000);
+    tb_info($sformatf("run %0d: B holds %0d memory reads open", run, memory.rd_jobs.size()));
+  end
+
+  // Send A's miss and push the MIGRATE while its memory read is open. The push comes late
+  // enough that an unloaded memory answers before the close, which follows it by about 40 cycles.
+  request(2, ReqRdShared, target, uid);
+  protocol_wait_sent(2);
+  for (int unsigned cycles = 0; cycles < 20000 && !fb_read_open(target); cycles++) tick(1);
+  expect_true(fb_read_open(target), $sformatf("run %0d: A's memory read issued", run));
+  tick(FbPushDelay);
+  pushed = tb_cycle;
+  push_migrate(1'b0, 1'b0, NiDomainA, 0, 0, 0, 1, 0, error);
+  expect_true(!error, $sformatf("run %0d: MIGRATE pushed", run));
+  wait_done(2, uid, done);
+  expect_true(!done.error && done.with_data, $sformatf("run %0d: A's miss served", run));
+  expect_true(done.cycle > pushed, $sformatf(
+              "run %0d: the fill was in flight when the MIGRATE was pushed", run));
+  expect_true(cores[2].cache[target].version == model.latest_of(target), $sformatf(
+              "run %0d: A read version %0d, latest %0d", run, cores[2].cache[target].version,
+              model.latest_of(target)));
+  tb_info($sformatf("run %0d: MIGRATE pushed at cycle %0d, grant at cycle %0d, %s the close", run,
+                    pushed, done.cycle, mesh.llc_closed_prev && done.cycle >= mesh.llc_closed_from ?
+                    "after" : "before"));
+  protocol_migrate_done(1'b0, $sformatf("window_own_fill_run%0d", run));
+
+  // Stop B and let memory drain
+  fb_b_on = 1'b0;
+  tick(1);
+  while (!ni_b_idle()) tick(1);
+  memory.latency = 80;
+  memory.set_backpressure(100);
+  wait_idle(40000);
+  void'(cores[2].drop(target));
+
+  // Classify the outcome from the destination set
+  bd_find_llc_way(set, target, way);
+  placed_after = way >= 0;
+  if (placed_after) resident.push_back(target);
+  else missing.push_back(target);
+  kept = 0;
+  foreach (others[index]) begin
+    bd_find_llc_way(set, others[index], way);
+    if (way >= 0) begin
+      resident.push_back(others[index]);
+      kept++;
+    end else missing.push_back(others[index]);
+  end
+  tb_info($sformatf("run %0d: fill %s, %0d of %0d lines of logical chunk 1 kept", run,
+                    placed_after ? "placed after the commit" : "placed before the close and displaced",
+                    kept, others.size()));
+  $display("MEASURE window_own_fill_run%0d_placed_after_commit %0d -", run, placed_after);
+  $display("MEASURE window_own_fill_run%0d_chunk1_lines_kept %0d -", run, kept);
+  if (placed_after)
+    expect_true(kept == others.size() - 1, $sformatf(
+                "run %0d: the fill placed after the commit took one of A's lines (%0d kept)",
+                run, kept));
+  else
+    expect_true(kept == others.size(), $sformatf(
+                "run %0d: a displaced fill leaves every line of chunk 1 (%0d kept)", run, kept));
+
+  // Every line reads its latest data, and exactly the missing ones go to memory
+  resident.push_back(dirty);
+  foreach (resident[index]) begin
+    reads = memory.reads;
+    do_request(3, ReqRdShared, resident[index], done);
+    expect_true(!done.error && done.with_data &&
+                cores[3].cache[resident[index]].version == model.latest_of(resident[index]),
+                $sformatf("run %0d: %s reads its latest version", run, addr_str(resident[index])));
+    expect_true(memory.reads == reads, $sformatf("run %0d: %s hits", run,
+                                                 addr_str(resident[index])));
+    void'(cores[3].drop(resident[index]));
+  end
+  foreach (missing[index]) begin
+    reads = memory.reads;
+    do_request(3, ReqRdShared, missing[index], done);
+    expect_true(!done.error && done.with_data &&
+                cores[3].cache[missing[index]].version == model.latest_of(missing[index]),
+                $sformatf("run %0d: %s reads its latest version", run, addr_str(missing[index])));
+    expect_true(memory.reads == reads + 1, $sformatf("run %0d: %s read from memory", run,
+                                                     addr_str(missing[index])));
+    void'(cores[3].drop(missing[index]));
+  end
+  wait_idle(5000);
+  report_model();
+endtask
+
+// A's own window against its own fill, alone and with B loading memory. Both outcomes follow
+// A's rules, so the runs are reported and each is checked, but they are not compared.
+task automatic test_window_own_fill_timing();
+  bit alone;
+  bit loaded;
+
+  watchdog_limit = 600000;
+  ni_pool_a.delete();
+  ni_pool_b.delete();
+  for (int unsigned tag = 0; tag < 8; tag++)
+    for (int unsigned lchunk = 0; lchunk < 4; lchunk++)
+      for (int unsigned offset = 0; offset < 4; offset++)
+        ni_pool_b.push_back(tb_addr(NiDomainB, lchunk, offset, tag));
+
+  tb_info("run 1: A alone");
+  fb_own_fill_run(1, 1'b0, alone);
+  tb_info("run 2: B's reads load memory");
+  fb_own_fill_run(2, 1'b1, loaded);
+  tb_info($sformatf("fill placed after the commit: alone %0d, loaded %0d (%s)", alone, loaded,
+                    alone == loaded ? "same outcome" : "outcomes differ"));
+  $display("MEASURE window_own_fill_outcomes_differ %0d -", alone != loaded);
+endtask
+
 task automatic run_fill_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -494,6 +799,8 @@ task automatic run_fill_test(input string name, output bit found);
     "fill_retry_full_buffers": test_fill_retry_full_buffers();
     "fill_retry_queued_read": test_fill_retry_queued_read();
     "fill_retry_window": test_fill_retry_window();
+    "ecc_snoop_data_marked": test_ecc_snoop_data_marked();
+    "window_own_fill_timing": test_window_own_fill_timing();
     default: found = 1'b0;
   endcase
 endtask
