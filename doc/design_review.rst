@@ -449,8 +449,9 @@ the change was designed and written.
        isolation. Holding the fill still makes the line survive in the cases
        in which the fill meets the closed block.
      - ``fill_closed_block`` (the fill that meets the window is placed after
-       the commit and the next read hits). The two-run comparison is not
-       written.
+       the commit and the next read hits). ``window_own_fill_timing`` runs
+       the case alone and with another domain's reads loading memory, checks
+       each run and reports which outcome it took.
    * - F2
      - An RD_SHARED whose snoop returns dirty data finds, at its snoop-data
        pass, every owned way of the set uncorrectable (the errors came after
@@ -465,8 +466,8 @@ the change was designed and written.
        has a victim way.
      - Tag pipeline unit testbench (snoop data with every owned way
        uncorrectable, status ``ResMiss`` and no tag write). Decode assertion
-       in every run. A top-level test with the tag errors injected between
-       the two passes is not yet written.
+       in every run. ``ecc_snoop_data_marked`` injects the tag errors between
+       the two passes at the top level.
    * - F3
      - A fill waits on an owner-write close that frees the domain's only
        column of the chunk, and its replay finds the chunk unowned and drops

@@ -607,6 +607,38 @@ off for the rest of the test, because they can make ways unusable.
        commit, its window must hold for 1,296 cycles, and the new line and
        the four dirty lines must read back with their latest data. The fill
        may be placed before the close or dropped by it.
+   * - ``ecc_snoop_data_marked``
+     - core 1 of domain 1 takes a line in M, and write-backs of other lines
+       of its set push the line out of the LLC. Core 2 then reads it with
+       RD_SHARED. The snoop to core 1 is held at the mesh stop, and in that
+       time two check bits of every tag that the domain owns in the set are
+       flipped through the backdoor. Core 2 must get core 1's data without a
+       memory read, the data must be written to memory exactly once, the
+       uncorrectable tags must be logged for that set and raise the
+       interrupt, and a later read of the line must complete with ERROR,
+       which also shows that the tracker retired. After FLUSH_DOMAIN the line
+       must read its latest version from memory. The model's victim count is
+       switched off once the tags are broken, because it takes the snoop data
+       for a dirty LLC line.
+   * - ``window_own_fill_timing``
+     - domain A owns column 0 of chunks 0 and 1, and four clean lines of
+       logical chunk 1 fill its ways of chunk 1 at one offset. A reads a line
+       of logical chunk 0 at that offset and, 70 cycles after the memory read
+       is issued, pushes a MIGRATE of logical chunk 0 into column 0 of chunk
+       1. A dirty line at the next offset of the source block must move with
+       the window. The test runs once alone and once while domain B's
+       RD_SHARED stream holds 16 to 21 memory reads open, with the read
+       latency raised to 600 cycles and AXI valid and ready held low 60 % of
+       the time, because the memory model's latency does not grow with load.
+       In each run the window must hold for 1,296 cycles, every line must
+       read its latest data, and either the fill was placed before the close
+       and displaced by the window (all four lines of logical chunk 1 kept)
+       or it was placed after the commit over one of them (three kept, and
+       the new line hits). The backdoor tells which, and each run reports it
+       in ``MEASURE`` lines. The outcomes are not compared, because the
+       interface specification lists this among the limits of isolation.
+       Today the alone run places the fill before the close and the loaded
+       run after the commit.
 
 The first three tests fail on the current design, which drops a fill whose
 victim is dirty while the write-back buffer or the write queue is full, and
