@@ -528,7 +528,7 @@ task automatic test_ecc_snoop_data_marked();
   target = tb_addr(1, 0, 5, 1);
   set = bd_llc_set(0, target);
 
-  // Take the line modified in core 1
+  // Give core 1 the line in M
   do_request(1, ReqRdUnique, target, done);
   expect_true(!done.error && done.state == MesiM, $sformatf(
               "core 1 holds the line in %s, expected M", mesi_str(done.state)));
@@ -577,7 +577,7 @@ task automatic test_ecc_snoop_data_marked();
               model.latest_of(target)));
   expect_true(memory.reads == reads, "no memory read for a line that core 1 supplied");
 
-  // The tracker retires and the dirty data reaches memory
+  // Check the memory write of the dirty data
   fb_settle();
   count = fb_writes_of(target, writes_from);
   tb_info($sformatf("%0d memory writes of the line after the snoop", count));
@@ -587,7 +587,7 @@ task automatic test_ecc_snoop_data_marked();
               "memory holds version %0d, latest %0d", model.mem_version_of(target),
               model.latest_of(target)));
 
-  // Logged as uncorrectable tags of the set, with the interrupt raised
+  // Check the log and the interrupt
   mig_err_count(ErrTagUncorrected, count);
   tb_info($sformatf("%0d uncorrectable tag events logged", count));
   expect_true(count > 0, "uncorrectable tags counted");
@@ -598,13 +598,13 @@ task automatic test_ecc_snoop_data_marked();
               info[19:16], set));
   mig_check_irq(1'b1, "uncorrectable tags at the snoop-data pass");
 
-  // A miss at the marked offset completes with ERROR until the flush
+  // Read the line at the marked offset, which also shows the tracker retired
   reads = memory.reads;
   do_request(3, ReqRdShared, target, done);
   expect_true(done.error, "a later miss of the line at the marked offset answered with ERROR");
   expect_true(memory.reads == reads, "no memory read for the ERROR completion");
 
-  // Flush the domain, then the line reads the new data from memory
+  // Flush the domain and read the new data from memory
   mig_push(CmdFlushDomain, 1'b0, 1'b0, 1, 0, 0, 0, 0, 0, 0, 0, error);
   wait_result(result);
   expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
@@ -644,7 +644,7 @@ task automatic fb_own_fill_run(int unsigned run, bit loaded, output bit placed_a
   dirty = tb_addr(NiDomainA, 0, 7, 2);
   set = bd_llc_set(1, target);
 
-  // Fill the destination ways at the offset with clean lines of logical chunk 1
+  // Fill the destination ways with clean lines of logical chunk 1
   for (int unsigned tag = 0; tag < TbCfg.ColumnWays; tag++) begin
     others.push_back(tb_addr(NiDomainA, 1, 6, 20 + tag));
     do_request(0, ReqRdShared, others[tag], done);
@@ -657,12 +657,12 @@ task automatic fb_own_fill_run(int unsigned run, bit loaded, output bit placed_a
     expect_true(way >= 0, $sformatf("%s placed in the destination set", addr_str(others[index])));
   end
 
-  // Leave a dirty line of chunk 0 at the next offset, which the window must move
+  // Leave a dirty line at the next offset for the window to move
   do_request(1, ReqRdUnique, dirty, done);
   do_request(1, ReqWriteback, dirty, done);
   wait_idle(5000);
 
-  // Load memory with B's reads, when asked
+  // Start B's read stream
   if (loaded) begin
     ni_b_rng = new(seed * 313 + 17);
     memory.latency = 600;
@@ -708,7 +708,7 @@ task automatic fb_own_fill_run(int unsigned run, bit loaded, output bit placed_a
                     "after" : "before"));
   protocol_migrate_done(1'b0, $sformatf("window_own_fill_run%0d", run));
 
-  // Stop B and let memory drain
+  // Stop B and drain memory
   fb_b_on = 1'b0;
   tick(1);
   while (!ni_b_idle()) tick(1);
@@ -743,7 +743,7 @@ task automatic fb_own_fill_run(int unsigned run, bit loaded, output bit placed_a
     expect_true(kept == others.size(), $sformatf(
                 "run %0d: a displaced fill leaves every line of chunk 1 (%0d kept)", run, kept));
 
-  // Every line reads its latest data, and exactly the missing ones go to memory
+  // Read every line back, the resident ones first so that no miss evicts them
   resident.push_back(dirty);
   foreach (resident[index]) begin
     reads = memory.reads;
