@@ -637,8 +637,9 @@ off for the rest of the test, because they can make ways unusable.
        the new line hits). The backdoor tells which, and each run reports it
        in ``MEASURE`` lines. The outcomes are not compared, because the
        interface specification lists this among the limits of isolation.
-       Today the alone run places the fill before the close and the loaded
-       run after the commit.
+       In the simulator (behavioural and macro RAM models) and in Verilator,
+       on both builds, the alone run places the fill before the close and
+       the loaded run after the commit.
 
 The first three tests fail on the current design, which drops a fill whose
 victim is dirty while the write-back buffer or the write queue is full, and
