@@ -641,10 +641,12 @@ off for the rest of the test, because they can make ways unusable.
        on both builds, the alone run places the fill before the close and
        the loaded run after the commit.
 
-The first three tests fail on the current design, which drops a fill whose
-victim is dirty while the write-back buffer or the write queue is full, and
-are listed in ``dv/tests/known_failures.txt``. ``fill_retry_window`` passes
-on it, and it guards the hold time once a fill can wait for room. The port
+The first three tests pass now that a pass that can place a line books its
+buffer room at issue. On the large build, ``noninterference_full_buffers``
+finds A's 120 steps equal alone and beside B, but its own stress check sees
+only 8 of the 10 fills that it requires to complete while 15 writes are open,
+so the large run is listed in ``dv/tests/known_failures.txt``.
+``fill_retry_window`` guards the hold time when a fill waits for room. The port
 shows at most 15 writes open when the 16-entry write-back buffer is full, as
 ``wbb_full`` also finds, so the tests take 15 open writes as a full buffer.
 The write queue cannot be seen at the ports, and the tests do not show that
