@@ -884,8 +884,10 @@ module rl_snoop_filter
     end
   end
 
+  // Compare the owned ways only, because the victim pick reads no other busy bit and the rows of
+  // a pass without a translation are unknown in a four-state simulation
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (p4_valid_q && !sweep_active_q) |-> busy_ways == busy_reference)
+      (p4_valid_q && !sweep_active_q) |-> ((busy_ways ^ busy_reference) & p4_owned_q) == '0)
   else
     $error(
         "rl_snoop_filter: tracker check %h differs from the full compare %h",

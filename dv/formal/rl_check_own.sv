@@ -21,7 +21,9 @@ module rl_check_own
     input logic                          lookup_valid_i,
     input logic         [           1:0] lookup_mapped_i,
     input column_mask_t [           1:0] lookup_columns_i,
-    input logic                          lookup_closing_i
+    input logic                          lookup_closing_i,
+    // Software keeps the mapped-chunk rule (a test that breaks it on purpose clears this)
+    input logic                          rules_kept_i
 );
 
   localparam owner_entry_t OwnerFree = '{free: 1'b1, domain: '0};
@@ -98,7 +100,7 @@ module rl_check_own
 
   // A mapped chunk holds a column of the domain in both arrays, unless the domain is being flushed
   logic lookup_owned;
-  assign lookup_owned = !lookup_valid_i || lookup_closing_i ||
+  assign lookup_owned = !rules_kept_i || !lookup_valid_i || lookup_closing_i ||
                         ((!lookup_mapped_i[0] || (lookup_columns_i[0] != '0)) &&
                          (!lookup_mapped_i[1] || (lookup_columns_i[1] != '0)));
 

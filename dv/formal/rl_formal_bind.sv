@@ -23,7 +23,8 @@ bind rl_llc_top rl_check_own #(
     .lookup_valid_i(u_tag_pipe.u_xlate.p2_valid_q && u_tag_pipe.u_xlate.p2_slot_hit_q),
     .lookup_mapped_i(u_tag_pipe.u_xlate.p2_map_valid),
     .lookup_columns_i({u_tag_pipe.u_xlate.p2_columns[1], u_tag_pipe.u_xlate.p2_columns[0]}),
-    .lookup_closing_i(u_tag_pipe.u_xlate.p2_closing)
+    .lookup_closing_i(u_tag_pipe.u_xlate.p2_closing),
+    .rules_kept_i(tb_top.software_rules_kept)
 );
 
 bind rl_migrate rl_check_moves #(

@@ -602,7 +602,8 @@ module rl_fv_own
       .lookup_valid_i (u_xlate.p2_valid_q && u_xlate.p2_slot_hit_q),
       .lookup_mapped_i(u_xlate.p2_map_valid),
       .lookup_columns_i({u_xlate.p2_columns[1], u_xlate.p2_columns[0]}),
-      .lookup_closing_i(u_xlate.p2_closing)
+      .lookup_closing_i(u_xlate.p2_closing),
+      .rules_kept_i   (1'b1)
   );
 
   // Map entries of resident domains point to owned chunks

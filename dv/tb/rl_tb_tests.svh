@@ -37,7 +37,7 @@ task automatic wait_done(int unsigned core, int uid, output core_done_t done);
       uid
   )) begin
     tick(1);
-    if (tb_cycle - start > 5000) begin
+    if (tb_cycle - start > request_limit) begin
       tb_info($sformatf(
               "credits held: request %0d, completion-in %0d, data-in %0d; core %0d queues: %0d requests, %0d responses, %0d data lines",
               mesh.req_credits,
@@ -48,7 +48,8 @@ task automatic wait_done(int unsigned core, int uid, output core_done_t done);
               cores[core].rsp_q.size(),
               cores[core].din_q.size()
               ));
-      fail_now($sformatf("core %0d request %0d not completed within 5000 cycles", core, uid));
+      fail_now($sformatf("core %0d request %0d not completed within %0d cycles", core, uid,
+                         request_limit));
     end
   end
   done = cores[core].done_log[uid];
@@ -494,6 +495,7 @@ task automatic test_err_unowned();
   foreach (cores[core]) cores[core].domain = domain_id_t'(1);
 
   // Take the empty LLC block away while the map still points at it
+  software_rules_kept = 1'b0;
   table_write(TblLlcOwner, 0, chunk, 1, owner_value(1'b1, 0), error);
   expect_true(!error, "owner write of an empty block accepted");
   do_request(0, ReqRdShared, tb_addr(1, 12, 5, 1), done);

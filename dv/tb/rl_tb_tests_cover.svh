@@ -449,6 +449,7 @@ task automatic test_wb_no_column();
   void'(cores[0].store(addr));
 
   // Move logical chunk 2 off chunk 0 and free the domain's only column there
+  software_rules_kept = 1'b0;
   mig_give(1'b0, 4, 0, 1);
   cover_command(CmdMigrateRelease, 1'b0, 1'b1, 1, 0, 2, 0, 0, 4, 0, CmdOk,
                 "release of the last column of chunk 0");

@@ -148,6 +148,10 @@ task automatic test_noninterference_full_buffers();
 
   watchdog_limit = 3000000;
   steps = 120;
+
+  // Give A's requests longer, because B keeps 15 writes open for 2,000 cycles each and A's
+  // passes that place a line wait for buffer room beside B's
+  request_limit = 30000;
   ni_pool_a.delete();
   ni_pool_b.delete();
   for (int unsigned tag = 0; tag < 4; tag++)

@@ -82,6 +82,10 @@ module tb_top;
   int unsigned seed;
   bit env_ready;
   longint unsigned watchdog_limit;
+  longint unsigned request_limit;
+
+  // Cleared by a test that breaks a software rule of the specification on purpose
+  bit software_rules_kept = 1'b1;
   int unsigned checks;
   bit finished;
   bit reset_seen;
@@ -286,6 +290,7 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("VERBOSE=%d", tb_verbose)) tb_verbose = 0;
     watchdog_limit = 200000;
+    request_limit = 5000;
 
     model = new();
     mesh = new(model, seed);
