@@ -9,6 +9,15 @@ fixed number of cycles. The partitioning follows "ElaCache: Fine-Grain
 Dynamic Partitioning of LLCs and Coherence Directories in Multiprocessors"
 (sections 4.2, 4.5 and 5).
 
+This is release 1.0. It contains the RTL of the large and small builds with
+every unit and feature of the architecture, the testbench with its reference
+model and hypervisor driver, the formal proofs, the protocol models, the
+synthesis, netlist and layout scripts, and the documents below. The results
+table gives each target beside the figure that its make target measured on
+the release tree. The release misses the 3.0 ns clock in synthesis and the
+layout of several units, and the known issues give their best figures. No
+known issue is a data corruption or a hang.
+
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
                  |       ^        ^       |         |      ^           |     ^
@@ -68,6 +77,9 @@ file lists are `rtl/rl_large.f` and `rtl/rl_small.f`.
 - MESI home engine with 48 trackers, per-domain reservations and a shared
   pool, an out-of-order request queue and per-line ordering. A write-back
   pulls its data before its lookup and takes one pipeline pass.
+- Fills kept whatever other domains do: a pass that can place a line books
+  its room in the write-back buffer and the write queue at issue, and the
+  LLC victim depends only on the domain's own entries, PLRU and LFSR.
 - Snoop filter with sharer vectors and a back-invalidation buffer of 16
   shared and 64 migration entries.
 - Migration engine with a constant hold time (1,296 cycles for an LLC
