@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: lint-regs all lint test test-macros coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: pnr-report lint-regs all lint test test-macros coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -25,6 +25,7 @@ help:
 	@echo "make formal   proofs at the proof size (outside CI)"
 	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
 	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
+	@echo "make pnr-report  judge the layout reports that make pnr left, without running it"
 
 lint: $(BUILDS:%=lint-%) lint-regs
 
@@ -95,3 +96,9 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
 	  --work $(BUILD_DIR)/mut --jobs $(JOBS)
+
+# Judge the layout reports of earlier make pnr runs: a missing report, an unparsed line or any
+# violation fails
+pnr-report:
+	$(PYTHON) syn/pnr.py --units $(PNR_UNITS) --work $(PNR_DIR) --report-only \
+	  $(if $(PNR_ONLY),--only '$(PNR_ONLY)')

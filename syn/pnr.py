@@ -2,6 +2,7 @@
 """Unit layout runner"""
 
 import argparse
+import math
 import os
 import re
 import shlex
@@ -14,6 +15,8 @@ CONFIG = os.path.join(ROOT, "syn", "config.mk")
 CHECK_SCRIPT = os.path.join(ROOT, "syn", "pnr_check.tcl")
 CHECK_KEYS = ["cells", "macros", "area", "signal_nets", "unrouted_nets", "drc",
               "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+SLACK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+RESULT_KEYS = ["synth_cells", "equivalence", "minutes"]
 CONFIGS = {"small": "rl_pkg::RlCfgSmall", "large": "rl_pkg::RlCfgLarge"}
 
 
@@ -59,6 +62,12 @@ def lay_out(unit, build, utilization, args):
     file_list = os.path.join("rtl", f"rl_{build}.f")
     row = {"unit": unit, "build": build, "failed": []}
 
+    # Drop the reports of an earlier run, so that none of them is read as this run's
+    report = os.path.join(work, "flow", "reports", "asap7", unit, build, "rl_check.rpt")
+    for stale in [report, os.path.join(work, "result.txt")]:
+        if os.path.exists(stale):
+            os.remove(stale)
+
     # Synthesize the unit alone with the build's configuration
     say(f"{unit} ({build}): synthesizing")
     env = dict(os.environ, SYNTH_PARAMETERS=f"Cfg={CONFIGS[build]}", SYNTH_STAGES=stages)
@@ -97,27 +106,9 @@ def lay_out(unit, build, utilization, args):
     # Check routing, DRC and slack at both corners
     say(f"{unit} ({build}): checking the routed layout")
     log = os.path.join(work, "check.log")
-    status = run(flow + [f"RUN_SCRIPT={CHECK_SCRIPT}", "RUN_LOG_NAME_STEM=rl_check", "run"], log)
-    report = os.path.join(work, "flow", "reports", "asap7", unit, build, "rl_check.rpt")
-    figures = {}
-    if status == 0 and os.path.isfile(report):
-        with open(report) as handle:
-            for line in handle:
-                words = line.split()
-                if len(words) == 2:
-                    figures[words[0]] = words[1]
-    missing = [key for key in CHECK_KEYS if key not in figures]
-    if status != 0 or missing:
+    if run(flow + [f"RUN_SCRIPT={CHECK_SCRIPT}", "RUN_LOG_NAME_STEM=rl_check", "run"], log) != 0:
         tail(log)
-        row["failed"].append("check report" + (f" (no {', '.join(missing)})" if missing else ""))
-    row.update(figures)
-    if figures.get("unrouted_nets", "1") != "0":
-        row["failed"].append("unrouted nets")
-    if figures.get("drc", "1") != "0":
-        row["failed"].append("DRC")
-    for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
-        if key in figures and float(figures[key]) < 0:
-            row["failed"].append(f"{key} slack")
+        row["failed"].append("check")
 
     # Prove the routed netlist equal to the unit's RTL
     say(f"{unit} ({build}): proving the routed netlist")
@@ -130,8 +121,61 @@ def lay_out(unit, build, utilization, args):
     else:
         tail(log, 5)
         row["equivalence"] = "not proved"
-        row["failed"].append("equivalence")
     return row
+
+
+def read_figures(path, keys):
+    """Read 'name value' lines; return the figures and the problems found"""
+    figures = {}
+    problems = []
+    if not os.path.isfile(path):
+        return figures, [f"no {os.path.relpath(path, ROOT)}"]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if len(words) != 2 or words[0] not in keys or words[0] in figures:
+                problems.append(f"unparsed line {number} of {os.path.basename(path)}: {line.strip()}")
+                continue
+            figures[words[0]] = words[1]
+    problems += [f"no {key} in {os.path.basename(path)}" for key in keys if key not in figures]
+    return figures, problems
+
+
+def judge(unit, build, work):
+    """Read a unit's reports and list every missing figure, unparsed line and violation"""
+    report = os.path.join(work, "flow", "reports", "asap7", unit, build, "rl_check.rpt")
+    figures, problems = read_figures(report, CHECK_KEYS)
+    results, result_problems = read_figures(os.path.join(work, "result.txt"), RESULT_KEYS)
+    figures.update(results)
+    problems += result_problems
+
+    # Counts are whole numbers, and only zero passes for the faults
+    for key in ["cells", "macros", "signal_nets", "unrouted_nets", "drc"]:
+        if key not in figures:
+            continue
+        if not figures[key].isdigit():
+            problems.append(f"{key} '{figures[key]}' is not a count")
+        elif key in ["unrouted_nets", "drc"] and int(figures[key]) > 0:
+            problems.append(f"{figures[key]} {key.replace('_', ' ')}")
+
+    # Area and slack are numbers, and no slack may be negative
+    for key in ["area"] + SLACK_KEYS:
+        if key not in figures:
+            continue
+        try:
+            value = float(figures[key])
+        except ValueError:
+            value = math.nan
+        if math.isnan(value):
+            problems.append(f"{key} '{figures[key]}' is not a number")
+        elif key in SLACK_KEYS and value < 0:
+            problems.append(f"{key} slack {figures[key]} ps")
+
+    if figures.get("equivalence", "proved") != "proved":
+        problems.append("equivalence not proved")
+    return figures, problems
 
 
 def main():
@@ -139,11 +183,16 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--cores", type=int, default=3)
-    parser.add_argument("--synth-cmd", required=True)
-    parser.add_argument("--flow-cmd", required=True)
-    parser.add_argument("--equiv-cmd", required=True)
+    parser.add_argument("--synth-cmd")
+    parser.add_argument("--flow-cmd")
+    parser.add_argument("--equiv-cmd")
     parser.add_argument("--only", help="regular expression on 'unit build'")
+    parser.add_argument("--report-only", action="store_true",
+                        help="judge the reports of earlier runs without running anything")
     args = parser.parse_args()
+
+    if not args.report_only and not (args.synth_cmd and args.flow_cmd and args.equiv_cmd):
+        parser.error("--synth-cmd, --flow-cmd and --equiv-cmd are needed unless --report-only")
 
     units = read_units(args.units)
     if args.only:
@@ -153,12 +202,21 @@ def main():
 
     rows = []
     for unit, build, utilization in units:
-        start = time.time()
-        row = lay_out(unit, build, utilization, args)
-        row["minutes"] = f"{(time.time() - start) / 60:.1f}"
+        work = os.path.join(args.work, build, unit)
+        if not args.report_only:
+            start = time.time()
+            row = lay_out(unit, build, utilization, args)
+            with open(os.path.join(work, "result.txt"), "w") as handle:
+                handle.write(f"synth_cells {row.get('synth_cells', '-')}\n"
+                             f"equivalence {row.get('equivalence', 'not_run')}\n"
+                             f"minutes {(time.time() - start) / 60:.1f}\n")
+            steps = row["failed"]
+        else:
+            steps = []
+        row, problems = judge(unit, build, work)
+        row.update(unit=unit, build=build, failed=steps + problems)
         rows.append(row)
-        say(f"{unit} ({build}): {'FAIL ' + ', '.join(row['failed']) if row['failed'] else 'pass'}"
-            f" in {row['minutes']} min")
+        say(f"{unit} ({build}): {'FAIL ' + '; '.join(row['failed']) if row['failed'] else 'pass'}")
 
     # Print one line per unit
     columns = ["unit", "build", "synth_cells", "cells", "macros", "area", "setup_WC", "hold_WC",
@@ -168,8 +226,9 @@ def main():
     lines = ["  ".join(f"{word:>{width}}" for word, width in zip(line, widths)) for line in table]
     summary = "\n".join(lines)
     print(summary)
-    with open(os.path.join(args.work, "summary.txt"), "a") as handle:
-        handle.write(time.strftime("%Y-%m-%d %H:%M\n") + summary + "\n")
+    if not args.report_only:
+        with open(os.path.join(args.work, "summary.txt"), "a") as handle:
+            handle.write(time.strftime("%Y-%m-%d %H:%M\n") + summary + "\n")
     failed = [f"{row['unit']} ({row['build']})" for row in rows if row["failed"]]
     if failed:
         say(f"failed: {', '.join(failed)}")

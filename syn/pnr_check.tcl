@@ -65,8 +65,30 @@ if {![file exists $drc_report]} {
   exit 1
 }
 set drc_channel [open $drc_report r]
-set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
+set drc_lines [split [read $drc_channel] "\n"]
 close $drc_channel
+
+# Refuse any line that is not part of a violation, so that a changed format is not read as clean
+set violations 0
+set boxes 0
+set number 0
+foreach line $drc_lines {
+  incr number
+  if {[regexp {^\s*$} $line]} {
+    continue
+  } elseif {[regexp {^violation type: } $line]} {
+    incr violations
+  } elseif {[regexp {^\s+bbox = \(} $line]} {
+    incr boxes
+  } elseif {![regexp {^\s+(srcs|congestion information|comment):} $line]} {
+    puts "check: unparsed line $number of $drc_report: $line"
+    exit 1
+  }
+}
+if {$boxes != $violations} {
+  puts "check: $violations violations but $boxes locations in $drc_report"
+  exit 1
+}
 record drc $violations
 
 # Take the worst setup and hold slack at each corner
