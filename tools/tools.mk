@@ -96,6 +96,7 @@ PNR_ROUTER    ?= /usr/local/bin/laypnr
 PNR_FLOW_CMD  ?= make -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER)
 PNR_EQUIV_CMD ?= tools/equiv_netlist.sh
 PNR_WALL      ?= 1800
+PNR_ARGS      ?=
 
 # Equivalence compares the macros at their pins, so their Liberty files go in too
 PNR_ENV        = $(SYNTH_ENV) SYNTH_THREADS=$(PNR_CORES) \
@@ -108,6 +109,6 @@ pnr:
 	@echo "== pnr $(PNR_UNITS) ($(PNR_CORES) cores)"
 	@$(PNR_ENV) $(PYTHON) syn/pnr.py --units $(PNR_UNITS) --work $(PNR_DIR) --cores $(PNR_CORES) \
 	  --synth-cmd "$(SYNTH_CMD)" --flow-cmd "$(PNR_FLOW_CMD)" --equiv-cmd "$(PNR_EQUIV_CMD)" \
-	  $(if $(PNR_ONLY),--only '$(PNR_ONLY)')
+	  $(if $(PNR_ONLY),--only '$(PNR_ONLY)') $(PNR_ARGS)
 
 .DEFAULT_GOAL := $(synth_saved_goal)
