@@ -110,18 +110,22 @@ def lay_out(unit, build, utilization, args):
         tail(log)
         row["failed"].append("check")
 
-    # Prove the routed netlist equal to the unit's RTL
+    row["equivalence"] = prove(unit, build, work, args)
+    return row
+
+
+def prove(unit, build, work, args):
+    """Prove the routed netlist equal to the unit's RTL"""
     say(f"{unit} ({build}): proving the routed netlist")
     routed = os.path.join(work, "flow", "results", "asap7", unit, build, "6_final.v")
     log = os.path.join(work, "equiv.log")
-    equiv = shlex.split(args.equiv_cmd) + [unit, file_list, routed, stages,
+    equiv = shlex.split(args.equiv_cmd) + [unit, os.path.join("rtl", f"rl_{build}.f"), routed,
+                                          os.path.join(work, "synth", "stages"),
                                           os.path.join(work, "equiv"), f"Cfg={CONFIGS[build]}"]
     if run(equiv, log) == 0:
-        row["equivalence"] = "proved"
-    else:
-        tail(log, 5)
-        row["equivalence"] = "not proved"
-    return row
+        return "proved"
+    tail(log, 5)
+    return "not_proved"
 
 
 def read_figures(path, keys):
@@ -178,6 +182,12 @@ def judge(unit, build, work):
     return figures, problems
 
 
+def write_results(work, results):
+    with open(os.path.join(work, "result.txt"), "w") as handle:
+        for key in RESULT_KEYS:
+            handle.write(f"{key} {results[key]}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", required=True)
@@ -189,10 +199,14 @@ def main():
     parser.add_argument("--only", help="regular expression on 'unit build'")
     parser.add_argument("--report-only", action="store_true",
                         help="judge the reports of earlier runs without running anything")
+    parser.add_argument("--prove-only", action="store_true",
+                        help="run only the equivalence proof of earlier layouts, then judge them")
     args = parser.parse_args()
 
     if not args.report_only and not (args.synth_cmd and args.flow_cmd and args.equiv_cmd):
         parser.error("--synth-cmd, --flow-cmd and --equiv-cmd are needed unless --report-only")
+    if args.report_only and args.prove_only:
+        parser.error("--report-only and --prove-only exclude each other")
 
     units = read_units(args.units)
     if args.only:
@@ -203,16 +217,22 @@ def main():
     rows = []
     for unit, build, utilization in units:
         work = os.path.join(args.work, build, unit)
-        if not args.report_only:
+        steps = []
+        if args.prove_only:
+            # Prove an earlier layout again and keep the figures of its run
+            results, problems = read_figures(os.path.join(work, "result.txt"), RESULT_KEYS)
+            if problems:
+                steps = problems
+            else:
+                results["equivalence"] = prove(unit, build, work, args)
+                write_results(work, results)
+        elif not args.report_only:
             start = time.time()
             row = lay_out(unit, build, utilization, args)
-            with open(os.path.join(work, "result.txt"), "w") as handle:
-                handle.write(f"synth_cells {row.get('synth_cells', '-')}\n"
-                             f"equivalence {row.get('equivalence', 'not_run')}\n"
-                             f"minutes {(time.time() - start) / 60:.1f}\n")
+            write_results(work, {"synth_cells": row.get("synth_cells", "-"),
+                                 "equivalence": row.get("equivalence", "not_run"),
+                                 "minutes": f"{(time.time() - start) / 60:.1f}"})
             steps = row["failed"]
-        else:
-            steps = []
         row, problems = judge(unit, build, work)
         row.update(unit=unit, build=build, failed=steps + problems)
         rows.append(row)
@@ -226,7 +246,7 @@ def main():
     lines = ["  ".join(f"{word:>{width}}" for word, width in zip(line, widths)) for line in table]
     summary = "\n".join(lines)
     print(summary)
-    if not args.report_only:
+    if not args.report_only and not args.prove_only:
         with open(os.path.join(args.work, "summary.txt"), "a") as handle:
             handle.write(time.strftime("%Y-%m-%d %H:%M\n") + summary + "\n")
     failed = [f"{row['unit']} ({row['build']})" for row in rows if row["failed"]]
