@@ -50,3 +50,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # The macros have abstract views only
 export GDS_ALLOW_EMPTY = fake.*
+
+# Put the pin edge of each macro on a track (syn/pnr_macros.tcl)
+export POST_MACRO_PLACE_TCL = $(RL_ROOT)/syn/pnr_macros.tcl
