@@ -31,7 +31,8 @@ or a subset by a regular expression on the ``unit build`` pair::
    make pnr BUILD_DIR=build PNR_ONLY='^rl_regs small$'
 
 The units run one after another, each with ``PNR_CORES`` cores (3 by
-default). A row of ``syn/pnr_units.txt`` names a unit's top module and the
+default). Separate ``make pnr`` calls with different ``PNR_ONLY`` patterns
+can run side by side, because each unit has its own folder. A row of ``syn/pnr_units.txt`` names a unit's top module and the
 build whose configuration it takes. The target prints its progress and a
 table of one line per unit, and appends the table to
 ``build/pnr/summary.txt``.
@@ -54,8 +55,9 @@ For each unit the target runs these steps in ``build/pnr/BUILD/UNIT``:
    * - checks of the routed design (``syn/pnr_check.tcl``)
      - ``flow/reports/asap7/UNIT/BUILD/rl_check.rpt``, ``check.log``
      - a figure is missing, a signal net of two or more pins has no wire,
-       the router's DRC report is missing or lists a violation, or setup or
-       hold slack is negative at either corner
+       the router's DRC report is missing, holds a line that is not part of
+       a violation or lists a violation, or setup or hold slack is negative
+       at either corner
    * - equivalence of ``6_final.v`` with the unit's RTL
      - ``equiv/``, ``equiv.log``
      - the proof does not end with a pass
@@ -65,6 +67,33 @@ The checks read the final database, the extracted parasitics
 equivalence proof takes the synthesis stage files as hints and is limited to
 ``PNR_WALL`` seconds (1,800 by default). The commands of the tools that run
 each step are described in ``tools/README.rst``.
+
+Judging the reports
+-------------------
+
+``syn/pnr.py`` judges each unit from its reports alone, after the steps
+have run. It reads ``rl_check.rpt`` and ``result.txt`` (synthesized cells,
+equivalence and minutes, written by the runner) in the unit's folder, and
+the unit fails on any of the following:
+
+* a missing report or a missing figure,
+* a line that is not exactly one known name and one value, or a name given
+  twice,
+* a count or slack that is not a number,
+* a router DRC violation or a signal net without a wire,
+* negative setup or hold slack at either corner,
+* an equivalence result other than ``proved``.
+
+To judge the reports of earlier runs again without running anything, use::
+
+   make pnr-report BUILD_DIR=build
+
+To run only the equivalence proof of a unit that is already laid out, for
+example after a proof ran out of time, keep the unit's ``result.txt`` and
+use::
+
+   make pnr BUILD_DIR=build PNR_ONLY='^rl_home small$' PNR_WALL=3600 \
+     PNR_ARGS=--prove-only
 
 The table has these columns:
 
@@ -83,7 +112,7 @@ The table has these columns:
    * - ``drc``, ``unrouted_nets``
      - the router's DRC violations, and signal nets without a wire
    * - ``equivalence``
-     - ``proved`` or ``not proved``
+     - ``proved``, ``not_proved`` or ``not_run``
    * - ``minutes``
      - run time of the unit, all steps
 
@@ -99,6 +128,16 @@ third column. Pins may take every track (``PLACE_PINS_ARGS``), because the
 256-bit channels give ``rl_mesh_port`` 2,306 pins, more than a die of its
 cell area has positions for at every second track.
 
+Macros are placed by the flow's macro placer with a halo of 2 um
+(``MACRO_PLACE_HALO``), and the platform's default power grid connects the
+M4 power pins of every macro to the M5 straps above it, with the same halo
+kept free of rows. After the placer, ``syn/pnr_macros.tcl``
+(``POST_MACRO_PLACE_TCL``) moves each macro sideways by less than one track,
+so that the edge that carries its M4 signal pins lies on an M3 track. Where
+that edge fell 9 nm to 18 nm past a track, the router ended the wires to
+nearly every pin of the macro a few nm short of it and left a same-net
+spacing fault at each, so that one fakeregfile gave some 300 violations.
+
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 routed wires took up to 4 ps of hold slack back at the fast corner. The
 flow's hold repair after the clock tree stops when it has added buffers for
@@ -112,16 +151,18 @@ count of the larger units.
 Results
 -------
 
-The units below were laid out from the small build with ``make pnr
-BUILD_DIR=build`` on the current RTL, one at a time with 3 cores on a
-shared machine with 8 cores. Slack is in ps, area in um2 and run time in minutes for all steps of
-the unit. The cell counts are those of the synthesized netlist and of the
-routed design, which adds the clock tree, hold buffers and repair.
+The units below were laid out with ``make pnr BUILD_DIR=build``. Slack is in
+ps, area in um2 and run time in minutes for all steps of the unit. The cell
+counts are those of the synthesized netlist and of the routed design, which
+adds the clock tree, hold buffers and repair. Every net of these units is
+routed, and each routed netlist was proved equal to the unit's RTL, with the
+macros compared at their pins.
 
 .. list-table:: Units that pass, measured by ``make pnr``
    :header-rows: 1
 
    * - Unit
+     - Build
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -134,6 +175,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - Equivalence
      - Minutes
    * - ``rl_profile``
+     - small
      - 3,254
      - 5,262
      - 14
@@ -146,6 +188,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - proved
      - 1.2
    * - ``rl_mesh_port``
+     - small
      - 4,458
      - 10,514
      - 0
@@ -158,6 +201,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - proved
      - 1.1
    * - ``rl_regs``
+     - small
      - 12,358
      - 23,019
      - 0
@@ -170,6 +214,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - proved
      - 1.8
    * - ``rl_mem_if``
+     - small
      - 18,629
      - 44,832
      - 12
@@ -182,6 +227,7 @@ routed design, which adds the clock tree, hold buffers and repair.
      - proved
      - 2.2
    * - ``rl_migrate``
+     - small
      - 24,643
      - 60,435
      - 9
@@ -193,38 +239,116 @@ routed design, which adds the clock tree, hold buffers and repair.
      - 0
      - proved
      - 2.6
+   * - ``rl_binv_buf``
+     - small
+     - 35,863
+     - 66,443
+     - 8
+     - 10,015.1
+     - 151.3
+     - 52.4
+     - 677.4
+     - 14.6
+     - 0
+     - proved
+     - 24.0
+   * - ``rl_home``
+     - small
+     - 68,536
+     - 127,436
+     - 16
+     - 18,361.0
+     - 87.1
+     - 26.0
+     - 614.4
+     - 17.1
+     - 0
+     - proved
+     - 60.0 and 8.5
+   * - ``rl_profile``
+     - large
+     - 3,729
+     - 6,076
+     - 10
+     - 3,044.6
+     - 856.4
+     - 83.3
+     - 1,024.1
+     - 18.9
+     - 0
+     - proved
+     - 16.0
 
-Every net of these units is routed, and each routed netlist was proved
-equal to the unit's RTL in under a minute, with the macros compared at their
-pins. Earlier attempts that failed set the settings above. With the flow's
-single hold pass ``rl_regs`` ended at -8.4 ps of hold slack at BC. At 40 %
+The first five rows come from earlier runs with 3 cores on a quiet shared
+machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added.
+Their RTL has not changed since, but they were not laid out again with the
+alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile`` were
+laid out on the RTL of commit 5438050 with 2 or 3 cores, on a machine whose load average stood between 35 and
+85 on 8 cores, so their run times are several times those of a quiet
+machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
+processor time, and a second proof with ``PNR_WALL=3600 PNR_ARGS=--prove-only``
+passed in 511 s. Its row gives the minutes of both calls.
+
+Earlier attempts that failed set the settings above. With the flow's single
+hold pass ``rl_regs`` ended at -8.4 ps of hold slack at BC. At 40 %
 utilization global routing of ``rl_migrate`` stopped on congestion after
-about 21,000 hold buffers had been added, and the router left 505 DRC
-violations in ``rl_binv_buf``, so both rows set a lower utilization.
+about 21,000 hold buffers had been added, so that row sets 25 %.
 
-``rl_binv_buf`` does not pass on the current RTL (35,863 cells in
-synthesis). At 25 % utilization the router left 716 DRC violations and at
-20 % it left 725, and in both cases extraction then refused the layout, so
-no slack or equivalence figure was measured. Most of the violations are
-metal spacing and end-of-line spacing. The flow added about 23,700 hold
-buffers in the run at 20 %. An earlier revision of the unit (35,649 cells)
-passed at 25 %, with 65,923 cells routed, setup slack of 243.4 ps at WC,
-hold slack of 17.6 ps at BC, no DRC violation, and its routed netlist
-proved equal to its RTL.
+``rl_binv_buf`` left 716 router DRC violations at 25 % utilization and 725
+at 20 %, nearly all same-net M4 spacing faults at the pins of two of its
+eight ``fakeregfile_128x64`` macros. Two runs of the flow on the same
+netlist, outside ``make pnr``, were stopped during routing: with those two
+macros turned from MY to R180 the router still had about 500 violations,
+and with a macro halo of 10 um about 900, so neither the orientation nor the
+space around the macros was the cause. Of the four macros whose pins face
+right, the two faulty ones had their pin edge 9 nm and 18 nm past an M3
+track and the two clean ones within 4 nm. With every pin edge moved onto a
+track the router finished with no violation. The RTL was not changed.
+
+Units not yet passing
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Result
+   * - ``rl_tag_pipe``
+     - small
+     - 176,691 cells and 462 macros in synthesis (288 ``fakeram_256x64``,
+       172 ``fakeregfile_128x64``, 2 ``fakeram7_256x32``) on a die of 834 um
+       by 834 um at 40 %. The macro placer took 1,487 s. The run then
+       stopped, because the macro hook that the run named had been removed
+       from the worktree while it ran, and there was no time to run it
+       again. No layout figure was measured.
+   * - ``rl_snoop_filter``
+     - small
+     - @SF@
+   * - ``rl_data_array``
+     - small
+     - not run
+@LARGE@
+
+Note that ``rl_snoop_filter`` and ``rl_data_array`` are levels inside
+``rl_tag_pipe``, not units of ``rl_llc_top``. Their rows lay out the two
+largest macro groups of the tag pipeline on their own, with the block's port
+delays at their ports, so they do not replace a layout of ``rl_tag_pipe``.
 
 What was not run
 ----------------
 
 The following parts of the release check were not run:
 
-* ``rl_home`` and ``rl_tag_pipe`` have not been laid out. The home engine
-  alone came to about 72,000 cells in synthesis on an earlier revision, past
-  40,000 cells, so it needs to be split into its own
-  units or laid out at a reduced size. ``rl_tag_pipe``, which holds the
-  arrays, was not synthesized alone. Their rows stay in
-  ``syn/pnr_units.txt``, so ``make pnr`` over the whole list does not pass
-  until they do.
-* No unit of the large build was laid out.
+* ``rl_tag_pipe`` of either build, and ``rl_data_array``, have not been
+  laid out, so ``make pnr`` over the whole list does not pass.
+* Of the large build, only the units listed above were started. The RTL of
+  ``rl_mesh_port`` takes only ``ReqQueueDepth`` from the configuration and
+  that of ``rl_mem_if`` only ``NumTrackers`` and ``WbEntries``, which both
+  builds share, so these two units are not listed for the large build.
+  @LARGE_NOT_RUN@
+* The five units measured before the macro alignment were not laid out
+  again with it.
 * The glue logic of ``rl_llc_top`` between the units is not laid out.
 * The synthesized netlist of the whole block has not been run through a
   top-level test, and no check has been run that it leaves reset with every
