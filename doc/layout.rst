@@ -324,11 +324,21 @@ Units not yet passing
        again. No layout figure was measured.
    * - ``rl_snoop_filter``
      - small
-     - @SF@
+     - 61,945 cells and 120 ``fakeregfile_128x64`` macros in synthesis. The
+       macro placer took 498 s. The run did not finish in the time, and no
+       layout figure was measured.
    * - ``rl_data_array``
      - small
      - not run
-@LARGE@
+   * - ``rl_regs``
+     - large
+     - started, not finished in the time
+   * - ``rl_binv_buf``
+     - large
+     - started, not finished in the time
+   * - ``rl_migrate``, ``rl_home``, ``rl_tag_pipe``
+     - large
+     - not run
 
 Note that ``rl_snoop_filter`` and ``rl_data_array`` are levels inside
 ``rl_tag_pipe``, not units of ``rl_llc_top``. Their rows lay out the two
@@ -346,7 +356,6 @@ The following parts of the release check were not run:
   ``rl_mesh_port`` takes only ``ReqQueueDepth`` from the configuration and
   that of ``rl_mem_if`` only ``NumTrackers`` and ``WbEntries``, which both
   builds share, so these two units are not listed for the large build.
-  @LARGE_NOT_RUN@
 * The five units measured before the macro alignment were not laid out
   again with it.
 * The glue logic of ``rl_llc_top`` between the units is not laid out.
