@@ -32,8 +32,9 @@ or a subset by a regular expression on the ``unit build`` pair::
 
 The units run one after another, each with ``PNR_CORES`` cores (3 by
 default). Separate ``make pnr`` calls with different ``PNR_ONLY`` patterns
-can run side by side, because each unit has its own folder. A row of ``syn/pnr_units.txt`` names a unit's top module and the
-build whose configuration it takes. The target prints its progress and a
+can run side by side, because each unit has its own folder. A row of
+``syn/pnr_units.txt`` names a unit's top module and the build whose
+configuration it takes, and its comment gives the unit's last result. The target prints its progress and a
 table of one line per unit, and appends the table to
 ``build/pnr/summary.txt``.
 
@@ -68,6 +69,27 @@ equivalence proof takes the synthesis stage files as hints and is limited to
 ``PNR_WALL`` seconds (1,800 by default). The commands of the tools that run
 each step are described in ``tools/README.rst``.
 
+The table has these columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``synth_cells``
+     - cells in the synthesized netlist
+   * - ``cells``, ``macros``, ``area``
+     - cells of the routed design without fill and tap cells, of which
+       macros, and their area in um2
+   * - ``setup_WC``, ``hold_WC``, ``setup_BC``, ``hold_BC``
+     - worst slack in ps at each corner
+   * - ``drc``, ``unrouted_nets``
+     - the router's DRC violations, and signal nets without a wire
+   * - ``equivalence``
+     - ``proved``, ``not_proved`` or ``not_run``
+   * - ``minutes``
+     - run time of the unit, all steps
+
 Judging the reports
 -------------------
 
@@ -95,27 +117,6 @@ use::
    make pnr BUILD_DIR=build PNR_ONLY='^rl_home small$' PNR_WALL=3600 \
      PNR_ARGS=--prove-only
 
-The table has these columns:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Column
-     - Meaning
-   * - ``synth_cells``
-     - cells in the synthesized netlist
-   * - ``cells``, ``macros``, ``area``
-     - cells of the routed design without fill and tap cells, of which
-       macros, and their area in um2
-   * - ``setup_WC``, ``hold_WC``, ``setup_BC``, ``hold_BC``
-     - worst slack in ps at each corner
-   * - ``drc``, ``unrouted_nets``
-     - the router's DRC violations, and signal nets without a wire
-   * - ``equivalence``
-     - ``proved``, ``not_proved`` or ``not_run``
-   * - ``minutes``
-     - run time of the unit, all steps
-
 The flow settings
 -----------------
 
@@ -129,9 +130,9 @@ third column. Pins may take every track (``PLACE_PINS_ARGS``), because the
 cell area has positions for at every second track.
 
 Macros are placed by the flow's macro placer with a halo of 2 um
-(``MACRO_PLACE_HALO``), and the platform's default power grid connects the
-M4 power pins of every macro to the M5 straps above it, with the same halo
-kept free of rows. After the placer, ``syn/pnr_macros.tcl``
+(``MACRO_PLACE_HALO``). The platform's default power grid gives every macro
+a grid of its own, which connects the macro's M4 power pins to the M5 straps
+that cross it. After the placer, ``syn/pnr_macros.tcl``
 (``POST_MACRO_PLACE_TCL``) moves each macro sideways by less than one track,
 so that the edge that carries its M4 signal pins lies on an M3 track. Where
 that edge fell 9 nm to 18 nm past a track, the router ended the wires to
