@@ -279,12 +279,25 @@ macros compared at their pins.
      - 0
      - proved
      - 16.0
+   * - ``rl_regs``
+     - large
+     - 17,582
+     - 32,622
+     - 0
+     - 4,123.2
+     - 870.8
+     - 93.0
+     - 1,018.1
+     - 17.3
+     - 0
+     - proved
+     - 10.7
 
 The first five rows come from earlier runs with 3 cores on a quiet shared
 machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added.
 Their RTL has not changed since, but they were not laid out again with the
-alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile`` were
-laid out on the RTL of commit 5438050 with 2 or 3 cores, on a machine whose load average stood between 35 and
+alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile`` and
+``rl_regs`` were laid out on the RTL of commit 5438050 with 2 or 3 cores, on a machine whose load average stood between 35 and
 85 on 8 cores, so their run times are several times those of a quiet
 machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
 processor time, and a second proof with ``PNR_WALL=3600 PNR_ARGS=--prove-only``
@@ -331,9 +344,6 @@ Units not yet passing
    * - ``rl_data_array``
      - small
      - not run
-   * - ``rl_regs``
-     - large
-     - started, not finished in the time
    * - ``rl_binv_buf``
      - large
      - started, not finished in the time
