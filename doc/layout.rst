@@ -297,9 +297,9 @@ The first five rows come from earlier runs with 3 cores on a quiet shared
 machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added.
 Their RTL has not changed since, but they were not laid out again with the
 alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile`` and
-``rl_regs`` were laid out on the RTL of commit 5438050 with 2 or 3 cores, on a machine whose load average stood between 35 and
-85 on 8 cores, so their run times are several times those of a quiet
-machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
+``rl_regs`` were laid out on the RTL of commit 5438050 with 2 or 3 cores,
+on a machine whose load average stood between 25 and 85 on 8 cores, so their
+run times are several times those of a quiet machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
 processor time, and a second proof with ``PNR_WALL=3600 PNR_ARGS=--prove-only``
 passed in 511 s. Its row gives the minutes of both calls.
 
@@ -333,9 +333,9 @@ Units not yet passing
      - 176,691 cells and 462 macros in synthesis (288 ``fakeram_256x64``,
        172 ``fakeregfile_128x64``, 2 ``fakeram7_256x32``) on a die of 834 um
        by 834 um at 40 %. The macro placer took 1,487 s. The run then
-       stopped, because the macro hook that the run named had been removed
-       from the worktree while it ran, and there was no time to run it
-       again. No layout figure was measured.
+       stopped, because a hook script that it named was removed while it
+       ran, and there was no time to run it again. No layout figure was
+       measured.
    * - ``rl_snoop_filter``
      - small
      - 61,945 cells and 120 ``fakeregfile_128x64`` macros in synthesis. The
