@@ -292,12 +292,25 @@ macros compared at their pins.
      - 0
      - proved
      - 10.7
+   * - ``rl_migrate``
+     - large
+     - 24,790
+     - 56,072
+     - 9
+     - 8,772.3
+     - 425.1
+     - 31.9
+     - 798.4
+     - 18.1
+     - 0
+     - proved
+     - 8.9
 
 The first five rows come from earlier runs with 3 cores on a quiet shared
 machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added.
 Their RTL has not changed since, but they were not laid out again with the
-alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile`` and
-``rl_regs`` were laid out on the RTL of commit 5438050 with 2 or 3 cores,
+alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile``,
+``rl_regs`` and ``rl_migrate`` were laid out on the RTL of commit 5438050 with 2 or 3 cores,
 on a machine whose load average stood between 25 and 85 on 8 cores, so their
 run times are several times those of a quiet machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
 processor time, and a second proof with ``PNR_WALL=3600 PNR_ARGS=--prove-only``
@@ -317,7 +330,9 @@ and with a macro halo of 10 um about 900, so neither the orientation nor the
 space around the macros was the cause. Of the four macros whose pins face
 right, the two faulty ones had their pin edge 9 nm and 18 nm past an M3
 track and the two clean ones within 4 nm. With every pin edge moved onto a
-track the router finished with no violation. The RTL was not changed.
+track the router finished with no violation. The RTL was not changed. Note
+that the alignment is not a complete cure, because the large build's
+``rl_binv_buf`` still fails at the pins of its macros (see below).
 
 Units not yet passing
 ---------------------
@@ -346,8 +361,12 @@ Units not yet passing
      - not run
    * - ``rl_binv_buf``
      - large
-     - started, not finished in the time
-   * - ``rl_migrate``, ``rl_home``, ``rl_tag_pipe``
+     - 53,312 cells and 8 ``fakeregfile_128x64`` macros in synthesis. The
+       router left 1,197 violations (602 metal spacing, 389 end-of-line, 121
+       corner spacing and 78 shorts), all on M4 to M6 at the pin edges of
+       three macros, although those edges lay on M3 tracks. One attempt, in
+       9 minutes to the end of routing.
+   * - ``rl_home``, ``rl_tag_pipe``
      - large
      - not run
 

@@ -146,7 +146,7 @@ builds unless the row says otherwise.
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,970 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small: +34 ps (static report), +21 ps (layout estimate); large: -219 ps (static report, 356 endpoints, all in the home engine), +74 ps (layout estimate) | `make synth` |
-| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and `rl_profile` and `rl_regs` (large build); `rl_tag_pipe`, `rl_data_array` and the other large-build units not laid out, see `doc/layout.rst` | `make pnr` |
+| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and `rl_profile`, `rl_regs` and `rl_migrate` (large build); `rl_binv_buf` of the large build fails with 1,197 router DRC violations at its macro pins; `rl_tag_pipe`, `rl_data_array` and the other large-build units not laid out, see `doc/layout.rst` | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins, in a run made before the last eight tests were added (their own coverage runs bring the plan to 144 of 147 bins) | `make coverage` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 151 of 151 runs in the simulator on both builds, with every measurement equal to the behavioural run's; the eight tests added after that run have not been run on the macro models | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
@@ -162,7 +162,7 @@ listed there today.
 | Issue | Reason |
 |---|---|
 | Large build misses 3.0 ns in synthesis | After three rounds of RTL fixes the tag pipeline has no failing path left and the small build meets the clock, but the large build's static report fails by up to -219 ps in the home engine (the snoop arbiter from a tracker's `snoop_todo`, and the reservation rule in `rl_home_resv`). The filter's check of every way against the 48 active trackers added about 33,000 cells and made these paths worse: without it the large build failed by -125 ps on the snoop path alone. The figures come from `make synth` on the tree of that change and were not measured again after the later merges. Small-build runs on nearby trees gave -280, -30 and -24 ps as well as the +34 ps above, so one run is a weak guide and the small build's margin is not settled. |
-| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Seven units of the small build and `rl_profile` and `rl_regs` of the large build pass every check. The tag pipeline (176,691 cells and 462 macros in synthesis) has not been laid out in either build, nor has the data array on its own, and the large build's `rl_migrate`, `rl_binv_buf` and `rl_home` have no passing layout yet. The five units laid out first were not run again with the macro pin alignment that cleared the back-invalidation buffer's DRC faults. The synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
+| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Seven units of the small build and `rl_profile`, `rl_regs` and `rl_migrate` of the large build pass every check. The tag pipeline (176,691 cells and 462 macros in synthesis) has not been laid out in either build, nor has the data array on its own, the large build's `rl_binv_buf` leaves 1,197 router DRC violations at the pins of three of its macros, and the large `rl_home` has not been laid out. The five units laid out first were not run again with the macro pin alignment that cleared the back-invalidation buffer's DRC faults. The synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
 | Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps, short of the 36 that one frame, the pipeline and a fill need, so no eviction of a valid line falls within the bound. It uses one fixed table layout and leaves the filter's isolation out. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. |
