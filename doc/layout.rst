@@ -364,8 +364,8 @@ Units not yet passing
      - 53,312 cells and 8 ``fakeregfile_128x64`` macros in synthesis. The
        router left 1,197 violations (602 metal spacing, 389 end-of-line, 121
        corner spacing and 78 shorts), all on M4 to M6 at the pin edges of
-       three macros, although those edges lay on M3 tracks. One attempt, in
-       9 minutes to the end of routing.
+       three macros, although those edges lay on M3 tracks. One attempt,
+       about 10 minutes from its start to the end of routing.
    * - ``rl_home``, ``rl_tag_pipe``
      - large
      - not run

@@ -162,7 +162,7 @@ listed there today.
 | Issue | Reason |
 |---|---|
 | Large build misses 3.0 ns in synthesis | After three rounds of RTL fixes the tag pipeline has no failing path left and the small build meets the clock, but the large build's static report fails by up to -219 ps in the home engine (the snoop arbiter from a tracker's `snoop_todo`, and the reservation rule in `rl_home_resv`). The filter's check of every way against the 48 active trackers added about 33,000 cells and made these paths worse: without it the large build failed by -125 ps on the snoop path alone. The figures come from `make synth` on the tree of that change and were not measured again after the later merges. Small-build runs on nearby trees gave -280, -30 and -24 ps as well as the +34 ps above, so one run is a weak guide and the small build's margin is not settled. |
-| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Seven units of the small build and `rl_profile`, `rl_regs` and `rl_migrate` of the large build pass every check. The tag pipeline (176,691 cells and 462 macros in synthesis) has not been laid out in either build, nor has the data array on its own, the large build's `rl_binv_buf` leaves 1,197 router DRC violations at the pins of three of its macros, and the large `rl_home` has not been laid out. The five units laid out first were not run again with the macro pin alignment that cleared the back-invalidation buffer's DRC faults. The synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
+| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Seven units of the small build and `rl_profile`, `rl_regs` and `rl_migrate` of the large build pass every check. The tag pipeline (176,691 cells and 462 macros in synthesis) has not been laid out in either build, nor have the snoop filter and the data array on their own. The large build's `rl_binv_buf` leaves 1,197 router DRC violations at the pins of three of its macros, and the large `rl_home` has not been laid out. The five units laid out first were not run again with the macro pin alignment that cleared the back-invalidation buffer's DRC faults. The synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
 | Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps, short of the 36 that one frame, the pipeline and a fill need, so no eviction of a valid line falls within the bound. It uses one fixed table layout and leaves the filter's isolation out. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. |
