@@ -354,8 +354,10 @@ Units not yet passing
    * - ``rl_snoop_filter``
      - small
      - 61,945 cells and 120 ``fakeregfile_128x64`` macros in synthesis. The
-       macro placer took 498 s. The run did not finish in the time, and no
-       layout figure was measured.
+       macro placer took 498 s, and hold repair added some 45,000 buffers.
+       The run was still in its first detailed routing pass after 45
+       minutes and did not finish in the time, so no layout figure was
+       measured.
    * - ``rl_data_array``
      - small
      - not run
@@ -364,8 +366,9 @@ Units not yet passing
      - 53,312 cells and 8 ``fakeregfile_128x64`` macros in synthesis. The
        router left 1,197 violations (602 metal spacing, 389 end-of-line, 121
        corner spacing and 78 shorts), all on M4 to M6 at the pin edges of
-       three macros, although those edges lay on M3 tracks. One attempt,
-       about 10 minutes from its start to the end of routing.
+       three macros, although those edges lay on M3 tracks. The attempt
+       took about 10 minutes from its start to the end of routing. A second
+       attempt at 20 % utilization did not finish in the time.
    * - ``rl_home``, ``rl_tag_pipe``
      - large
      - not run
