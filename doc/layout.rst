@@ -355,9 +355,9 @@ Units not yet passing
      - small
      - 61,945 cells and 120 ``fakeregfile_128x64`` macros in synthesis. The
        macro placer took 498 s, and hold repair added some 45,000 buffers.
-       The run was still in its first detailed routing pass after 45
-       minutes and did not finish in the time, so no layout figure was
-       measured.
+       The run was still in its first detailed routing pass 55 minutes
+       after it started and did not finish in the time, so no layout figure
+       was measured.
    * - ``rl_data_array``
      - small
      - not run
