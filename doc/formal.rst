@@ -82,14 +82,14 @@ Proofs
      - line and entry conservation
      - ``rl_fv_window``, ``rl_check_moves``
      - abc bmc3
-     - bounded to 32 steps
-     - 1 min 55 s
+     - bounded to 45 steps
+     - 55 s
    * - ``moves_cover.sby``
      - an LLC and a filter window commit
      - ``rl_fv_window``
      - smtbmc (yices)
-     - both reached, at steps 30 and 22
-     - 13 s
+     - both reached, at steps 42 and 30
+     - 3 s
    * - ``window.sby``
      - constant window
      - ``rl_fv_migrate``, ``rl_check_window``
@@ -413,14 +413,19 @@ flag set. A clean LLC line of the migrated chunk that finds no free way is
 dropped, which the memory copy allows. A filter entry is never dropped,
 because its sharers would lose their tracking.
 
+The harness gives the window a slot every third cycle, with rows and lines
+back one cycle after their slot. The window sends each body operation from a
+copy of its plan registered in the cycle before the slot, so a row must be
+back two cycles ahead of the next slot. The block's eight-cycle frame gives
+it more, and a two-cycle frame in the harness would break that assumption of
+the design (it gave a false counterexample at step 11).
+
 The cover job ``moves_cover.sby`` reaches the first commit of a filter window
-at step 22 and of an LLC window at step 30. The 32-step bound therefore holds
-every window whose commit comes by step 31, that is, LLC windows that start
-in the first two cycles after reset and filter windows that start in the
-first ten, with any data and command. The earlier 120-step bound covered LLC
-windows only. With filter windows added, abc bmc3 took 15 minutes of
-wall-clock time for 40 steps at the load above, so the bound was cut to fit
-CI.
+at step 30 and of an LLC window at step 42. The 45-step bound therefore holds
+every window whose commit comes by step 44, that is, LLC windows that start
+in the first three cycles after reset and filter windows that start in the
+first fifteen, with any data and command. The run times in the table are from
+single runs of these two jobs on a machine with other jobs running.
 
 The proof leaves out the eviction buffer's drain to memory, the
 back-invalidation buffer and the tag pipeline itself.

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 32
+depth 45
 
 [engines]
 smtbmc yices

@@ -34,10 +34,14 @@ module rl_fv_window
   always_ff @(posedge clk_i) init_q <= 1'b0;
   always_comb assume (rst_ni == !init_q);
 
-  // Give the window every second cycle. The window needs only that a row or line comes back
-  // before the next slot, so a two-cycle frame with one-cycle returns keeps the proof short.
-  logic slot_q = 1'b0;
-  always_ff @(posedge clk_i) slot_q <= !slot_q;
+  // Give the window every third cycle. The window sends each body operation from a copy of its
+  // plan registered in the cycle before the slot, so a row or line must come back two cycles
+  // ahead of the next slot. The block's frame gives it more, and a three-cycle frame with
+  // one-cycle returns keeps the proof short.
+  logic [1:0] frame_q = 2'd0;
+  logic       slot_q;
+  always_ff @(posedge clk_i) frame_q <= (frame_q == 2'd2) ? 2'd0 : frame_q + 2'd1;
+  assign slot_q = (frame_q == 2'd2);
 
   logic      busy;
   mig_op_t   op;
