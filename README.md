@@ -121,7 +121,7 @@ in full.
 The test command, which continuous integration runs through `.ci/run`, is
 
 ```
-make lint elab mutants test coverage
+make lint elab mutants formal test coverage
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
@@ -133,22 +133,28 @@ builds unless its row says why not) in the simulator and in Verilator,
 prints the measurements and leaves the coverage data of the Verilator runs in
 `build/coverage/data`. `make coverage` reports the line, branch and
 cover-point coverage of that data and fails below the targets in the
-Coverage section of the test plan. `make mutants` runs the mutant rows of the units
-listed in `dv/mutants/ci.txt`. `.ci/run` installs the Debian packages it needs
-where they are missing and ends with one `N passed, M failed` line.
+Coverage section of the test plan. `make mutants` runs the mutant rows of the
+units listed in `dv/mutants/ci.txt`. `make formal` runs the proofs, a few at a
+time, each with a wall-clock limit, and fails on any result but a pass.
+`.ci/run` runs lint, elab, mutants and the proofs beside the tests, installs
+the Debian packages it needs where they are missing and ends with one
+`N passed, M failed` line.
 
-Outside CI, `make test-macros` runs the
-top-level tests on the RAM macro models, `make formal` runs the proofs,
-`make synth` synthesizes both builds at the slow corner, `make netlist`
-runs each build's synthesized netlist in the simulator, `make pnr` lays out
-the units listed in `syn/pnr_units.txt` and `make model` runs the protocol
-models (it installs `rumur`). The commands of the team's tools
-are in `tools/`.
+Outside CI, `make test-macros` runs the top-level tests on the RAM macro
+models, `make synth` synthesizes both builds at the slow corner,
+`make netlist` runs each build's synthesized netlist in the simulator,
+`make pnr` lays out the units listed in `syn/pnr_units.txt` (and
+`make pnr-report` judges the reports that it left) and `make model` runs the
+protocol models (it installs `rumur`). The commands of the team's tools are
+in `tools/`.
 
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on both
-builds unless the row says otherwise.
+builds unless the row says otherwise. The `make test`, `make coverage`,
+`make mutants` and `make formal` figures come from one `.ci/run` of the
+release tree. The synthesis, netlist, layout and macro-model rows come from
+runs of the trees named in their rows.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
@@ -157,35 +163,37 @@ builds unless the row says otherwise.
 | Filter migration hold time, same cases | one constant, zero spread | 528 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | All-hit lookups per cycle (reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 | `make test` (`all_hit_mix`) |
 | Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.405 small | `make test` (`all_hit_mix`) |
-| Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 (large) | `make test` (`miss_rate`) |
+| Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 | `make test` (`miss_rate`) |
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 | `make test` (`all_hit_mix_din_loop`) |
-| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,970 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
-| Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met: small -108 ps (static report, 62 endpoints), +37 ps (layout estimate); large -53 ps (static report, 148 endpoints), +3 ps (layout estimate); the same in two runs of the same tree | `make synth` |
-| Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
-| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and `rl_profile`, `rl_regs` and `rl_migrate` (large build); `rl_binv_buf` of the large build fails with 1,197 router DRC violations at its macro pins; `rl_tag_pipe`, `rl_data_array` and the other large-build units not laid out, see `doc/layout.rst` | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.3% of lines (3,306 of 3,362), 97.1% of branches (1,350 of 1,391); 144 of 147 cover-point bins, the three below missed | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds (`smoke_mix`, added later, passed in a run of its own); the measurements were not compared with a behavioural run this time | `make test-macros` |
-| Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
+| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,880 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
+| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone | 120 of 120 steps equal on both builds; the large run misses the test's own stress count (known issue) | `make test` (`noninterference_full_buffers`) |
+| Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met: small -108 ps (static report, 62 endpoints), +37 ps (layout estimate); large -53 ps (static report, 148 endpoints), +3 ps (layout estimate); the same in two runs of the tree before the fill booking was merged | `make synth` |
+| Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds, on the RTL before this release's fill and timing changes | `make netlist` |
+| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and by `rl_profile`, `rl_regs` and `rl_migrate` (large build), on the RTL before this release's fill and timing changes; the rest are known issues | `make pnr` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | COVERAGE_FIGURES | `make coverage`, from the data of `make test` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds, on the RTL before this release's fill and timing changes; the tests added since have not all run on the macro models | `make test-macros` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership, map entries and lines to 10 steps from any state that meets the invariants, line and entry conservation in LLC and filter windows to 45; covers reach a migration commit, a flush and the commit of each kind of window | `make formal` |
-| Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, 7 to 90 s of checking each on two threads | `make model` |
+| Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, with the checks of the fill booking and the victim read from the write queue | `make model` |
 
 ## Known issues
 
 A failing test stays in the suite and is listed in
-`dv/tests/known_failures.txt`, so CI reports it without failing. Three tests
-are listed there today, `noninterference_full_buffers`,
-`fill_retry_full_buffers` and `fill_retry_queued_read`, on both builds and in
-both simulators (see the fill retention row below).
+`dv/tests/known_failures.txt`, so CI reports it without failing. One run is
+listed there today: `noninterference_full_buffers` on the large build.
 
 | Issue | Reason |
 |---|---|
-| Both builds miss 3.0 ns in synthesis | The snoop arbiter, the reservation change, the register file's reservation check, the request queue's tracker match, the migration plan and the profile adders were shortened in the RTL, and the filter's tracker check moved to P3. Each build met the clock on an earlier revision of those changes, but never both on one revision. The final tree fails by up to -108 ps (small, the tag pipeline's P5-to-P4 loop) and -53 ps (large, the allocation path from `rl_home_resv` through the request pick to the trackers). Synthesis is deterministic, and any change of the RTL moves unrelated paths by tens of picoseconds. The tracker check of the filter is not smaller than before (16 ways by 48 trackers). See "Remaining paths" in the synthesis guide. |
-| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Seven units of the small build and `rl_profile`, `rl_regs` and `rl_migrate` of the large build pass every check. The tag pipeline (176,691 cells and 462 macros in synthesis) has not been laid out in either build, nor have the snoop filter and the data array on their own. The large build's `rl_binv_buf` leaves 1,197 router DRC violations at the pins of three of its macros, and the large `rl_home` has not been laid out. The five units laid out first were not run again with the macro pin alignment that cleared the back-invalidation buffer's DRC faults. The synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
-| Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps, short of the 36 that one frame, the pipeline and a fill need, so no eviction of a valid line falls within the bound. It uses one fixed table layout and leaves the filter's isolation out. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound. A cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind. See `doc/formal.rst`. |
-| Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
-| Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. The reference model already expects every fill to be kept except in a closed block, a flushed domain or after an AXI error, and the three fill retention tests fail on it today. With this check, 22 of the existing tests (among them `wbb_full`, `mig_wait_buffers`, `random_multi` and `noninterference`) were run in the simulator on both builds and 21 more on the small build, and all pass. The rest of the suite has not been run with it, and a failure there that reports a kept fill read again from memory is this issue (see the test plan, section Fill retention tests). |
+| Both builds miss 3.0 ns in synthesis | After the RTL fixes of the snoop arbiter, the reservation change, the register file's reservation check, the request queue's tracker match, the migration plan, the profile adders and the filter's tracker check (now split between P3 and P4), the last tree measured fails by up to -108 ps (small, the tag pipeline's P5-to-P4 loop) and -53 ps (large, the allocation path from `rl_home_resv` through the request pick to the trackers). Each build met the clock on an earlier revision of those changes (large +50 ps, small +96 ps, static report), never both on one. Synthesis is deterministic, and any RTL change moves unrelated paths by tens of picoseconds. The release tree, with the fill booking, has not been synthesized. The elaboration check warns that the filter reads the 48-entry tracker-active vector by a registered index that could pass its end; an assertion keeps the index in range. See `doc/synthesis.rst`. |
+| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Every layout ran on the RTL before this release's fill and timing changes, which touched `rl_home`, `rl_snoop_filter`, `rl_tag_pipe` and `rl_data_array`. The tag pipeline (176,691 cells and 462 macros, small build) stopped after macro placement, the snoop filter (small) was still routing when it was stopped, the data array (small) and the large home engine and tag pipeline were not run, and the large `rl_binv_buf` leaves 1,197 router DRC violations at macro pins after two attempts. Every unit takes the block's port delays, not budgets from its neighbours. See `doc/layout.rst`. |
+| Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing, on the RTL before this release's fill and timing changes. |
+| Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps on a harness that copies the tag pipeline's wiring, with one fixed table layout and without the filter, so no eviction of a valid line falls within the bound. A harness on two copies of `rl_tag_pipe` itself, with the filter and free table layouts, reached step 33 of the 37 that the first LLC eviction needs after an hour and is not in this release. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound; a cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind. Unbounded attempts by k-induction and pdr were undecided. See `doc/formal.rst`. |
+| Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. Removing the fill booking or the scrub margin from a copy of the pipeline model is not caught at the model's size. See `doc/protocol_model.rst`. |
+| Isolation limits that remain | Fills no longer depend on the shared buffers. Three outcomes still do, and the interface specification lists them under the limits of isolation: which of a domain's lines survive its own migration window depends on whether its fills in flight land before the close (`window_own_fill_timing` shows both outcomes), a filter victim needs one of the 16 shared back-invalidation entries, and the scrub of a corrected read depends on the write queue's room. |
+| Stress count of `noninterference_full_buffers` on the large build | A's 120 steps are equal alone and beside B, but the test's own check of its stress sees 8 of the 10 fills that it requires to complete while 15 writes are open. The run is listed in `dv/tests/known_failures.txt`. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
-| Cover points not reached | Two bins of the test plan are reached by no test: backpressure on the inbound completion and data links. `inbound_link_hold` holds one inbound link for 400 cycles with up to 64 DATA answers due, and the block still never ran the other link out of credits. An UPGRADE from a core that no other core shares the line with is now reached by `upgrade_sole_sharer`, in which the core model upgrades from E. The test plan, section Cover points not reached, gives the reasons. `make coverage` fails on missed bins and has not been run again since the last fourteen tests were added. Line and branch coverage counts procedural code only, so continuous assignments are not measured, and the macro tiling module is covered only by the macro-model runs, which `make coverage` does not make. |
+| Unmeasured effects of the timing fixes | One tracker now sends at most one snoop every other cycle, which slows an invalidation of many sharers, and a reservation change takes effect a cycle later. No test measures either, and the interface specification gives no latency for a reservation change. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
-| Checks outside CI | `make formal`, `make pnr`, `make model`, `make synth` and `make test-macros` run outside CI to keep it near ten minutes. |
+| Coverage of continuous assignments | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage. See the test plan, section Coverage. |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. |
