@@ -9,14 +9,10 @@ fixed number of cycles. The partitioning follows "ElaCache: Fine-Grain
 Dynamic Partitioning of LLCs and Coherence Directories in Multiprocessors"
 (sections 4.2, 4.5 and 5).
 
-This is release 1.0. It contains the RTL of the large and small builds with
-every unit and feature of the architecture, the testbench with its reference
-model and hypervisor driver, the formal proofs, the protocol models, the
-synthesis, netlist and layout scripts, and the documents below. The results
-table gives each target beside the figure that its make target measured on
-the release tree. The release misses the 3.0 ns clock in synthesis and the
-layout of several units, and the known issues give their best figures. No
-known issue is a data corruption or a hang.
+The RTL holds the large and small builds with every unit and feature of the
+architecture, and the testbench, proofs and protocol models check it. The
+3.0 ns clock in synthesis and the layout of several units are not yet met,
+and the known issues give their best figures.
 
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
@@ -152,8 +148,8 @@ in `tools/`.
 
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
-`make mutants` and `make formal` figures come from one `.ci/run` of the
-release tree. The synthesis, netlist, layout and macro-model rows come from
+`make mutants` and `make formal` figures come from one `.ci/run` of this
+tree. The synthesis, netlist, layout and macro-model rows come from
 runs of the trees named in their rows.
 
 | Target | Requirement | Measured | Target command |
@@ -168,10 +164,10 @@ runs of the trees named in their rows.
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,880 of 8,132 cycles large, 4,220 of 5,944 small | `make test` (`flush_request_storm`) |
 | A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone | 120 of 120 steps equal on both builds; the large run misses the test's own stress count (known issue) | `make test` (`noninterference_full_buffers`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met: small -108 ps (static report, 62 endpoints), +37 ps (layout estimate); large -53 ps (static report, 148 endpoints), +3 ps (layout estimate); the same in two runs of the tree before the fill booking was merged | `make synth` |
-| Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds, on the RTL before this release's fill and timing changes | `make netlist` |
-| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and by `rl_profile`, `rl_regs` and `rl_migrate` (large build), on the RTL before this release's fill and timing changes; the rest are known issues | `make pnr` |
+| Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds, on the RTL before the fill booking and the timing fixes | `make netlist` |
+| Unit layouts, 3.0 ns, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by `rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf` and `rl_home` (small build) and by `rl_profile`, `rl_regs` and `rl_migrate` (large build), on the RTL before the fill booking and the timing fixes; the rest are known issues | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | COVERAGE_FIGURES | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds, on the RTL before this release's fill and timing changes; the tests added since have not all run on the macro models | `make test-macros` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds, on the RTL before the fill booking and the timing fixes; the tests added since have not all run on the macro models | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; lookup-path non-interference bounded to 28 steps, ownership, map entries and lines to 10 steps from any state that meets the invariants, line and entry conservation in LLC and filter windows to 45; covers reach a migration commit, a flush and the commit of each kind of window | `make formal` |
 | Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, with the checks of the fill booking and the victim read from the write queue | `make model` |
@@ -184,10 +180,10 @@ listed there today: `noninterference_full_buffers` on the large build.
 
 | Issue | Reason |
 |---|---|
-| Both builds miss 3.0 ns in synthesis | After the RTL fixes of the snoop arbiter, the reservation change, the register file's reservation check, the request queue's tracker match, the migration plan, the profile adders and the filter's tracker check (now split between P3 and P4), the last tree measured fails by up to -108 ps (small, the tag pipeline's P5-to-P4 loop) and -53 ps (large, the allocation path from `rl_home_resv` through the request pick to the trackers). Each build met the clock on an earlier revision of those changes (large +50 ps, small +96 ps, static report), never both on one. Synthesis is deterministic, and any RTL change moves unrelated paths by tens of picoseconds. The release tree, with the fill booking, has not been synthesized. The elaboration check warns that the filter reads the 48-entry tracker-active vector by a registered index that could pass its end; an assertion keeps the index in range. See `doc/synthesis.rst`. |
-| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Every layout ran on the RTL before this release's fill and timing changes, which touched `rl_home`, `rl_snoop_filter`, `rl_tag_pipe` and `rl_data_array`. The tag pipeline (176,691 cells and 462 macros, small build) stopped after macro placement, the snoop filter (small) was still routing when it was stopped, the data array (small) and the large home engine and tag pipeline were not run, and the large `rl_binv_buf` leaves 1,197 router DRC violations at macro pins after two attempts. Every unit takes the block's port delays, not budgets from its neighbours. See `doc/layout.rst`. |
-| Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing, on the RTL before this release's fill and timing changes. |
-| Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps on a harness that copies the tag pipeline's wiring, with one fixed table layout and without the filter, so no eviction of a valid line falls within the bound. A harness on two copies of `rl_tag_pipe` itself, with the filter and free table layouts, reached step 33 of the 37 that the first LLC eviction needs after an hour and is not in this release. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound; a cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind. Unbounded attempts by k-induction and pdr were undecided. See `doc/formal.rst`. |
+| Both builds miss 3.0 ns in synthesis | After the RTL fixes of the snoop arbiter, the reservation change, the register file's reservation check, the request queue's tracker match, the migration plan, the profile adders and the filter's tracker check (now split between P3 and P4), the last tree measured fails by up to -108 ps (small, the tag pipeline's P5-to-P4 loop) and -53 ps (large, the allocation path from `rl_home_resv` through the request pick to the trackers). Each build met the clock on an earlier revision of those changes (large +50 ps, small +96 ps, static report), never both on one. Synthesis is deterministic, and any RTL change moves unrelated paths by tens of picoseconds. The tree with the fill booking has not been synthesized. The elaboration check warns that the filter reads the 48-entry tracker-active vector by a registered index that could pass its end; an assertion keeps the index in range. See `doc/synthesis.rst`. |
+| Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Every layout ran on the RTL before the fill booking and the timing fixes, which touched `rl_home`, `rl_snoop_filter`, `rl_tag_pipe` and `rl_data_array`. The tag pipeline (176,691 cells and 462 macros, small build) stopped after macro placement, the snoop filter (small) was still routing when it was stopped, the data array (small) and the large home engine and tag pipeline were not run, and the large `rl_binv_buf` leaves 1,197 router DRC violations at macro pins after two attempts. Every unit takes the block's port delays, not budgets from its neighbours. See `doc/layout.rst`. |
+| Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing, on the RTL before the fill booking and the timing fixes. |
+| Formal proofs partly bounded | Non-interference of the lookup path is bounded to 28 steps on a harness that copies the tag pipeline's wiring, with one fixed table layout and without the filter, so no eviction of a valid line falls within the bound. A harness on two copies of `rl_tag_pipe` itself, with the filter and free table layouts, reached step 33 of the 37 that the first LLC eviction needs after an hour and is not in this tree. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound; a cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind. Unbounded attempts by k-induction and pdr were undecided. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. Removing the fill booking or the scrub margin from a copy of the pipeline model is not caught at the model's size. See `doc/protocol_model.rst`. |
 | Isolation limits that remain | Fills no longer depend on the shared buffers. Three outcomes still do, and the interface specification lists them under the limits of isolation: which of a domain's lines survive its own migration window depends on whether its fills in flight land before the close (`window_own_fill_timing` shows both outcomes), a filter victim needs one of the 16 shared back-invalidation entries, and the scrub of a corrected read depends on the write queue's room. |
 | Stress count of `noninterference_full_buffers` on the large build | A's 120 steps are equal alone and beside B, but the test's own check of its stress sees 8 of the 10 fills that it requires to complete while 15 writes are open. The run is listed in `dv/tests/known_failures.txt`. |
