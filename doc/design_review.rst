@@ -544,3 +544,50 @@ the change was designed and written.
        would need one for every read. Both are listed among the limits of
        isolation.
      - none
+
+Timing fixes
+------------
+
+The snoop request of a tracker, the reservation change, the filter's check of
+its ways against the active trackers and the window's plan were each moved
+behind a register to meet the clock. These changes were reviewed after their
+RTL was written, by working the cases below through the RTL and by a stress
+run of ``rl_home_resv`` alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Domain 2 has a reservation change to 16 pending, held back by its own
+       allocations. Software lowers domain 2 to 2 and then raises domain 1
+       from 8 to 15, which the register file accepts. The stale 16 is
+       applied, and the lowest-numbered change goes next, so domain 1's
+       raise is applied while domain 2 still holds 16. The reservations in
+       use add up to 51 for a few cycles, and domain 3 finds no free tracker
+       although it holds fewer than its reservation. The window was present
+       before the timing fix, which widens it by a cycle.
+     - isolation break (bounded)
+     - Not fixed. Apply decreases before increases and drop a pending change
+       whose register was written again. Listed among the known issues.
+     - none; a unit check of the sum of reservations in use is not written
+   * - T2
+     - The assertion that the window's plan is unchanged in the cycle before
+       its slot compares one cycle too early, so a plan that changes in the
+       slot cycle itself would not be flagged.
+     - minor (verification gap)
+     - Not fixed. Compare the registered copy with the plan in the slot
+       cycle. The conservation proof runs the window with a three-cycle
+       frame, which keeps the plan stable, and a two-cycle frame broke it.
+     - ``moves.sby``
+   * - T3
+     - The 3.0 ns clock is still missed, mostly on paths from the
+       allocation register through the pool use.
+     - target missed
+     - Listed among the known issues with the best figures.
+     - ``make synth``

@@ -190,6 +190,7 @@ listed there today: `noninterference_full_buffers` on the large build.
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's mark. |
 | Unmeasured effects of the timing fixes | One tracker now sends at most one snoop every other cycle, which slows an invalidation of many sharers, and a reservation change takes effect a cycle later. No test measures either, and the interface specification gives no latency for a reservation change. |
+| Reservation changes out of order | A reservation change that waits behind the domain's own allocations can be applied after a later write of another domain's register, so for a few cycles the reservations in use can add up to more than 48 and a domain under its reservation can find no free tracker. The fault predates the timing fixes, which widen it by a cycle. It is bounded and was found by a stress run of `rl_home_resv` alone. See the design review, row T1. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. |
 | Coverage of continuous assignments | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage. See the test plan, section Coverage. |
 | Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. |
