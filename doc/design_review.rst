@@ -8,8 +8,9 @@ and the test or run that covers it. Rows 10 to 13 came from a second pass over
 the amended plan, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
-held at the close, and rows F1 to F10 from the change that keeps fills
-whatever other domains do. The interface specification states the
+held at the close, rows F1 to F10 from the change that keeps fills
+whatever other domains do, and rows T1 to T3 from a review of the timing
+fixes after their RTL was written. The interface specification states the
 visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
