@@ -307,9 +307,8 @@ macros compared at their pins.
      - 8.9
 
 The first five rows come from earlier runs with 3 cores on a quiet shared
-machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added.
-Their RTL has not changed since, but they were not laid out again with the
-alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile``,
+machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added, and they
+were not laid out again with the alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile``,
 ``rl_regs`` and ``rl_migrate`` were laid out on the RTL of commit 5438050 with 2 or 3 cores,
 on a machine whose load average stood between 25 and 85 on 8 cores, so their
 run times are several times those of a quiet machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
@@ -392,9 +391,12 @@ The following parts of the release check were not run:
 * The five units measured before the macro alignment were not laid out
   again with it.
 * The glue logic of ``rl_llc_top`` between the units is not laid out.
-* The synthesized netlist of the whole block has not been run through a
-  top-level test, and no check has been run that it leaves reset with every
-  control output known when it starts from X.
+* Every row above is for the RTL before the fill booking and the timing
+  fixes, which later changed ``rl_home`` and its trackers, reservation and
+  queue modules, ``rl_snoop_filter``, ``rl_tag_pipe``, ``rl_data_array``,
+  ``rl_mem_if``, ``rl_regs``, ``rl_migrate_window`` and ``rl_profile``.
+  Only ``rl_mesh_port`` and ``rl_binv_buf`` (one line) are as they were laid
+  out, so every other row must be run again.
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
 
