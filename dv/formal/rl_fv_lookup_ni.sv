@@ -4,8 +4,7 @@ module rl_fv_lookup_ni
   import rl_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgProof,
-    parameter bit WithData = 1'b1,
-    parameter bit FixedTables = 1'b0
+    parameter bit CutData = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,19 +19,26 @@ module rl_fv_lookup_ni
     input logic     [1:0]      b_valid_i,
     input pipe_op_t [1:0]      b_op_i,
 
-    // Filter and buffer answers at P4
-    input pipe_lookup_t       a_outside_i,
-    input pipe_lookup_t [1:0] b_outside_i,
+    // Domain B's migration-slot operations after the setup
+    input mig_op_t   [1:0] b_mig_op_i,
+    input mig_line_t [1:0] b_mig_line_i,
+    input mig_row_t  [1:0] b_mig_wrow_i,
 
     // Line-buffer data at P5
     input line_t       a_data_i,
     input line_t [1:0] b_data_i,
 
-    // Write-queue ways and room, used when the data array is left out
-    input way_mask_t       a_queued_i,
-    input way_mask_t [1:0] b_queued_i,
-    input logic            a_wq_avail_i,
-    input logic      [1:0] b_wq_avail_i,
+    // Answers of the cut data array, carried on the written line
+    input logic [1:0][31:0] cut_i,
+
+    // Shared buffers and trackers at P4
+    input logic                                      a_binv_avail_i,
+    input logic       [1:0]                          b_binv_avail_i,
+    input logic       [1:0][$clog2(Cfg.WbEntries+1)-1:0] wbb_free_i,
+    input logic       [Cfg.NumTrackers-1:0]          a_tracker_active_i,
+    input line_addr_t [Cfg.NumTrackers-1:0]          a_tracker_addr_i,
+    input logic       [1:0][Cfg.NumTrackers-1:0]     b_tracker_active_i,
+    input line_addr_t [1:0][Cfg.NumTrackers-1:0]     b_tracker_addr_i,
 
     // Status for a testbench
     output logic       init_done_o,
@@ -43,18 +49,21 @@ module rl_fv_lookup_ni
 );
 
   localparam int unsigned Copies = 2;
-  localparam int unsigned Ways = Cfg.LlcWays;
   localparam int unsigned OffsetWidth = offset_width(Cfg);
-  localparam int unsigned ChunkWidth = llc_chunk_width(Cfg);
+  localparam int unsigned LlcChunks = llc_chunks(Cfg);
+  localparam int unsigned SfChunks = sf_chunks(Cfg);
+  localparam int unsigned LlcColumns = llc_columns(Cfg);
+  localparam int unsigned SfColumns = sf_columns(Cfg);
+  localparam int unsigned LlcChunkWidth = llc_chunk_width(Cfg);
+  localparam int unsigned SfChunkWidth = sf_chunk_width(Cfg);
   localparam int unsigned SetWidth = llc_set_width(Cfg);
-  localparam int unsigned WqFreeWidth = $clog2(Cfg.WqEntries + 1);
+  localparam int unsigned SlotWidth = slot_width(Cfg);
+  localparam int unsigned DomainWidth = domain_width(Cfg);
+  localparam int unsigned WbCountWidth = $clog2(Cfg.WbEntries + 1);
   localparam domain_id_t DomainA = '0;
-  localparam domain_id_t DomainB = domain_id_t'(1);
-  localparam int unsigned FixedOps = 10;
 
-  // Narrow tags to two bits and line data to one byte to keep the proof short
+  // Narrow tags to two bits to keep the proof short
   localparam int unsigned AddrBits = SetWidth + 2;
-  localparam int unsigned DataBits = 8;
 
 `ifdef FORMAL
   // Hold reset in the first cycle only
@@ -63,591 +72,465 @@ module rl_fv_lookup_ni
   always_comb assume (rst_ni == !init_q);
 `endif
 
-  function automatic logic writes_allowed(res_status_e status);
-    return !(status inside {ResClosed, ResNoWay, ResNoBuffer, ResErrSlot, ResErrMap, ResErrOwner,
-                            ResErrPoison, ResErrClosing});
-  endfunction
-
-  // Fixed layout: A and B share chunk 0 of both arrays with one column each, and each maps its
-  // logical chunk 0 there
-  function automatic mig_op_t fixed_op(logic [3:0] index);
-    mig_op_t op;
-    op = '0;
-    if (index < 4'd4) begin
-      op.valid          = 1'b1;
-      op.kind           = MigOwnerWrite;
-      op.block_a.sf     = index[1];
-      op.block_a.column = column_idx_t'(index[0]);
-      op.owner_a        = '{free: 1'b0, domain: index[0] ? DomainB : DomainA};
-    end else begin
-      op.tbl.valid = 1'b1;
-      op.tbl.write = 1'b1;
-      op.tbl.slot  = slot_id_t'(index[0]);
-      if (index < 4'd8) begin
-        op.tbl.sel   = index[1] ? TblSfMap : TblLlcMap;
-        op.tbl.wdata = 16'({index[0] ? DomainB : DomainA,
-                            map_entry_t'{valid: 1'b1, group: '0, pchunk: '0}});
-      end else begin
-        op.tbl.sel   = TblCam;
-        op.tbl.wdata = 16'(cam_entry_t'{valid: 1'b1, domain: index[0] ? DomainB : DomainA});
-      end
-    end
-    return op;
-  endfunction
-
-  // Frame count and setup phase
-  logic [2:0]        frame_q;
-  logic              setup_q;
-  logic [3:0]        setup_index_q;
+  // Setup phase, then traffic
   logic [Copies-1:0] init_done;
-  logic [Copies-1:0] bubble_hold;
   logic [Copies-1:0] op_ready;
+  logic              setup_q;
   logic              a_take;
-  mig_op_t           setup_op;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q       <= '0;
-      setup_q       <= 1'b1;
-      setup_index_q <= '0;
-    end else begin
-      frame_q <= frame_q + 3'd1;
-      if (setup_q && (&init_done)) begin
-        setup_index_q <= setup_index_q + 4'd1;
-        if (FixedTables ? (setup_index_q == 4'(FixedOps - 1)) : setup_done_i) begin
-          setup_q <= 1'b0;
-        end
-      end
+      setup_q <= 1'b1;
+    end else if (setup_q && (&init_done) && setup_done_i) begin
+      setup_q <= 1'b0;
     end
-  end
-
-  assign setup_op = !(setup_q && (&init_done)) ? '0
-      : (FixedTables ? fixed_op(setup_index_q) : setup_op_i);
-
-`ifdef FORMAL
-  // Take owner writes and register-port table accesses only
-  always_comb begin
-    assume (setup_op_i.kind inside {MigNone, MigOwnerWrite});
-    assume (setup_op_i.valid == (setup_op_i.kind == MigOwnerWrite));
-    assume (!setup_op_i.valid || !setup_op_i.tbl.valid);
-  end
-`endif
-
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_ready
-    assign op_ready[copy] = init_done[copy] && !setup_q && (frame_q != 3'(MigrationSlot))
-        && !bubble_hold[copy];
   end
 
   // Give A's pass to both copies in one slot, or nothing
-  assign a_take = a_valid_i && (&op_ready);
+  assign a_take = !setup_q && a_valid_i && (&op_ready);
 
-`ifdef FORMAL
-  // Clear the fields that the lookup only carries, and keep the filter answers in range
-  function automatic logic narrow_op(pipe_op_t op);
-    return ((op.addr >> AddrBits) == '0)
-        && (!FixedTables || (op.addr[OffsetWidth+:ChunkWidth] == '0))
-        && (op.id == '0) && (op.txn == '0) && (32'(op.core) < Cfg.NumCores)
-        && ((op.flags & ~8'h0b) == '0);
-  endfunction
+  // Mark A's pass in each stage
+  logic [8:1] a_stage_q;
 
-  function automatic logic narrow_outside(pipe_lookup_t lookup);
-    return (lookup.sf_victim_addr == '0) && ((lookup.sf_hit_sharers >> Cfg.NumCores) == '0)
-        && ((lookup.sf_victim_sharers >> Cfg.NumCores) == '0)
-        && (32'(lookup.sf_hit_way) < Cfg.SfWays) && (32'(lookup.sf_victim_way) < Cfg.SfWays);
-  endfunction
-
-  // Keep A in its domain, B out of it, and every operation narrow
-  always_comb begin
-    assume (a_op_i.domain == DomainA);
-    assume (narrow_op(a_op_i));
-    assume (narrow_outside(a_outside_i));
-    assume ((a_data_i >> DataBits) == '0);
-    for (int copy = 0; copy < Copies; copy++) begin
-      assume (b_op_i[copy].domain != DomainA);
-      assume (narrow_op(b_op_i[copy]));
-      assume (narrow_outside(b_outside_i[copy]));
-      assume ((b_data_i[copy] >> DataBits) == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_stage_q <= '0;
+    end else begin
+      a_stage_q <= {a_stage_q[7:1], a_take};
     end
   end
-`endif
 
   // Observations of each copy
-  logic         [Copies-1:0] p4_a;
-  pipe_lookup_t [Copies-1:0] p4_lookup;
-  pipe_action_t [Copies-1:0] p4_action;
-  logic         [Copies-1:0] p7_a;
-  logic         [Copies-1:0] p7_read;
-  line_t        [Copies-1:0] p7_line;
-  logic         [Copies-1:0] p7_poison;
+  logic         [Copies-1:0] result_valid;
+  pipe_result_t [Copies-1:0] result;
+  logic         [Copies-1:0] binv_push_valid;
+  binv_push_t   [Copies-1:0] binv_push;
+  err_event_t   [Copies-1:0] err_tag;
+  err_event_t   [Copies-1:0] err_sf;
+  logic         [Copies-1:0] vwb_valid;
+  mem_wr_req_t  [Copies-1:0] vwb;
+  logic         [Copies-1:0] dout_valid;
+  dout_line_t   [Copies-1:0] dout;
   logic         [Copies-1:0] p4_wq_avail;
+  logic         [Copies-1:0] p4_wbb_avail;
+  way_mask_t    [Copies-1:0] p4_queued_ways;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
-    pipe_op_t p0_op;
-    pipe_op_t p1_op;
-    pipe_op_t p2_op;
-    pipe_op_t p3_op;
-    pipe_op_t p4_op;
-    pipe_op_t p5_op;
-    logic     p1_a;
-    logic     p2_a;
-    logic     p3_a;
-    logic     p4_a_q;
-    logic     p5_a;
+    logic        op_valid;
+    pipe_op_t    op;
+    mig_op_t     mig_op;
+    logic        binv_avail;
+    logic [WbCountWidth-1:0] wbb_free;
+    logic [Cfg.NumTrackers-1:0] tracker_active;
+    line_addr_t [Cfg.NumTrackers-1:0] tracker_addr;
+    line_t       lbuf_data;
+    mig_line_t   mig_line;
 
-    // Form the pass of this copy
-    always_comb begin
-      p0_op = a_take ? a_op_i : b_op_i[copy];
-      p0_op.valid = a_take || (!a_valid_i && b_valid_i[copy] && op_ready[copy]);
-    end
+    // Form the pass, the slot operation and the answers of this copy
+    assign op_valid = a_take || (!setup_q && !a_valid_i && b_valid_i[copy]);
+    assign op = a_take ? a_op_i : b_op_i[copy];
+    assign mig_op = setup_q ? setup_op_i : b_mig_op_i[copy];
+    assign binv_avail = a_stage_q[4] ? a_binv_avail_i : b_binv_avail_i[copy];
+    assign wbb_free = wbb_free_i[copy];
+    assign tracker_active = a_stage_q[4] ? a_tracker_active_i : b_tracker_active_i[copy];
+    assign tracker_addr = a_stage_q[4] ? a_tracker_addr_i : b_tracker_addr_i[copy];
+    assign lbuf_data = CutData ? line_t'(cut_i[copy]) : (a_stage_q[5] ? a_data_i : b_data_i[copy]);
+    assign mig_line = CutData ? '{poison: b_mig_line_i[copy].poison, data: line_t'(cut_i[copy])}
+        : b_mig_line_i[copy];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        p1_op  <= '0;
-        p2_op  <= '0;
-        p3_op  <= '0;
-        p4_op  <= '0;
-        p5_op  <= '0;
-        p1_a   <= 1'b0;
-        p2_a   <= 1'b0;
-        p3_a   <= 1'b0;
-        p4_a_q <= 1'b0;
-        p5_a   <= 1'b0;
-      end else begin
-        p1_op  <= p0_op;
-        p2_op  <= p1_op;
-        p3_op  <= p2_op;
-        p4_op  <= p3_op;
-        p5_op  <= p4_op;
-        p1_a   <= a_take;
-        p2_a   <= p1_a;
-        p3_a   <= p2_a;
-        p4_a_q <= p3_a;
-        p5_a   <= p4_a_q;
-      end
-    end
-
-    // Translation (P1 to P3)
-    chunk_idx_t                      p2_llc_pchunk;
-    chunk_idx_t                      p2_sf_pchunk;
-    xlate_res_t                      p3_res;
-    xlate_res_t                      p4_res;
-    occ_set_t                        llc_occ_set;
-    logic                            xlate_init_done;
-    tbl_rsp_t                        tbl_rsp;
-    owner_entry_t [  MaxColumns-1:0] owner_query_row;
-    cam_entry_t   [Cfg.NumSlots-1:0] cam_entries;
-    logic                            llc_blocks_closed;
-    logic                            sf_blocks_closed;
-
-    rl_xlate #(
+    /* verilator lint_off PINCONNECTEMPTY */
+    rl_tag_pipe #(
         .Cfg(Cfg)
-    ) u_xlate (
+    ) u_pipe (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
-        .init_done_o        (xlate_init_done),
-        .p1_valid_i         (p1_op.valid),
-        .p1_domain_i        (p1_op.domain),
-        .p1_llc_lchunk_i    (chunk_idx_t'(p1_op.addr[OffsetWidth+:ChunkWidth])),
-        .p1_sf_lchunk_i     (chunk_idx_t'(p1_op.addr[OffsetWidth+:sf_chunk_width(Cfg)])),
-        .p2_llc_pchunk_o    (p2_llc_pchunk),
-        .p2_sf_pchunk_o     (p2_sf_pchunk),
-        .p3_res_o           (p3_res),
-        .p1_mig_op_i        (setup_op),
-        .tbl_rsp_o          (tbl_rsp),
-        .llc_occ_set_i      (llc_occ_set),
-        .sf_occ_set_i       ('0),
-        .owner_query_sf_i   (1'b0),
+        .init_done_o        (init_done[copy]),
+        .op_valid_i         (op_valid),
+        .op_i               (op),
+        .op_ready_o         (op_ready[copy]),
+        .frame_count_o      (),
+        .result_valid_o     (result_valid[copy]),
+        .result_o           (result[copy]),
+        .lbuf_rd_en_o       (),
+        .lbuf_rd_id_o       (),
+        .lbuf_rd_data_i     (lbuf_data),
+        .wq_done_valid_o    (),
+        .wq_done_id_o       (),
+        .mig_op_i           (mig_op),
+        .mig_line_i         (mig_line),
+        .mig_wrow_i         (b_mig_wrow_i[copy]),
+        .mig_row_valid_o    (),
+        .mig_row_o          (),
+        .mig_line_valid_o   (),
+        .mig_line_o         (),
+        .tbl_rsp_o          (),
+        .commit_o           (),
         .owner_query_chunk_i('0),
-        .owner_query_row_o  (owner_query_row),
-        .cam_entries_o      (cam_entries),
-        .llc_blocks_closed_o(llc_blocks_closed),
-        .sf_blocks_closed_o (sf_blocks_closed)
+        .owner_query_sf_i   (1'b0),
+        .owner_query_row_o  (),
+        .cam_entries_o      (),
+        .llc_blocks_closed_o(),
+        .sf_blocks_closed_o (),
+        .unbook_o           (),
+        .dout_valid_o       (dout_valid[copy]),
+        .dout_o             (dout[copy]),
+        .vwb_valid_o        (vwb_valid[copy]),
+        .vwb_o              (vwb[copy]),
+        .wbb_free_i         (wbb_free),
+        .binv_push_valid_o  (binv_push_valid[copy]),
+        .binv_push_o        (binv_push[copy]),
+        .binv_avail_i       (binv_avail),
+        .binv_push_id_i     ('0),
+        .tracker_active_i   (tracker_active),
+        .tracker_addr_i     (tracker_addr),
+        .prof_event_o       (),
+        .err_tag_o          (err_tag[copy]),
+        .err_sf_o           (err_sf[copy]),
+        .err_data_o         ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
-    // Physical set (P2) and stage copies
-    set_idx_t p2_set;
-    set_idx_t p3_set;
-    set_idx_t p4_set;
-    set_idx_t p5_set;
+    assign p4_wq_avail[copy] = u_pipe.lookup.wq_avail;
+    assign p4_wbb_avail[copy] = u_pipe.lookup.wbb_avail;
+    assign p4_queued_ways[copy] = u_pipe.queued_ways;
 
-    assign p2_set = set_idx_t'({p2_llc_pchunk[ChunkWidth-1:0], p2_op.addr[OffsetWidth-1:0]});
+    // Blocks and slot of domain A in this copy
+    logic [LlcChunks-1:0][LlcColumns-1:0] llc_a;
+    logic [ SfChunks-1:0][ SfColumns-1:0] sf_a;
+    logic [Cfg.NumSlots-1:0]              slot_a;
 
-    always_ff @(posedge clk_i) begin
-      p3_set <= p2_set;
-      p4_set <= p3_set;
-      p5_set <= p4_set;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        p4_res <= '0;
-      end else begin
-        p4_res <= p3_res;
+    for (genvar chunk = 0; chunk < LlcChunks; chunk++) begin : g_llc_chunk
+      for (genvar column = 0; column < LlcColumns; column++) begin : g_column
+        assign llc_a[chunk][column] = !u_pipe.u_xlate.g_array[0].owner_q[chunk][column].free
+            && (u_pipe.u_xlate.g_array[0].owner_q[chunk][column].domain == DomainA);
       end
     end
 
-    // LLC tags and replacement
-    pipe_lookup_t lookup;
-    pipe_action_t action;
-    pipe_lookup_t p5_lookup;
-    pipe_action_t p5_action;
-    logic         p5_allow;
-    logic         p4_allow;
-    way_mask_t    queued_ways;
-    mig_row_t     mig_row;
-    logic         llc_init_done;
-    err_event_t   err_tag;
-
-    rl_tag_pipe_llc #(
-        .Cfg(Cfg)
-    ) u_llc (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .init_done_o      (llc_init_done),
-        .p2_read_i        (p2_op.valid),
-        .p2_lookup_i      (p2_op.valid),
-        .p2_set_i         (p2_set),
-        .p4_lookup_i      (p4_op.valid),
-        .p4_domain_i      (p4_op.domain),
-        .p4_addr_i        (p4_op.addr),
-        .p4_columns_i     (p4_res.llc_columns),
-        .p4_mig_i         ('0),
-        .p4_queued_ways_i (queued_ways),
-        .p4_hit_o         (lookup.llc_hit),
-        .p4_hit_way_o     (lookup.llc_hit_way),
-        .p4_hit_dirty_o   (lookup.llc_hit_dirty),
-        .p4_victim_ok_o   (lookup.llc_victim_ok),
-        .p4_victim_way_o  (lookup.llc_victim_way),
-        .p4_victim_valid_o(lookup.llc_victim_valid),
-        .p4_victim_dirty_o(lookup.llc_victim_dirty),
-        .p4_victim_addr_o (lookup.llc_victim_addr),
-        .p4_marked_o      (lookup.llc_marked),
-        .p4_mig_row_o     (mig_row),
-        .p5_action_i      (p5_action),
-        .p5_allow_i       (p5_allow),
-        .occ_set_o        (llc_occ_set),
-        .err_o            (err_tag)
-    );
-
-    assign init_done[copy] = xlate_init_done && llc_init_done;
-
-    // Lookup at P4, with the filter and buffers from outside
-    pipe_lookup_t outside;
-    logic         p5_push;
-
-    assign outside = p4_a_q ? a_outside_i : b_outside_i[copy];
-
-    always_comb begin
-      lookup.err_no_slot = !p4_res.slot_hit;
-      lookup.err_map = p4_res.slot_hit && !(p4_res.llc_map_valid && p4_res.sf_map_valid);
-      lookup.llc_unowned = p4_res.llc_columns == '0;
-      lookup.sf_unowned = p4_res.sf_columns == '0;
-      lookup.llc_closed = |p4_res.llc_closed;
-      lookup.sf_closed = |p4_res.sf_closed;
-      lookup.domain_closed = p4_res.domain_closed;
-      lookup.group = p4_res.group;
-      lookup.slot = p4_res.slot;
-      lookup.sf_marked = outside.sf_marked;
-      lookup.sf_hit = outside.sf_hit;
-      lookup.sf_hit_way = outside.sf_hit_way;
-      lookup.sf_hit_excl = outside.sf_hit_excl;
-      lookup.sf_hit_sharers = outside.sf_hit_sharers;
-      lookup.sf_victim_ok = outside.sf_victim_ok;
-      lookup.sf_victim_way = outside.sf_victim_way;
-      lookup.sf_victim_valid = outside.sf_victim_valid;
-      lookup.sf_victim_excl = outside.sf_victim_excl;
-      lookup.sf_victim_addr = outside.sf_victim_addr;
-      lookup.sf_victim_sharers = outside.sf_victim_sharers;
-      lookup.binv_avail = outside.binv_avail;
-      lookup.wbb_avail = outside.wbb_avail;
-      lookup.wq_avail = p4_wq_avail[copy];
-    end
-
-    rl_pipe_decode #(
-        .Cfg(Cfg)
-    ) u_decode (
-        .op_i    (p4_op),
-        .lookup_i(lookup),
-        .action_o(action)
-    );
-
-    assign p4_allow = p4_op.valid && writes_allowed(action.status);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        p5_lookup <= '0;
-        p5_action <= '0;
-        p5_allow  <= 1'b0;
-      end else begin
-        p5_lookup <= lookup;
-        p5_action <= action;
-        p5_allow  <= p4_allow;
+    for (genvar chunk = 0; chunk < SfChunks; chunk++) begin : g_sf_chunk
+      for (genvar column = 0; column < SfColumns; column++) begin : g_column
+        assign sf_a[chunk][column] = !u_pipe.u_xlate.g_array[1].owner_q[chunk][column].free
+            && (u_pipe.u_xlate.g_array[1].owner_q[chunk][column].domain == DomainA);
       end
     end
 
-    // Data access at P5
-    logic     data_read;
-    logic     data_write;
-    way_idx_t read_way;
-    way_idx_t write_way;
-    line_t    write_line;
-    logic     p6_a;
-    logic     p6_read;
-
-    assign data_read = p5_allow && (p5_action.data_read_core || p5_action.victim_wb);
-    assign data_write = p5_allow && p5_action.data_write;
-    assign read_way = p5_action.victim_wb ? p5_lookup.llc_victim_way : p5_lookup.llc_hit_way;
-    assign write_way = (p5_action.llc_way_sel == WaySelVictim) ? p5_lookup.llc_victim_way
-        : p5_lookup.llc_hit_way;
-    assign write_line = p5_a ? a_data_i : b_data_i[copy];
-    assign p5_push = data_read && data_write;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        p6_a       <= 1'b0;
-        p6_read    <= 1'b0;
-        p7_a[copy] <= 1'b0;
-        p7_read[copy] <= 1'b0;
-      end else begin
-        p6_a       <= p5_a;
-        p6_read    <= data_read;
-        p7_a[copy] <= p6_a;
-        p7_read[copy] <= p6_read;
-      end
+    for (genvar slot = 0; slot < Cfg.NumSlots; slot++) begin : g_slot
+      assign slot_a[slot] = u_pipe.u_xlate.cam_q[slot].valid
+          && (u_pipe.u_xlate.cam_q[slot].domain == DomainA);
     end
-
-    if (WithData) begin : g_data
-      logic [WqFreeWidth-1:0] wq_free;
-      logic                   bubble_req;
-      logic                   bubble_q;
-      logic                   data_valid;
-      logic                   data_corrected;
-      logic                   wq_done_valid;
-      home_id_t               wq_done_id;
-
-      rl_data_array #(
-          .Cfg(Cfg)
-      ) u_data (
-          .clk_i          (clk_i),
-          .rst_ni         (rst_ni),
-          .rd_valid_i     (data_read),
-          .rd_core_i      (data_read && p5_action.data_read_core),
-          .rd_take_i      (1'b0),
-          .rd_set_i       (p5_set),
-          .rd_way_i       (read_way),
-          .wr_valid_i     (data_write),
-          .wr_queue_i     (p5_push),
-          .wr_set_i       (p5_set),
-          .wr_way_i       (write_way),
-          .wr_data_i      (write_line),
-          .wr_poison_i    (p5_op.flags[PopFlagPoison]),
-          .wr_tracked_i   (data_write),
-          .wr_id_i        (p5_op.id),
-          .query_set_i    (p4_set),
-          .busy_ways_o    (queued_ways),
-          .wq_free_o      (wq_free),
-          .rd_valid_o     (data_valid),
-          .rd_data_o      (p7_line[copy]),
-          .rd_poison_o    (p7_poison[copy]),
-          .rd_corrected_o (data_corrected),
-          .bubble_req_o   (bubble_req),
-          .wq_done_valid_o(wq_done_valid),
-          .wq_done_id_o   (wq_done_id)
-      );
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          bubble_q <= 1'b0;
-        end else begin
-          bubble_q <= bubble_req;
-        end
-      end
-
-      assign bubble_hold[copy] = bubble_q;
-      assign p4_wq_avail[copy] = 32'(wq_free) > 32'(p5_push);
-    end else begin : g_no_data
-      assign queued_ways = p4_a_q ? a_queued_i : b_queued_i[copy];
-      assign bubble_hold[copy] = 1'b0;
-      assign p4_wq_avail[copy] = p4_a_q ? a_wq_avail_i : b_wq_avail_i[copy];
-      assign p7_line[copy] = '0;
-      assign p7_poison[copy] = 1'b0;
-    end
-
-    assign p4_a[copy] = p4_a_q;
-    assign p4_lookup[copy] = lookup;
-    assign p4_action[copy] = action;
   end
 
-  // Compare only while the shared write queue answers A alike in both copies. B's queued writes
-  // and reads can take entries or delay the drain in one copy, which turns A's pass back there.
+  // Compare while the write queue and the write-back buffer answer A alike in both copies
   logic queue_alike;
+  logic buffer_alike;
   logic diverged_q;
 
-  assign queue_alike = !p4_a[0] || (p4_wq_avail[0] == p4_wq_avail[1]);
+  assign queue_alike = !a_stage_q[4] || ((p4_wq_avail[0] == p4_wq_avail[1])
+      && (p4_queued_ways[0] == p4_queued_ways[1]));
+
+  assign buffer_alike = !a_stage_q[4] || (p4_wbb_avail[0] == p4_wbb_avail[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       diverged_q <= 1'b0;
-    end else if (!queue_alike) begin
+    end else if (!queue_alike || !buffer_alike) begin
       diverged_q <= 1'b1;
     end
   end
 
-  assign diverged_o = diverged_q || !queue_alike;
+  assign diverged_o = diverged_q || !queue_alike || !buffer_alike;
 
 `ifdef FORMAL
+  // Take the write queue's room and busy ways as free in each copy, or as alike for A's pass
+`ifndef RL_FV_FREE_QUEUE
   always_comb assume (queue_alike);
+`endif
+  always_comb assume (buffer_alike);
 
-  // Reach a hit, a victim and a returned line of domain A
-  cover property (@(posedge clk_i) rst_ni && p4_a[0] && p4_lookup[0].llc_hit);
-  cover property (@(posedge clk_i) rst_ni && p4_a[0] && p4_action[0].victim_wb);
-  cover property (@(posedge clk_i) rst_ni && p7_a[0] && p7_read[0] && (p7_line[0] != '0));
+  // Rules that an operation of domain B keeps
+  function automatic logic other_domain(domain_id_t domain);
+    return (domain != DomainA) && (32'(domain) < Cfg.NumDomains);
+  endfunction
+
+  function automatic logic other_owner(owner_entry_t owner);
+    return owner.free || other_domain(owner.domain);
+  endfunction
+
+  function automatic logic narrow_op(pipe_op_t op);
+    return ((op.addr >> AddrBits) == '0) && (op.id == '0) && (op.txn == '0)
+        && (32'(op.core) < Cfg.NumCores) && ((op.flags & ~8'h0b) == '0);
+  endfunction
+
+  // Keep setup operations to owner writes, commits and register-port table accesses
+  function automatic logic setup_legal(mig_op_t op);
+    logic legal;
+    legal = !op.valid || (op.kind inside {MigOwnerWrite, MigCommit});
+    legal &= other_owner(op.owner_a) || (op.owner_a.domain == DomainA);
+    legal &= other_owner(op.owner_b) || (op.owner_b.domain == DomainA);
+    legal &= !(op.valid && (op.kind == MigOwnerWrite) && op.tbl.valid);
+    legal &= !(op.valid && (op.kind == MigCommit) && op.map_write && op.tbl.valid
+               && (op.tbl.sel == (op.block_a.sf ? TblSfMap : TblLlcMap)));
+    return legal;
+  endfunction
+
+  always_comb begin
+    assume (setup_legal(setup_op_i));
+    assume (a_op_i.domain == DomainA);
+    assume (narrow_op(a_op_i));
+    for (int copy = 0; copy < Copies; copy++) begin
+      assume (b_op_i[copy].domain != DomainA);
+      assume (narrow_op(b_op_i[copy]));
+    end
+  end
+
+  // Keep B's slot operations off A's blocks, ways, slot, marks and LFSR
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_b_rules
+    mig_op_t op;
+    logic    legal;
+    logic    [LlcColumns-1:0] llc_row_a;
+    logic    [SfColumns-1:0] sf_row_a;
+    way_mask_t a_ways;
+
+    assign op = b_mig_op_i[copy];
+
+    always_comb begin
+      llc_row_a = g_copy[copy].llc_a[op.set[SetWidth-1:OffsetWidth]];
+      sf_row_a = g_copy[copy].sf_a[op.set[sf_set_width(Cfg)-1:OffsetWidth]];
+      a_ways = '0;
+      for (int way = 0; way < Cfg.LlcWays; way++) begin
+        a_ways[way] = op.sf ? sf_row_a[way/Cfg.ColumnWays] : llc_row_a[way/Cfg.ColumnWays];
+      end
+    end
+
+    function automatic logic block_other(block_id_t block);
+      return block.sf ? !g_copy[copy].sf_a[block.pchunk[SfChunkWidth-1:0]]
+                                         [block.column[$clog2(SfColumns)-1:0]]
+                      : !g_copy[copy].llc_a[block.pchunk[LlcChunkWidth-1:0]]
+                                          [block.column[$clog2(LlcColumns)-1:0]];
+    endfunction
+
+    always_comb begin
+      legal = !op.valid || (op.kind inside {MigClose, MigOpen, MigRowRead, MigMoveRead,
+                                            MigMoveWrite, MigRowWrite, MigCommit,
+                                            MigOwnerWrite, MigDomainClose, MigDomainClear});
+      legal &= !op.valid || other_domain(op.domain);
+      legal &= !op.valid || block_other(op.block_a);
+      legal &= !op.valid || !op.block_b_valid || block_other(op.block_b);
+      legal &= !op.valid || (other_owner(op.owner_a) && other_owner(op.owner_b));
+      legal &= !op.valid || !op.map_write || !g_copy[copy].slot_a[op.map_slot[SlotWidth-1:0]];
+      legal &= !op.valid || !(op.kind inside {MigMoveRead, MigMoveWrite})
+          || !a_ways[op.way[way_width(Cfg)-1:0]];
+      legal &= !op.valid || !(op.kind inside {MigRowRead, MigRowWrite})
+          || ((op.way_mask & a_ways) == '0);
+      legal &= !(op.valid && (op.kind == MigOwnerWrite) && op.tbl.valid);
+      legal &= !(op.valid && (op.kind == MigCommit) && op.map_write && op.tbl.valid
+                 && (op.tbl.sel == (op.block_a.sf ? TblSfMap : TblLlcMap)));
+      legal &= !(op.tbl.valid && op.tbl.write && (op.tbl.sel inside {TblCam, TblLlcMap, TblSfMap})
+                 && g_copy[copy].slot_a[op.tbl.slot[SlotWidth-1:0]]);
+      legal &= !(op.tbl.valid && op.tbl.write && (op.tbl.sel == TblCam)
+                 && (cam_entry_t'(op.tbl.wdata[$bits(cam_entry_t)-1:0]).domain == DomainA));
+    end
+
+    always_comb assume (legal);
+  end
+
+  // Reach a fill, a hit on it and the eviction of a valid line of A in both arrays
+  logic a_p5;
+
+  assign a_p5 = a_stage_q[5];
+
+  cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].action.llc_tag_we
+                  && (result[0].action.llc_way_sel == WaySelVictim));
+  cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].lookup.llc_hit);
+  cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].lookup.llc_victim_ok
+                  && result[0].lookup.llc_victim_valid && result[0].action.llc_tag_we
+                  && (result[0].action.llc_way_sel == WaySelVictim));
+  cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].lookup.sf_hit);
+  cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].lookup.sf_victim_ok
+                  && result[0].lookup.sf_victim_valid && result[0].action.sf_we
+                  && (result[0].action.sf_way_sel == WaySelVictim));
 `endif
 
 `ifdef FORMAL
-  // Lemmas: once the sweeps end, both copies hold the same tables, and A's share of the tag and
-  // replacement arrays and A's replacement state are the same in both. The bounded proof takes
-  // each as proved at the earlier steps, which keeps the later steps short.
-  localparam int unsigned Sets = Cfg.LlcSets;
-  localparam int unsigned Columns = llc_columns(Cfg);
-  localparam int unsigned TagEntryWidth = llc_entry_width(Cfg);
-  localparam int unsigned TagCodeWidth =
-      TagEntryWidth + rl_secded_pkg::secded_check_width(TagEntryWidth);
+  // Relational invariant: during the setup both copies hold the same state, and afterwards they
+  // hold the same state of domain A
+  localparam int unsigned LlcSets = Cfg.LlcSets;
+  localparam int unsigned SfSets = Cfg.SfSets;
+  localparam int unsigned LlcEntryWidth = llc_entry_width(Cfg);
+  localparam int unsigned LlcCodeWidth =
+      LlcEntryWidth + rl_secded_pkg::secded_check_width(LlcEntryWidth);
+  localparam int unsigned SfEntryWidth = sf_entry_width(Cfg);
+  localparam int unsigned SfCodeWidth =
+      SfEntryWidth + rl_secded_pkg::secded_check_width(SfEntryWidth);
   localparam int unsigned PlruBits = Cfg.ColumnWays - 1;
+  localparam int unsigned LlcColumnBits = Cfg.ColumnWays * LlcCodeWidth;
+  localparam int unsigned SfColumnBits = Cfg.ColumnWays * SfCodeWidth;
 
-  logic tables_alike;
-  logic arrays_alike;
-
-  always_comb begin
-    tables_alike = (g_copy[0].u_xlate.cam_q == g_copy[1].u_xlate.cam_q)
-        && (g_copy[0].u_xlate.closing_q == g_copy[1].u_xlate.closing_q);
-    for (int chunk = 0; chunk < llc_chunks(Cfg); chunk++) begin
-      tables_alike &= (g_copy[0].u_xlate.g_array[0].owner_q[chunk]
-                       == g_copy[1].u_xlate.g_array[0].owner_q[chunk])
-          && (g_copy[0].u_xlate.g_array[0].closed_q[chunk]
-              == g_copy[1].u_xlate.g_array[0].closed_q[chunk]);
-    end
-    for (int chunk = 0; chunk < sf_chunks(Cfg); chunk++) begin
-      tables_alike &= (g_copy[0].u_xlate.g_array[1].owner_q[chunk]
-                       == g_copy[1].u_xlate.g_array[1].owner_q[chunk])
-          && (g_copy[0].u_xlate.g_array[1].closed_q[chunk]
-              == g_copy[1].u_xlate.g_array[1].closed_q[chunk]);
-    end
-    for (int entry = 0; entry < Cfg.NumSlots * llc_chunks(Cfg); entry++) begin
-      tables_alike &= g_copy[0].u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry]
-          == g_copy[1].u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry];
-    end
-    for (int entry = 0; entry < Cfg.NumSlots * sf_chunks(Cfg); entry++) begin
-      tables_alike &= g_copy[0].u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry]
-          == g_copy[1].u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry];
-    end
-  end
-
-  localparam int unsigned ColumnTagBits = Cfg.ColumnWays * TagCodeWidth;
-
-  logic [Ways*TagCodeWidth-1:0] tag_rows [Copies][Sets];
-  logic [Columns*PlruBits-1:0]  plru_rows[Copies][Sets];
+  logic [Cfg.LlcWays*LlcCodeWidth-1:0] llc_rows     [Copies][LlcSets];
+  logic [LlcColumns*PlruBits-1:0]      llc_plru_rows[Copies][LlcSets];
+  logic [Cfg.SfWays*SfCodeWidth-1:0]   sf_rows      [Copies][SfSets];
+  logic [SfColumns*PlruBits-1:0]       sf_plru_rows [Copies][SfSets];
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_rows
-    for (genvar set = 0; set < Sets; set++) begin : g_set
-      assign tag_rows[copy][set]  = g_copy[copy].u_llc.u_tag_ram.g_behavioral.memory[set];
-      assign plru_rows[copy][set] = g_copy[copy].u_llc.u_repl.u_plru_ram.g_behavioral.memory[set];
+    for (genvar set = 0; set < LlcSets; set++) begin : g_llc_set
+      assign llc_rows[copy][set] = g_copy[copy].u_pipe.u_llc.u_tag_ram.g_behavioral.memory[set];
+      assign llc_plru_rows[copy][set] =
+          g_copy[copy].u_pipe.u_llc.u_repl.u_plru_ram.g_behavioral.memory[set];
+    end
+    for (genvar set = 0; set < SfSets; set++) begin : g_sf_set
+      assign sf_rows[copy][set] = g_copy[copy].u_pipe.u_sf.u_array.g_behavioral.memory[set];
+      assign sf_plru_rows[copy][set] =
+          g_copy[copy].u_pipe.u_sf.u_repl.u_plru_ram.g_behavioral.memory[set];
     end
   end
+
+  // Compare the sweeps and the frame count
+  logic sweeps_alike;
+
+  assign sweeps_alike =
+      (g_copy[0].u_pipe.frame_count == g_copy[1].u_pipe.frame_count)
+      && (g_copy[0].u_pipe.u_xlate.init_done_q == g_copy[1].u_pipe.u_xlate.init_done_q)
+      && (g_copy[0].u_pipe.u_xlate.sweep_index_q == g_copy[1].u_pipe.u_xlate.sweep_index_q)
+      && (g_copy[0].u_pipe.u_llc.init_active == g_copy[1].u_pipe.u_llc.init_active)
+      && (g_copy[0].u_pipe.u_llc.init_set == g_copy[1].u_pipe.u_llc.init_set)
+      && (g_copy[0].u_pipe.u_llc.u_repl.init_active == g_copy[1].u_pipe.u_llc.u_repl.init_active)
+      && (g_copy[0].u_pipe.u_llc.u_repl.init_set == g_copy[1].u_pipe.u_llc.u_repl.init_set)
+      && (g_copy[0].u_pipe.u_sf.sweep_active_q == g_copy[1].u_pipe.u_sf.sweep_active_q)
+      && (g_copy[0].u_pipe.u_sf.sweep_set_q == g_copy[1].u_pipe.u_sf.sweep_set_q)
+      && (g_copy[0].u_pipe.u_sf.u_repl.init_active == g_copy[1].u_pipe.u_sf.u_repl.init_active)
+      && (g_copy[0].u_pipe.u_sf.u_repl.init_set == g_copy[1].u_pipe.u_sf.u_repl.init_set);
+
+  // Compare everything during the setup
+  logic setup_alike;
 
   always_comb begin
-    arrays_alike = (g_copy[0].u_llc.u_repl.lfsr_q[DomainA]
-                    == g_copy[1].u_llc.u_repl.lfsr_q[DomainA])
-        && (g_copy[0].u_llc.mark_q[DomainA] == g_copy[1].u_llc.mark_q[DomainA]);
-    for (int set = 0; set < Sets; set++) begin
-      for (int column = 0; column < Columns; column++) begin
-        owner_entry_t owner;
-        owner = g_copy[0].u_xlate.g_array[0].owner_q[set>>OffsetWidth][column];
-        if (!owner.free && (owner.domain == DomainA)) begin
-          arrays_alike &= (tag_rows[0][set][column*ColumnTagBits+:ColumnTagBits]
-                           == tag_rows[1][set][column*ColumnTagBits+:ColumnTagBits])
-              && (plru_rows[0][set][column*PlruBits+:PlruBits]
-                  == plru_rows[1][set][column*PlruBits+:PlruBits]);
+    setup_alike = (g_copy[0].u_pipe.u_xlate.cam_q == g_copy[1].u_pipe.u_xlate.cam_q)
+        && (g_copy[0].u_pipe.u_xlate.closing_q == g_copy[1].u_pipe.u_xlate.closing_q)
+        && (g_copy[0].u_pipe.u_llc.mark_q == g_copy[1].u_pipe.u_llc.mark_q)
+        && (g_copy[0].u_pipe.u_llc.u_repl.lfsr_q == g_copy[1].u_pipe.u_llc.u_repl.lfsr_q)
+        && (g_copy[0].u_pipe.u_sf.u_repl.lfsr_q == g_copy[1].u_pipe.u_sf.u_repl.lfsr_q);
+    for (int domain = 0; domain < Cfg.NumDomains; domain++) begin
+      setup_alike &= g_copy[0].u_pipe.u_sf.mark_q[domain] == g_copy[1].u_pipe.u_sf.mark_q[domain];
+    end
+    for (int chunk = 0; chunk < LlcChunks; chunk++) begin
+      setup_alike &= (g_copy[0].u_pipe.u_xlate.g_array[0].owner_q[chunk]
+                      == g_copy[1].u_pipe.u_xlate.g_array[0].owner_q[chunk])
+          && (g_copy[0].u_pipe.u_xlate.g_array[0].closed_q[chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[0].closed_q[chunk])
+          && (g_copy[0].u_pipe.u_xlate.g_array[0].occupied_q[chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[0].occupied_q[chunk]);
+    end
+    for (int chunk = 0; chunk < SfChunks; chunk++) begin
+      setup_alike &= (g_copy[0].u_pipe.u_xlate.g_array[1].owner_q[chunk]
+                      == g_copy[1].u_pipe.u_xlate.g_array[1].owner_q[chunk])
+          && (g_copy[0].u_pipe.u_xlate.g_array[1].closed_q[chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[1].closed_q[chunk])
+          && (g_copy[0].u_pipe.u_xlate.g_array[1].occupied_q[chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[1].occupied_q[chunk]);
+    end
+    for (int entry = 0; entry < Cfg.NumSlots * LlcChunks; entry++) begin
+      setup_alike &= g_copy[0].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry]
+          == g_copy[1].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry];
+    end
+    for (int entry = 0; entry < Cfg.NumSlots * SfChunks; entry++) begin
+      setup_alike &= g_copy[0].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry]
+          == g_copy[1].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry];
+    end
+    for (int set = 0; set < LlcSets; set++) begin
+      setup_alike &= (llc_rows[0][set] == llc_rows[1][set])
+          && (llc_plru_rows[0][set] == llc_plru_rows[1][set]);
+    end
+    for (int set = 0; set < SfSets; set++) begin
+      setup_alike &= (sf_rows[0][set] == sf_rows[1][set])
+          && (sf_plru_rows[0][set] == sf_plru_rows[1][set]);
+    end
+  end
+
+  // Compare A's tables, blocks, marks and LFSRs after the setup
+  logic a_alike;
+
+  always_comb begin
+    a_alike = (g_copy[0].llc_a == g_copy[1].llc_a) && (g_copy[0].sf_a == g_copy[1].sf_a)
+        && (g_copy[0].slot_a == g_copy[1].slot_a)
+        && (g_copy[0].u_pipe.u_xlate.closing_q[DomainA[DomainWidth-1:0]]
+            == g_copy[1].u_pipe.u_xlate.closing_q[DomainA[DomainWidth-1:0]])
+        && (g_copy[0].u_pipe.u_llc.mark_q[DomainA[DomainWidth-1:0]]
+            == g_copy[1].u_pipe.u_llc.mark_q[DomainA[DomainWidth-1:0]])
+        && (g_copy[0].u_pipe.u_sf.mark_q[DomainA[DomainWidth-1:0]]
+            == g_copy[1].u_pipe.u_sf.mark_q[DomainA[DomainWidth-1:0]])
+        && (g_copy[0].u_pipe.u_llc.u_repl.lfsr_q[DomainA[DomainWidth-1:0]]
+            == g_copy[1].u_pipe.u_llc.u_repl.lfsr_q[DomainA[DomainWidth-1:0]])
+        && (g_copy[0].u_pipe.u_sf.u_repl.lfsr_q[DomainA[DomainWidth-1:0]]
+            == g_copy[1].u_pipe.u_sf.u_repl.lfsr_q[DomainA[DomainWidth-1:0]]);
+    for (int slot = 0; slot < Cfg.NumSlots; slot++) begin
+      if (g_copy[0].slot_a[slot]) begin
+        for (int chunk = 0; chunk < LlcChunks; chunk++) begin
+          a_alike &= g_copy[0].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral
+              .memory[slot*LlcChunks+chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral
+              .memory[slot*LlcChunks+chunk];
+        end
+        for (int chunk = 0; chunk < SfChunks; chunk++) begin
+          a_alike &= g_copy[0].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral
+              .memory[slot*SfChunks+chunk]
+              == g_copy[1].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral
+              .memory[slot*SfChunks+chunk];
+        end
+      end
+    end
+    for (int set = 0; set < LlcSets; set++) begin
+      for (int column = 0; column < LlcColumns; column++) begin
+        if (g_copy[0].llc_a[set>>OffsetWidth][column]) begin
+          a_alike &= (g_copy[0].u_pipe.u_xlate.g_array[0].closed_q[set>>OffsetWidth][column]
+                      == g_copy[1].u_pipe.u_xlate.g_array[0].closed_q[set>>OffsetWidth][column])
+              && (llc_rows[0][set][column*LlcColumnBits+:LlcColumnBits]
+                  == llc_rows[1][set][column*LlcColumnBits+:LlcColumnBits])
+              && (llc_plru_rows[0][set][column*PlruBits+:PlruBits]
+                  == llc_plru_rows[1][set][column*PlruBits+:PlruBits]);
+        end
+      end
+    end
+    for (int set = 0; set < SfSets; set++) begin
+      for (int column = 0; column < SfColumns; column++) begin
+        if (g_copy[0].sf_a[set>>OffsetWidth][column]) begin
+          a_alike &= (g_copy[0].u_pipe.u_xlate.g_array[1].closed_q[set>>OffsetWidth][column]
+                      == g_copy[1].u_pipe.u_xlate.g_array[1].closed_q[set>>OffsetWidth][column])
+              && (sf_rows[0][set][column*SfColumnBits+:SfColumnBits]
+                  == sf_rows[1][set][column*SfColumnBits+:SfColumnBits])
+              && (sf_plru_rows[0][set][column*PlruBits+:PlruBits]
+                  == sf_plru_rows[1][set][column*PlruBits+:PlruBits]);
         end
       end
     end
   end
 
-  // With the data array, A's valid lines also hold the same data in both copies, read through the
-  // write queue as a read would see it
-  logic lines_alike;
-
-  if (WithData) begin : g_line_lemma
-    localparam int unsigned LineCodeWidth =
-        WordsPerLine * (WordWidth + rl_secded_pkg::secded_check_width(WordWidth));
-
-    typedef logic [LineCodeWidth-1:0] line_code_t;
-
-    line_code_t stored[Copies][Ways][Sets];
-    line_code_t latest[Copies][Ways][Sets];
-
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_latest
-      for (genvar way = 0; way < Ways; way++) begin : g_way
-        for (genvar set = 0; set < Sets; set++) begin : g_set
-          assign stored[copy][way][set] =
-              g_copy[copy].g_data.u_data.g_bank[way].u_bank.g_behavioral.memory[set];
-        end
-      end
-
-      always_comb begin
-        for (int way = 0; way < Ways; way++) begin
-          for (int set = 0; set < Sets; set++) begin
-            latest[copy][way][set] = stored[copy][way][set];
-            for (int entry = 0; entry < Cfg.WqEntries; entry++) begin
-              if (g_copy[copy].g_data.u_data.entry_valid_q[entry]
-                  && (32'(g_copy[copy].g_data.u_data.queue_q[entry].set) == set)
-                  && (32'(g_copy[copy].g_data.u_data.queue_q[entry].way) == way)) begin
-                latest[copy][way][set] = g_copy[copy].g_data.u_data.queue_q[entry].code;
-              end
-            end
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      lines_alike = 1'b1;
-      for (int set = 0; set < Sets; set++) begin
-        for (int way = 0; way < Ways; way++) begin
-          owner_entry_t owner;
-          logic         valid;
-          owner = g_copy[0].u_xlate.g_array[0].owner_q[set>>OffsetWidth][way/Cfg.ColumnWays];
-          valid = tag_rows[0][set][way*TagCodeWidth+TagEntryWidth-1];
-          if (!owner.free && (owner.domain == DomainA) && valid) begin
-            lines_alike &= (latest[0][way][set] == latest[1][way][set]);
-          end
-        end
-      end
-    end
-  end else begin : g_no_line_lemma
-    assign lines_alike = 1'b1;
-  end
-
-  assert property (@(posedge clk_i) !rst_ni || !(&init_done) ||
-                   (tables_alike && arrays_alike && lines_alike));
+  assert property (@(posedge clk_i) !rst_ni || (sweeps_alike
+                   && (!(&init_done) || (setup_q ? setup_alike : a_alike))));
 `endif
 
   assign init_done_o = &init_done;
   assign setup_o = setup_q;
-  assign a_hit_o = {p4_a[1] && p4_lookup[1].llc_hit, p4_a[0] && p4_lookup[0].llc_hit};
-  assign a_line_o = {p7_a[1] && p7_read[1], p7_a[0] && p7_read[0]};
+  assign a_hit_o = {2{a_stage_q[5]}} & {result[1].lookup.llc_hit, result[0].lookup.llc_hit};
+  assign a_line_o = {2{a_stage_q[8]}} & dout_valid;
 
-  rl_check_lookup_ni u_check (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .enable_i  (!diverged_o),
-      .p4_a_i    (p4_a),
-      .lookup_i  (p4_lookup),
-      .action_i  (p4_action),
-      .p7_a_i    (p7_a),
-      .p7_read_i (p7_read),
-      .p7_line_i (p7_line),
-      .p7_poison_i(p7_poison)
+  rl_check_lookup_ni #(
+      .CompareData(!CutData)
+  ) u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (!diverged_o),
+      .p5_a_i           (a_stage_q[5]),
+      .result_valid_i   (result_valid),
+      .result_i         (result),
+      .binv_push_valid_i(binv_push_valid),
+      .binv_push_i      (binv_push),
+      .err_tag_i        (err_tag),
+      .err_sf_i         (err_sf),
+      .p7_a_i           (a_stage_q[7]),
+      .vwb_valid_i      (vwb_valid),
+      .vwb_i            (vwb),
+      .p8_a_i           (a_stage_q[8]),
+      .dout_valid_i     (dout_valid),
+      .dout_i           (dout)
   );
 
 endmodule

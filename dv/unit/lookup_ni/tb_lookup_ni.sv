@@ -18,6 +18,7 @@ module tb_lookup_ni;
   localparam int unsigned MinHits = 200;
   localparam domain_id_t DomainA = 0;
   localparam domain_id_t DomainB = 1;
+  localparam int unsigned WbCountWidth = $clog2(Cfg.WbEntries + 1);
 
   logic clk;
   logic rst_n;
@@ -28,46 +29,59 @@ module tb_lookup_ni;
   end
 
   // Harness ports
-  logic                      setup_done;
-  mig_op_t                   setup_op;
-  logic                      a_valid;
-  pipe_op_t                  a_op;
-  logic         [1:0]        b_valid;
-  pipe_op_t     [1:0]        b_op;
-  pipe_lookup_t              a_outside;
-  pipe_lookup_t [1:0]        b_outside;
-  line_t                     a_data;
-  line_t        [1:0]        b_data;
-  logic                      init_done;
-  logic                      setup;
-  logic                      diverged;
-  logic         [1:0]        a_hit;
-  logic         [1:0]        a_line;
+  logic                                           setup_done;
+  mig_op_t                                        setup_op;
+  logic                                           a_valid;
+  pipe_op_t                                       a_op;
+  logic       [1:0]                               b_valid;
+  pipe_op_t   [1:0]                               b_op;
+  mig_op_t    [1:0]                               b_mig_op;
+  mig_line_t  [1:0]                               b_mig_line;
+  mig_row_t   [1:0]                               b_mig_wrow;
+  line_t                                          a_data;
+  line_t      [1:0]                               b_data;
+  logic                                           a_binv_avail;
+  logic       [1:0]                               b_binv_avail;
+  logic       [1:0][WbCountWidth-1:0]             wbb_free;
+  logic       [Cfg.NumTrackers-1:0]               a_tracker_active;
+  line_addr_t [Cfg.NumTrackers-1:0]               a_tracker_addr;
+  logic       [1:0][Cfg.NumTrackers-1:0]          b_tracker_active;
+  line_addr_t [1:0][Cfg.NumTrackers-1:0]          b_tracker_addr;
+  logic                                           init_done;
+  logic                                           setup;
+  logic                                           diverged;
+  logic       [1:0]                               a_hit;
+  logic       [1:0]                               a_line;
 
   rl_fv_lookup_ni #(
       .Cfg(Cfg)
   ) u_harness (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .setup_done_i(setup_done),
-      .setup_op_i  (setup_op),
-      .a_valid_i   (a_valid),
-      .a_op_i      (a_op),
-      .b_valid_i   (b_valid),
-      .b_op_i      (b_op),
-      .a_outside_i (a_outside),
-      .b_outside_i (b_outside),
-      .a_data_i    (a_data),
-      .b_data_i    (b_data),
-      .a_queued_i  ('0),
-      .b_queued_i  ('0),
-      .a_wq_avail_i(1'b0),
-      .b_wq_avail_i('0),
-      .init_done_o (init_done),
-      .setup_o     (setup),
-      .diverged_o  (diverged),
-      .a_hit_o     (a_hit),
-      .a_line_o    (a_line)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .setup_done_i      (setup_done),
+      .setup_op_i        (setup_op),
+      .a_valid_i         (a_valid),
+      .a_op_i            (a_op),
+      .b_valid_i         (b_valid),
+      .b_op_i            (b_op),
+      .b_mig_op_i        (b_mig_op),
+      .b_mig_line_i      (b_mig_line),
+      .b_mig_wrow_i      (b_mig_wrow),
+      .a_data_i          (a_data),
+      .b_data_i          (b_data),
+      .cut_i             ('0),
+      .a_binv_avail_i    (a_binv_avail),
+      .b_binv_avail_i    (b_binv_avail),
+      .wbb_free_i        (wbb_free),
+      .a_tracker_active_i(a_tracker_active),
+      .a_tracker_addr_i  (a_tracker_addr),
+      .b_tracker_active_i(b_tracker_active),
+      .b_tracker_addr_i  (b_tracker_addr),
+      .init_done_o       (init_done),
+      .setup_o           (setup),
+      .diverged_o        (diverged),
+      .a_hit_o           (a_hit),
+      .a_line_o          (a_line)
   );
 
   // Count what the checker compared
@@ -121,9 +135,10 @@ module tb_lookup_ni;
     return op;
   endfunction
 
+  // Hold each request for a frame, so that the migration slot takes it once
   task automatic issue(mig_op_t op);
     setup_op <= op;
-    @(posedge clk);
+    repeat (FrameSlots) @(posedge clk);
   endtask
 
   // Give A column 0 and B column 1 of every chunk, with B's map rotated by one chunk
@@ -159,37 +174,71 @@ module tb_lookup_ni;
     op.first = $urandom_range(1);
     op.books_data = 1'b1;
     op.dirty = clean ? 1'b0 : 1'($urandom_range(1));
-    op.data_src = data_src_e'($urandom_range(2));
+    op.data_src = data_src_e'($urandom_range(int'(DataSrcBinv), int'(DataSrcTracker)));
     op.flags = clean ? 8'h00 : 8'($urandom) & 8'hfe;
     return op;
   endfunction
 
-  function automatic pipe_lookup_t random_outside();
-    pipe_lookup_t lookup;
-    lookup = '0;
-    lookup.sf_hit = $urandom_range(1);
-    lookup.sf_hit_way = $urandom_range(Cfg.SfWays - 1);
-    lookup.sf_hit_excl = $urandom_range(1);
-    lookup.sf_hit_sharers = $urandom_range(3);
-    lookup.sf_victim_ok = $urandom_range(3) != 0;
-    lookup.sf_victim_way = $urandom_range(Cfg.SfWays - 1);
-    lookup.sf_victim_valid = $urandom_range(1);
-    lookup.binv_avail = $urandom_range(3) != 0;
-    lookup.wbb_avail = $urandom_range(3) != 0;
-    return lookup;
+  // Operations of B in its own slot and blocks: table reads, row reads, close and open
+  function automatic mig_op_t random_b_mig();
+    mig_op_t op;
+    op = '0;
+    case ($urandom_range(7))
+      0: begin
+        op.tbl.valid = 1'b1;
+        op.tbl.sel = tbl_sel_e'($urandom_range(int'(TblSfOwner)));
+        op.tbl.slot = 1;
+        op.tbl.index = $urandom_range(Chunks - 1);
+        op.tbl.column = 1;
+      end
+      1: begin
+        op.valid = 1'b1;
+        op.kind = MigRowRead;
+        op.sf = $urandom_range(1);
+        op.set = $urandom_range(Cfg.LlcSets - 1);
+        op.way_mask = way_mask_t'(((1 << Cfg.ColumnWays) - 1) << Cfg.ColumnWays);
+        op.domain = DomainB;
+      end
+      2, 3: begin
+        op.valid = 1'b1;
+        op.kind = ($urandom_range(1) != 0) ? MigClose : MigOpen;
+        op.domain = DomainB;
+        op.block_a.sf = $urandom_range(1);
+        op.block_a.pchunk = $urandom_range(Chunks - 1);
+        op.block_a.column = 1;
+      end
+      4: begin
+        op = map_write($urandom_range(1) ? TblLlcMap : TblSfMap, 1, $urandom_range(Chunks - 1),
+                       $urandom_range(Chunks - 1), DomainB);
+      end
+      default: op = '0;
+    endcase
+    return op;
   endfunction
 
   // Drive A's passes into both copies and B's clean reads and fills into each
   always @(posedge clk) begin
-    a_valid   <= $urandom_range(2) == 0;
-    a_op      <= random_op(DomainA, 1'b0);
-    a_outside <= random_outside();
-    a_data    <= line_t'($urandom);
+    a_valid <= $urandom_range(2) == 0;
+    a_op <= random_op(DomainA, 1'b0);
+    a_data <= line_t'($urandom);
+    a_binv_avail <= $urandom_range(3) != 0;
+    for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+      a_tracker_active[tracker] <= $urandom_range(3) == 0;
+      a_tracker_addr[tracker] <= $urandom_range((1 << AddrBits) - 1);
+    end
     for (int copy = 0; copy < 2; copy++) begin
-      b_valid[copy]   <= $urandom_range(3) != 0;
-      b_op[copy]      <= random_op(DomainB, 1'b1);
-      b_outside[copy] <= random_outside();
-      b_data[copy]    <= line_t'($urandom);
+      b_valid[copy] <= $urandom_range(3) != 0;
+      b_op[copy] <= random_op(DomainB, 1'b1);
+      b_data[copy] <= line_t'($urandom);
+      b_binv_avail[copy] <= $urandom_range(3) != 0;
+      wbb_free[copy] <= WbCountWidth'($urandom_range(7) == 0 ? 1 : 3);
+      b_mig_op[copy] <= random_b_mig();
+      b_mig_line[copy] <= '0;
+      b_mig_wrow[copy] <= '0;
+      for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+        b_tracker_active[copy][tracker] <= $urandom_range(3) == 0;
+        b_tracker_addr[copy][tracker] <= $urandom_range((1 << AddrBits) - 1);
+      end
     end
   end
 
@@ -212,7 +261,7 @@ module tb_lookup_ni;
       setup_done <= 1'b1;
       @(posedge clk);
 
-      // Run traffic until the write queue turns A back in one copy only
+      // Run traffic until a shared buffer turns A back in one copy only
       for (int cycle = 0; cycle < RoundCycles; cycle++) begin
         @(posedge clk);
         if (diverged) begin
@@ -224,7 +273,7 @@ module tb_lookup_ni;
                lines);
     end
 
-    $display("tb_lookup_ni: %0d rounds, %0d ended early on the write queue", Rounds, restarts);
+    $display("tb_lookup_ni: %0d rounds, %0d ended early on a shared buffer", Rounds, restarts);
     if (hits < MinHits || lines == 0) begin
       $error("tb_lookup_ni: too few hits (%0d) or lines (%0d) of A compared", hits, lines);
     end else begin
