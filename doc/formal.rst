@@ -104,96 +104,138 @@ harness with free table writes.
 Non-interference of the lookup path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness ``rl_fv_lookup_ni`` holds two copies of the LLC lookup path:
-``rl_xlate``, ``rl_tag_pipe_llc`` with its tag array and ``rl_repl``,
-``rl_pipe_decode`` and ``rl_data_array``. They are wired from P0 to P7 as
-``rl_tag_pipe`` wires them, except that the harness decodes each pass with one
-``rl_pipe_decode``, where ``rl_tag_pipe`` decodes the three outcomes of the
-filter victim side by side and selects one. No proof compares the two. The proof runs the harness without the data array
-(``WithData`` set to 0), and the write queue's busy ways and room are then
-free inputs, the same for A's pass in both copies. With the data array the
-proof had not finished step 27 after 14 minutes, so that variant runs in
-simulation only. Domain A is domain 0, and domain
-B stands for every other domain. In each slot either a pass of domain A
-enters both copies, the same in each, or each copy takes its own free pass of
-domain B, or nothing enters. A pass of A enters only in a slot where both
-copies are ready. The kind, address, flags, requester and written line of
-every pass are free.
+The harness ``rl_fv_lookup_ni`` holds two copies of ``rl_tag_pipe`` as the
+block is built: the translation unit, the LLC tag array with its replacement
+unit, the filter array with its replacement unit and the decode. Domain A is
+domain 0, and domain B stands for every other domain. Only the data array is
+cut from the proof. The job reads ``dv/formal/rl_fv_data_cut.sv`` in its
+place, a module with the ports of ``rl_data_array`` whose answers (busy ways,
+free write-queue entries, bubbles, read valid and error flags) are a free
+value of each copy. The proof tool gives an undriven net a value that the
+harness cannot name in an assumption, so the cut module takes its answers
+from the low bits of the written line, which the harness drives with that
+free value (``cut_i``). Line data therefore take no part in the proof.
 
-After the sweeps the harness writes the tables of both copies with ten owner
-and register-port table writes, always the same, and then lets the passes
-in. It gives the translation unit one table write a cycle, where the tag
-pipeline gives it one a frame, to keep the run short. Domains 0 and 1 are
-resident in slots 0 and 1, each owns one column of chunk 0 in both arrays,
-and each maps its logical chunk 0 there. Both sets of that chunk therefore
-hold ways of both domains, and every row that a pass of one domain reads
-holds the other domain's ways too. Passes of other B domains end in an
-error.
+A run has two phases:
 
-``rl_check_lookup_ni`` asserts for every pass of domain A:
+* The setup. From reset until a free point after the sweeps, each copy's
+  migration slot takes the same free operation: an owner write, a commit or a
+  register-port table access, with any owner below ``NumDomains``. Any table
+  layout that the translation unit accepts can therefore be built, with A and
+  B in any slots and any blocks of both arrays. No pass enters.
+* The traffic. In each slot either a pass of A enters both copies, the same
+  in each, or each copy takes its own free pass of a domain other than A, or
+  nothing enters. A pass of A enters only in a slot where both copies are
+  ready. Each copy's migration slot takes its own free operation of B.
 
-* at P4, the same hit, and on a hit the same way and dirty bit,
-* at P4, the same victim flag, and with a victim the same way, valid and
-  dirty bits and address,
-* at P4, the same decoded action (status, tag and data writes, touch, LFSR
-  step, grant and filter write),
-* at P7, the same line and poison bit for a core read or a victim write-back
-  (with the data array only),
-* the same stages in both copies.
+An operation of B may be a close, open, row read, move read, move write, row
+write, commit, owner write, domain close or domain clear, each with a
+register-port table access beside it. It keeps these rules, which the
+migration engine and the register file enforce:
 
-The harness also asserts, once the sweeps have ended, that both copies hold
-the same tables, that A's columns of the tag and replacement arrays, A's
-LFSR and A's error marks are the same in both, and, with the data array,
-that every valid line of A reads the same through the write queue in both.
-These are aids to the engine and hold by themselves. With way 0 made
-visible to every domain in a copy of ``rl_tag_pipe_llc``, the proof fails at
-step 25.
+.. list-table::
+   :header-rows: 1
 
-These parts are left out or narrowed:
+   * - Field
+     - Rule
+   * - domain
+     - below ``NumDomains`` and not A
+   * - named blocks
+     - not owned by A in that copy
+   * - new owners (commit, owner write)
+     - free, or a domain below ``NumDomains`` other than A
+   * - map write of a commit
+     - not to A's slot
+   * - ways of a move, row read or row write
+     - not in a column that A owns in that chunk
+   * - table writes (CAM, maps)
+     - not to A's slot, and no CAM entry naming A
 
-* The filter and the shared buffers. The filter's answers and the room in
-  the back-invalidation and write-back buffers at P4 are free inputs, the
-  same for A's pass in both copies. The filter's own isolation is not
-  proved.
-* The write queue's room. B's queued writes and B's reads, which delay the
-  drain, can leave the queue full in one copy only, and A's pass is then
-  turned back in that copy. The interface specification lists this among the
-  limits of isolation, and the proof assumes that the queue answers A's pass
-  alike in both copies.
-* When a pass enters. The migration slot and the data array's bubbles hold
-  P0, and a bubble can come from B's queued writes. The property covers
-  outcomes, and A's pass waits for a slot where both copies are ready.
-* Migrations and table writes during traffic, and other table layouts.
-* Address bits above the two-bit tag, logical chunks other than 0, and line
-  data above one byte. The fields that the pipeline only carries (home ID,
-  transaction ID) are zero.
+The kind, address, flags and requester of every pass are free. Tags are
+narrowed to two bits, and the fields that the pipeline only carries (home ID,
+transaction ID) are zero. The back-invalidation room and the active trackers
+at P4 are free, the same in both copies for A's pass. The write-back buffer
+room is free in each copy, and its answer to A's pass is assumed to be the
+same in both, because the buffer is shared (see the interface
+specification, section "Limits of isolation").
 
-The sweeps end at step 9, the table writes take steps 9 to 18, and the first
-pass enters at step 19. A pass is compared at P4 four steps after it enters
-and at P7 seven steps after. The migration slot of the first frame is at
-step 24.
+The write queue's room and the busy-way mask are handled in one of two ways,
+chosen by the define ``RL_FV_FREE_QUEUE``:
 
-At 28 steps the proof covers the passes that enter in the five slots from
-step 19 to step 23, each compared at P4. These include fills into free ways,
-hits on lines filled in the same run (reached at step 25), touches and LFSR
-steps of both domains. No pass evicts a valid line within the bound, because
-a way that a pass allocates stays busy for the next four passes, and the
-first eviction can reach P4 at step 29. The required bound is one frame of
-slots, the pipeline and a fill, which is 36 steps. Step 28 had not finished
-after nine minutes when the longest run was stopped, so the proof falls
-short of that bound.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Write queue at A's lookup
+     - Expected on the present RTL
+   * - ``prove`` (default)
+     - the same room and busy ways in both copies
+     - pass
+   * - ``free``
+     - free in each copy
+     - counterexample
+
+``rl_check_lookup_ni`` asserts for every pass of A:
+
+* at P5, the same operation, lookup and decoded action. The lookup fields
+  are compared as the pass may use them: hit way and dirty bit only on a
+  hit, victim way, valid and dirty bits and address only with a victim, in
+  both arrays. The shared-buffer answers are inputs and are not compared.
+* at P5, the same filter victim push and the same tag and filter error
+  events,
+* at P7, the same victim write-back (address and domain),
+* at P8, the same data-out request (core, transaction, grant and home ID).
+
+Line data and poison at P7 and P8 are compared in the simulation form only.
+
+The harness also asserts a relational invariant, which makes the property
+inductive:
+
+* both copies run the same sweeps and frame count,
+* every valid CAM entry and every owned block names a domain below
+  ``NumDomains``, because a larger number would index A's LFSR and marks,
+* during the setup, both copies hold the same tables, arrays, replacement
+  rows, LFSRs and marks,
+* after the setup, both copies agree on which blocks and slots are A's, and
+  hold the same closed bits of A's blocks, A's map entries, A's closing bit,
+  A's marks and LFSRs in both arrays, and A's columns of the tag, filter and
+  replacement arrays.
+
+Results
+^^^^^^^
+
+@RESULTS@
+
+``lookup_ni_cover.sby`` runs the same harness in cover mode to 40 steps and
+shows that the proof is not vacuous:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover statement (a pass of A at P5)
+     - Reached at step
+   * - LLC fill into a victim way
+     - 31
+   * - LLC hit
+     - 32
+   * - LLC fill that evicts a valid line
+     - 36
+   * - filter hit
+     - 32
+   * - filter allocation that evicts a valid entry
+     - 33
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
-the simulator and in Verilator. The testbench drives the same harness, with
-the data array, for 20 rounds of 2,000 cycles, so it also compares A's lines
-at P7. It writes the tables with owner and register-port table writes as
-the proof does, but for every chunk (A owns column 0 and B column 1 of every
-chunk in both arrays, and B's map is rotated by one chunk). It then sends
-passes of every kind for A and clean reads and fills for B, which leave no
-dirty victims in B's ways. The checker is disabled from the first pass of A
-for which the write queue answers differ between the copies, and the round
-ends there. The testbench fails when fewer than 200 hits of A were compared
-or no line of A.
+the simulator and in Verilator. The testbench drives the same harness with the
+real data array, so it also compares A's lines. It writes the tables with
+owner and register-port table writes (A owns column 0 and B column 1 of every
+chunk in both arrays, and B's map is rotated by one chunk) and then sends
+passes of every kind for A and clean reads and fills for B, while B's
+migration slot takes table reads, map writes, row reads, closes and opens of
+B's own blocks. The checker is disabled from the first pass of A for which
+the write queue or the write-back buffer answers differ between the copies,
+and the round ends there. The testbench fails when fewer than 200 hits of A
+or no line of A were compared.
 
 Constant window
 ~~~~~~~~~~~~~~~
@@ -313,8 +355,8 @@ way.
 The way is not compared when there is no victim, because ``victim_way_o``
 then follows the tree of a column that the picking domain may not own. The
 tag pipeline must not use the way, or anything read through it, in that
-case. The lookup-path proof checks this within its bound, because it
-compares the whole action decoded for each of domain A's passes.
+case. The lookup-path proof checks this, because it compares the whole action
+decoded for each of domain A's passes.
 
 In simulation, ``rl_check_repl`` is bound into every ``rl_repl`` and checks
 the single-copy property that the two-copy proof rests on: a row write

@@ -1,13 +1,22 @@
+[tasks]
+prove default
+free
+
 [options]
-mode prove
-depth 12
+prove: mode prove
+prove: depth 10
+free: mode bmc
+free: depth 34
 
 [engines]
 smtbmc --nopresat --stbv yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+free: read_slang -D FORMAL -D SYNTHESIS -D RL_FV_FREE_QUEUE -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
 prep -top rl_fv_lookup_ni
+memory_map
+opt -fast
 
 [files]
 rtl/rl_pkg.sv

@@ -272,13 +272,29 @@ module rl_fv_lookup_ni
     return legal;
   endfunction
 
+  function automatic logic narrow_entry(mig_entry_t entry);
+    return ((entry.tag >> 2) == '0) && ((entry.sharers >> Cfg.NumCores) == '0)
+        && ((entry.lchunk >> LlcChunkWidth) == '0);
+  endfunction
+
   always_comb begin
     assume (setup_legal(setup_op_i));
     assume (a_op_i.domain == DomainA);
     assume (narrow_op(a_op_i));
+    for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+      assume ((a_tracker_addr_i[tracker] >> AddrBits) == '0);
+    end
     for (int copy = 0; copy < Copies; copy++) begin
       assume (b_op_i[copy].domain != DomainA);
       assume (narrow_op(b_op_i[copy]));
+      assume (narrow_entry(b_mig_op_i[copy].entry));
+      for (int way = 0; way < MaxWays; way++) begin
+        assume ((way >= Cfg.SfWays) ? (b_mig_wrow_i[copy][way] == '0)
+                                    : narrow_entry(b_mig_wrow_i[copy][way]));
+      end
+      for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
+        assume ((b_tracker_addr_i[copy][tracker] >> AddrBits) == '0);
+      end
     end
   end
 
@@ -399,6 +415,37 @@ module rl_fv_lookup_ni
       && (g_copy[0].u_pipe.u_sf.u_repl.init_active == g_copy[1].u_pipe.u_sf.u_repl.init_active)
       && (g_copy[0].u_pipe.u_sf.u_repl.init_set == g_copy[1].u_pipe.u_sf.u_repl.init_set);
 
+  // Keep the CAM and the owner tables to the build's domains, which the table checks and the
+  // register file ensure. A larger domain number would alias A's LFSR and marks.
+  logic [Copies-1:0] copy_legal;
+  logic              tables_legal;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_legal
+    always_comb begin
+      copy_legal[copy] = 1'b1;
+      for (int slot = 0; slot < Cfg.NumSlots; slot++) begin
+        copy_legal[copy] &= !g_copy[copy].u_pipe.u_xlate.cam_q[slot].valid
+            || (32'(g_copy[copy].u_pipe.u_xlate.cam_q[slot].domain) < Cfg.NumDomains);
+      end
+      for (int chunk = 0; chunk < LlcChunks; chunk++) begin
+        for (int column = 0; column < LlcColumns; column++) begin
+          copy_legal[copy] &=
+              other_owner(g_copy[copy].u_pipe.u_xlate.g_array[0].owner_q[chunk][column])
+              || (g_copy[copy].u_pipe.u_xlate.g_array[0].owner_q[chunk][column].domain == DomainA);
+        end
+      end
+      for (int chunk = 0; chunk < SfChunks; chunk++) begin
+        for (int column = 0; column < SfColumns; column++) begin
+          copy_legal[copy] &=
+              other_owner(g_copy[copy].u_pipe.u_xlate.g_array[1].owner_q[chunk][column])
+              || (g_copy[copy].u_pipe.u_xlate.g_array[1].owner_q[chunk][column].domain == DomainA);
+        end
+      end
+    end
+  end
+
+  assign tables_legal = &copy_legal;
+
   // Compare everything during the setup
   logic setup_alike;
 
@@ -503,7 +550,7 @@ module rl_fv_lookup_ni
     end
   end
 
-  assert property (@(posedge clk_i) !rst_ni || (sweeps_alike
+  assert property (@(posedge clk_i) !rst_ni || (sweeps_alike && tables_legal
                    && (!(&init_done) || (setup_q ? setup_alike : a_alike))));
 `endif
 
