@@ -306,9 +306,10 @@ These were also fixed in the plan. Each is covered as shown.
    * - The scope of the non-interference proof is stated, and port and
        resource contention is listed as a known limit.
      - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
-       proved unbounded, and of the LLC lookup path (``lookup_ni.sby``),
-       bounded to 28 steps, short of the 36 that one frame, the pipeline and
-       a fill need. The limit is listed in the interface specification.
+       proved unbounded, and of the tag pipeline with both arrays
+       (``lookup_ni.sby``), bounded to 38 steps, which include a fill, a hit
+       and the eviction of a valid line of A in both arrays. The limit is
+       listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode

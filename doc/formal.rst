@@ -42,11 +42,11 @@ Proofs
      - Result
      - Run time
    * - ``lookup_ni.sby``
-     - non-interference of the lookup path
+     - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
      - smtbmc (yices)
-     - bounded to 28 steps
-     - 4 min 24 s
+     - bounded to 38 steps
+     - @EQUALTIME@
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -94,12 +94,8 @@ the bound of the ownership proof raised to 110 steps, abc bmc3 passed 86
 steps in 8 minutes 39 seconds and had not finished step 87 three minutes
 later.
 
-The lookup-path proof uses the SMT bounded engine, because it takes every
-assertion as proved at the steps it has passed, and the harness asserts
-lemmas that keep each step short. Without them abc bmc3 took 90 seconds for
-step 27 and three to four times as long for each further step, and abc pdr
-had not converged after 7 minutes 40 seconds of engine time on a form of the
-harness with free table writes.
+The lookup-path proof uses the SMT bounded engine. The attempts to prove it
+unbounded are described in `Non-interference of the lookup path`_.
 
 Non-interference of the lookup path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,7 +153,7 @@ transaction ID) are zero. The back-invalidation room and the active trackers
 at P4 are free, the same in both copies for A's pass. The write-back buffer
 room is free in each copy, and its answer to A's pass is assumed to be the
 same in both, because the buffer is shared (see the interface
-specification, section "Limits of isolation").
+specification, section Limits of isolation).
 
 The write queue's room and the busy-way mask are handled in one of two ways,
 chosen by the define ``RL_FV_FREE_QUEUE``:
@@ -168,7 +164,7 @@ chosen by the define ``RL_FV_FREE_QUEUE``:
    * - Task
      - Write queue at A's lookup
      - Expected on the present RTL
-   * - ``prove`` (default)
+   * - ``equal`` (default)
      - the same room and busy ways in both copies
      - pass
    * - ``free``
@@ -188,8 +184,8 @@ chosen by the define ``RL_FV_FREE_QUEUE``:
 
 Line data and poison at P7 and P8 are compared in the simulation form only.
 
-The harness also asserts a relational invariant, which makes the property
-inductive:
+The harness also asserts a relational invariant, which the attempts at an
+unbounded proof below rely on:
 
 * both copies run the same sweeps and frame count,
 * every valid CAM entry and every owned block names a domain below
@@ -204,10 +200,44 @@ inductive:
 Results
 ^^^^^^^
 
-@RESULTS@
+The job has four tasks. ``make formal`` runs the default one (``equal``), and
+you run the others by name, for example::
 
-``lookup_ni_cover.sby`` runs the same harness in cover mode to 40 steps and
-shows that the proof is not vacuous:
+   sby -f -d build/formal/lookup_ni_free dv/formal/lookup_ni.sby free
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``equal``
+     - bounded, 38 steps
+     - @EQUALRESULT@
+     - @EQUALTIME@
+   * - ``free``
+     - bounded, 34 steps
+     - counterexample at step 33
+     - 32 min 20 s (11 min 32 s of processor time)
+   * - ``cover``
+     - cover, 40 steps
+     - every cover statement reached
+     - @COVERTIME@
+   * - ``induction``
+     - k-induction, depth 10
+     - undecided after 35 minutes
+     - stopped
+
+The times are wall-clock times on the shared machine at a load average of 50
+to 90. A step is one clock cycle from reset. The sweeps end at step 10, so the
+first two migration slots that take a setup operation are at steps 15 and 23.
+A layout needs two such operations (owner, map and CAM writes for A in both
+arrays), and the first pass of A with a translation enters at step 24. A pass
+is compared at P5 five steps after it enters.
+
+The cover task reaches every cover statement within the bound of the
+``equal`` task:
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +254,30 @@ shows that the proof is not vacuous:
      - 32
    * - filter allocation that evicts a valid entry
      - 33
+
+The proof is not unbounded. Two attempts were made:
+
+* k-induction of depth 10 with the SMT engine, on the invariant without the
+  rule on table domains, ended in an induction counterexample. A CAM entry of
+  copy 1 named domain 32, which the register port never writes, and a pass of
+  that domain stepped A's LFSR, because the replacement unit indexes its LFSRs
+  with the low bits of the domain. The rule was added to the invariant.
+* With the rule, k-induction of depth 10 and of depth 12 had not finished
+  the last induction step after 35 minutes. abc pdr, on the harness before the
+  rule was added, had reached frame 16 after 5 minutes 13 seconds of engine
+  time when it was stopped.
+
+The ``induction`` task holds the depth-10 form of the second attempt, so that
+it can be repeated on a less loaded machine.
+
+The ``free`` task shows how the write queue still changes A's outcome on the
+present RTL. At P4 of a fill of A, the busy-way mask of copy 0 marks both ways
+of A's column in that set, and that of copy 1 marks one of them. The fill ends
+with ``ResNoWay`` and writes nothing in copy 0, while in copy 1 it allocates
+the free way, touches the PLRU row and steps A's LFSR. Its status and writes
+differ at P5, and A's LFSRs differ from the next cycle. A change of the fill
+flow that keeps the write queue from changing A's outcome must make this task
+pass.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the

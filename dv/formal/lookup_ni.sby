@@ -1,18 +1,24 @@
 [tasks]
-prove default
+equal default
 free
+cover
+induction
 
 [options]
-prove: mode prove
-prove: depth 10
+equal: mode bmc
+equal: depth 38
 free: mode bmc
 free: depth 34
+cover: mode cover
+cover: depth 40
+induction: mode prove
+induction: depth 10
 
 [engines]
 smtbmc --nopresat --stbv yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+~free: read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
 free: read_slang -D FORMAL -D SYNTHESIS -D RL_FV_FREE_QUEUE -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
 prep -top rl_fv_lookup_ni
 memory_map
