@@ -223,18 +223,19 @@ you run the others by name, for example::
    * - ``cover``
      - cover, 40 steps
      - every cover statement reached
-     - @COVERTIME@
+     - 9 min 17 s (4 min 17 s of processor time)
    * - ``induction``
      - k-induction, depth 10
-     - undecided after 35 minutes
-     - stopped
+     - undecided
+     - stopped after 48 min
 
-The times are wall-clock times on the shared machine at a load average of 50
-to 90. A step is one clock cycle from reset. The sweeps end at step 10, so the
-first two migration slots that take a setup operation are at steps 15 and 23.
-A layout needs two such operations (owner, map and CAM writes for A in both
-arrays), and the first pass of A with a translation enters at step 24. A pass
-is compared at P5 five steps after it enters.
+The times are wall-clock times on the shared machine at a load average of 40
+to 90. A step is one clock cycle from reset. The sweeps end at step 9, and
+the migration slots at steps 16 and 24 take the two setup operations that a
+layout needs (owner, map and CAM writes for A in both arrays). The first pass
+of A enters at step 25 and is at P5 at step 30. The tool reports an assertion
+or a cover statement one step after the cycle it describes, because it samples
+the expression at the clock edge, so the table below gives the reported steps.
 
 The cover task reaches every cover statement within the bound of the
 ``equal`` task:
@@ -262,10 +263,11 @@ The proof is not unbounded. Two attempts were made:
   copy 1 named domain 32, which the register port never writes, and a pass of
   that domain stepped A's LFSR, because the replacement unit indexes its LFSRs
   with the low bits of the domain. The rule was added to the invariant.
-* With the rule, k-induction of depth 10 and of depth 12 had not finished
-  the last induction step after 35 minutes. abc pdr, on the harness before the
-  rule was added, had reached frame 16 after 5 minutes 13 seconds of engine
-  time when it was stopped.
+* With the rule, k-induction of depth 10 had not finished its last induction
+  step after 31 minutes (48 minutes in all) when it was stopped, and one of
+  depth 12 was stopped after 35 minutes, three steps short of its end. abc
+  pdr, on the harness before the rule was added, had not converged after 5
+  minutes 13 seconds of engine time (frame 15) when it was stopped.
 
 The ``induction`` task holds the depth-10 form of the second attempt, so that
 it can be repeated on a less loaded machine.

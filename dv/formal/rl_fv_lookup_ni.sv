@@ -32,13 +32,13 @@ module rl_fv_lookup_ni
     input logic [1:0][31:0] cut_i,
 
     // Shared buffers and trackers at P4
-    input logic                                      a_binv_avail_i,
-    input logic       [1:0]                          b_binv_avail_i,
+    input logic                                          a_binv_avail_i,
+    input logic       [1:0]                              b_binv_avail_i,
     input logic       [1:0][$clog2(Cfg.WbEntries+1)-1:0] wbb_free_i,
-    input logic       [Cfg.NumTrackers-1:0]          a_tracker_active_i,
-    input line_addr_t [Cfg.NumTrackers-1:0]          a_tracker_addr_i,
-    input logic       [1:0][Cfg.NumTrackers-1:0]     b_tracker_active_i,
-    input line_addr_t [1:0][Cfg.NumTrackers-1:0]     b_tracker_addr_i,
+    input logic       [    Cfg.NumTrackers-1:0]          a_tracker_active_i,
+    input line_addr_t [    Cfg.NumTrackers-1:0]          a_tracker_addr_i,
+    input logic       [1:0][   Cfg.NumTrackers-1:0]      b_tracker_active_i,
+    input line_addr_t [1:0][   Cfg.NumTrackers-1:0]      b_tracker_addr_i,
 
     // Status for a testbench
     output logic       init_done_o,
