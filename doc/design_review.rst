@@ -307,9 +307,9 @@ These were also fixed in the plan. Each is covered as shown.
        resource contention is listed as a known limit.
      - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
        proved unbounded, and of the tag pipeline with both arrays
-       (``lookup_ni.sby``), bounded to 38 steps, which include a fill, a hit
-       and the eviction of a valid line of A in both arrays. The limit is
-       listed in the interface specification.
+       (``lookup_ni.sby``), set to 37 steps, which include a fill, a hit
+       and the eviction of a valid line of A in both arrays, and not finished
+       (33 steps passed). The limit is listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode

@@ -45,8 +45,8 @@ Proofs
      - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
      - smtbmc (yices)
-     - bounded to 38 steps
-     - @EQUALTIME@
+     - bounded to 37 steps, not finished (33 steps passed)
+     - stopped after @STOPTIME@
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -213,9 +213,9 @@ you run the others by name, for example::
      - Result
      - Run time
    * - ``equal``
-     - bounded, 38 steps
-     - @EQUALRESULT@
-     - @EQUALTIME@
+     - bounded, 37 steps
+     - not finished: steps 0 to 32 passed, step 33 still open
+     - stopped after @STOPTIME@
    * - ``free``
      - bounded, 34 steps
      - counterexample at step 33
@@ -255,6 +255,16 @@ The cover task reaches every cover statement within the bound of the
      - 32
    * - filter allocation that evicts a valid entry
      - 33
+
+The bound of 37 steps checks every assertion up to step 36, so it takes in
+the P5 comparison of the pass that evicts a valid line of A in the LLC, which
+is the last of the five. The victim write-back of that pass at P7 falls two
+steps outside it. The run has not reached that bound. Steps 30 to 32 took 1
+min 46 s, 3 min 28 s and 6 min 57 s, each about twice the one before, and step
+33 had not finished after @S33TIME@ when the run was stopped. The 33 steps that
+passed take in the LLC fill (step 31) and the hits in both arrays (step 32),
+but neither eviction. The job therefore counts as failed, and it cannot finish
+in the time that ``make formal`` has for it.
 
 The proof is not unbounded. Two attempts were made:
 

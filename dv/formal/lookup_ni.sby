@@ -6,7 +6,7 @@ induction
 
 [options]
 equal: mode bmc
-equal: depth 38
+equal: depth 37
 free: mode bmc
 free: depth 34
 cover: mode cover
