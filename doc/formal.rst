@@ -218,7 +218,7 @@ you run the others by name, for example::
      - stopped after @STOPTIME@
    * - ``free``
      - bounded, 34 steps
-     - counterexample at step 33
+     - counterexample at step 32
      - 32 min 20 s (11 min 32 s of processor time)
    * - ``cover``
      - cover, 40 steps
@@ -233,9 +233,10 @@ The times are wall-clock times on the shared machine at a load average of 40
 to 90. A step is one clock cycle from reset. The sweeps end at step 9, and
 the migration slots at steps 16 and 24 take the two setup operations that a
 layout needs (owner, map and CAM writes for A in both arrays). The first pass
-of A enters at step 25 and is at P5 at step 30. The tool reports an assertion
-or a cover statement one step after the cycle it describes, because it samples
-the expression at the clock edge, so the table below gives the reported steps.
+of A in the cover traces enters at step 25 and is at P5 at step 30. The tool
+reports an assertion or a cover statement one step after the cycle it
+describes, because it samples the expression at the clock edge, so the tables
+give the reported steps.
 
 The cover task reaches every cover statement within the bound of the
 ``equal`` task:
@@ -287,9 +288,12 @@ present RTL. At P4 of a fill of A, the busy-way mask of copy 0 marks both ways
 of A's column in that set, and that of copy 1 marks one of them. The fill ends
 with ``ResNoWay`` and writes nothing in copy 0, while in copy 1 it allocates
 the free way, touches the PLRU row and steps A's LFSR. Its status and writes
-differ at P5, and A's LFSRs differ from the next cycle. A change of the fill
-flow that keeps the write queue from changing A's outcome must make this task
-pass.
+differ at P5, and A's LFSRs differ from the next cycle. In the run in the
+table the checker was switched off by the harness's divergence flag, which is
+meant for the testbench only, so the relational invariant reported the
+counterexample, on A's LFSRs. The proof form now keeps the checker on. A change
+of the fill flow that keeps the write queue from changing A's outcome must
+make this task pass.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the

@@ -239,6 +239,15 @@ module rl_fv_lookup_ni
 
   assign diverged_o = diverged_q || !queue_alike || !buffer_alike;
 
+  // Keep the checker on in the proof, where the free-queue task must see A's outcome differ
+  logic check_enable;
+
+`ifdef FORMAL
+  assign check_enable = 1'b1;
+`else
+  assign check_enable = !diverged_o;
+`endif
+
 `ifdef FORMAL
   // Take the write queue's room and busy ways as free in each copy, or as alike for A's pass
 `ifndef RL_FV_FREE_QUEUE
@@ -564,7 +573,7 @@ module rl_fv_lookup_ni
   ) u_check (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .enable_i         (!diverged_o),
+      .enable_i         (check_enable),
       .p5_a_i           (a_stage_q[5]),
       .result_valid_i   (result_valid),
       .result_i         (result),
