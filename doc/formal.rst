@@ -218,8 +218,8 @@ you run the others by name, for example::
      - stopped after @STOPTIME@
    * - ``free``
      - bounded, 34 steps
-     - counterexample at step 32
-     - 32 min 20 s (11 min 32 s of processor time)
+     - counterexample at step 23
+     - 1 min 48 s (1 min 27 s of processor time)
    * - ``cover``
      - cover, 40 steps
      - every cover statement reached
@@ -283,17 +283,23 @@ The proof is not unbounded. Two attempts were made:
 The ``induction`` task holds the depth-10 form of the second attempt, so that
 it can be repeated on a less loaded machine.
 
-The ``free`` task shows how the write queue still changes A's outcome on the
-present RTL. At P4 of a fill of A, the busy-way mask of copy 0 marks both ways
-of A's column in that set, and that of copy 1 marks one of them. The fill ends
-with ``ResNoWay`` and writes nothing in copy 0, while in copy 1 it allocates
-the free way, touches the PLRU row and steps A's LFSR. Its status and writes
-differ at P5, and A's LFSRs differ from the next cycle. In the run in the
-table the checker was switched off by the harness's divergence flag, which is
-meant for the testbench only, so the relational invariant reported the
-counterexample, on A's LFSRs. The proof form now keeps the checker on. A change
-of the fill flow that keeps the write queue from changing A's outcome must
-make this task pass.
+The ``free`` task shows how the write queue still changes what A sees on the
+present RTL. Its first counterexample is a pass of A that ends with
+``ResErrMap`` in both copies, because A's map entry for that chunk is
+invalid. The action is the same, but the LLC victim flag at P5 differs,
+because the busy-way mask of one copy covers both ways of A's column and that
+of the other leaves one free. The checker compares the victim flag of every
+pass, so it reports this lookup. An earlier run of the task, in which the
+harness's divergence flag (meant for the testbench only) had switched the
+checker off, ran to step 32 (32 min 20 s) and found a difference in the
+outcome itself. At P4 of a fill of A, the busy-way mask of copy 0 marks both
+ways of A's column in that set, and that of copy 1 marks one of them. The fill
+ends with ``ResNoWay`` and writes nothing in copy 0, while in copy 1 it
+allocates the free way, touches the PLRU row and steps A's LFSR, and the
+relational invariant reported A's LFSRs differing. The proof form now keeps
+the checker on. A change of the fill flow that keeps the write queue from
+changing A's outcome must make this task pass, or must show that the victim
+flag of a pass that writes nothing is not used.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the
