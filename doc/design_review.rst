@@ -309,7 +309,7 @@ These were also fixed in the plan. Each is covered as shown.
        proved unbounded, and of the tag pipeline with both arrays
        (``lookup_ni.sby``), set to 37 steps, which include a fill, a hit
        and the eviction of a valid line of A in both arrays, and not finished
-       (33 steps passed). The limit is listed in the interface specification.
+       (34 steps passed). The limit is listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode

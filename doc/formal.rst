@@ -45,8 +45,8 @@ Proofs
      - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
      - smtbmc (yices)
-     - bounded to 37 steps, not finished (33 steps passed)
-     - stopped after @STOPTIME@
+     - bounded to 37 steps, not finished (34 steps passed)
+     - stopped after 59 min
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -214,8 +214,8 @@ you run the others by name, for example::
      - Run time
    * - ``equal``
      - bounded, 37 steps
-     - not finished: steps 0 to 32 passed, step 33 still open
-     - stopped after @STOPTIME@
+     - not finished: steps 0 to 33 passed, step 34 still open
+     - stopped after 59 min
    * - ``free``
      - bounded, 34 steps
      - counterexample at step 23
@@ -260,12 +260,13 @@ The cover task reaches every cover statement within the bound of the
 The bound of 37 steps checks every assertion up to step 36, so it takes in
 the P5 comparison of the pass that evicts a valid line of A in the LLC, which
 is the last of the five. The victim write-back of that pass at P7 falls two
-steps outside it. The run has not reached that bound. Steps 30 to 32 took 1
-min 46 s, 3 min 28 s and 6 min 57 s, each about twice the one before, and step
-33 had not finished after @S33TIME@ when the run was stopped. The 33 steps that
-passed take in the LLC fill (step 31) and the hits in both arrays (step 32),
-but neither eviction. The job therefore counts as failed, and it cannot finish
-in the time that ``make formal`` has for it.
+steps outside it. The run has not reached that bound. Steps 30 to 33 took 1
+min 46 s, 3 min 28 s, 6 min 57 s and 16 min 26 s, each about twice the one
+before, and step 34 had not finished after 14 min 29 s when the run was stopped.
+The 34 steps that passed take in the LLC fill (step 31), the hits in both
+arrays (step 32) and the filter eviction (step 33), but not the LLC eviction.
+The job therefore counts as failed, and it cannot finish in the time that
+``make formal`` has for it.
 
 The proof is not unbounded. Two attempts were made:
 

@@ -150,7 +150,7 @@ builds unless the row says otherwise.
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.0% of lines, 97.6% of branches; 127 of 150 cover-point bins, in a run made before the last eight tests were added (their own coverage runs bring the plan to 144 of 147 bins) | `make coverage` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 151 of 151 runs in the simulator on both builds, with every measurement equal to the behavioural run's; the eight tests added after that run have not been run on the macro models | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
-| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; non-interference of the tag pipeline with both arrays set to 37 steps but not finished (33 steps passed), ownership to 80, line conservation in the window to 120 | `make formal` |
+| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; non-interference of the tag pipeline with both arrays set to 37 steps but not finished (34 steps passed), ownership to 80, line conservation in the window to 120 | `make formal` |
 | Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, 7 to 90 s of checking each on two threads | `make model` |
 
 ## Known issues
@@ -163,7 +163,7 @@ listed there today.
 |---|---|
 | Large build misses 3.0 ns in synthesis | After three rounds of RTL fixes the tag pipeline has no failing path left and the small build meets the clock, but the large build's static report fails by up to -219 ps in the home engine (the snoop arbiter from a tracker's `snoop_todo`, and the reservation rule in `rl_home_resv`). The filter's check of every way against the 48 active trackers added about 33,000 cells and made these paths worse: without it the large build failed by -125 ps on the snoop path alone. The figures come from `make synth` on the tree of that change and were not measured again after the later merges. Small-build runs on nearby trees gave -280, -30 and -24 ps as well as the +34 ps above, so one run is a weak guide and the small build's margin is not settled. |
 | Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Five units of the small build pass every check. `rl_binv_buf` passed on an earlier revision but now leaves 716 router DRC violations after two attempts, mostly from the hold buffers that the 60 ps clock uncertainty adds. The home engine, the tag pipeline with the snoop filter and data array, and the large build's units have not been laid out, and the synthesized netlist has not run a top-level test or been started from X in the simulator. See `doc/layout.rst`. |
-| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, free layouts, B's table writes and migrations) is set to a bound of 37 steps, which include a fill, a hit and the eviction of a valid line of A in both arrays, but the run passed only 33 steps, each taking about twice the one before, so neither eviction is compared yet and the job does not finish in the formal target's time. It cuts the data array from the proof and assumes that the write queue answers A alike in both copies. With the queue free in each copy it finds a counterexample on the present RTL. Two attempts at an unbounded proof did not succeed. The first k-induction found a hole in the invariant, which was closed, and the second was undecided after 48 minutes. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
+| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, free layouts, B's table writes and migrations) is set to a bound of 37 steps, which include a fill, a hit and the eviction of a valid line of A in both arrays, but the run passed only 34 steps, each taking about twice the one before, so the LLC eviction is not compared yet and the job does not finish in the formal target's time. It cuts the data array from the proof and assumes that the write queue answers A alike in both copies. With the queue free in each copy it finds a counterexample on the present RTL. Two attempts at an unbounded proof did not succeed. The first k-induction found a hole in the invariant, which was closed, and the second was undecided after 48 minutes. Ownership is bounded to 80 steps and line conservation to 120. The proofs are not run in CI. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
