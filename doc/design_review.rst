@@ -309,9 +309,11 @@ These were also fixed in the plan. Each is covered as shown.
    * - The scope of the non-interference proof is stated, and port and
        resource contention is listed as a known limit.
      - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
-       proved unbounded, and of the LLC lookup path (``lookup_ni.sby``),
-       bounded to 28 steps, short of the 36 that one frame, the pipeline and
-       a fill need. The limit is listed in the interface specification.
+       proved unbounded, and of the tag pipeline with both arrays
+       (``lookup_ni.sby``), bounded to 32 steps, which include a fill of A.
+       A 37-step task that takes in the eviction of a valid line of A runs
+       outside CI and has not finished. The limit is listed in the interface
+       specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
      - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
@@ -497,7 +499,9 @@ the change was designed and written.
      - The harness issues a pass that can place a line only with room in its
        copy, and A's only with room in both. The checker no longer stops at
        the first differing queue answer, and B now sends every kind of pass.
-     - ``dv/unit/lookup_ni``. ``lookup_ni.sby`` was not run again.
+     - ``dv/unit/lookup_ni``, passes. ``lookup_ni.sby`` on the tag
+       pipeline, with the write queue and the write-back buffer free in each
+       copy, bounded to 32 steps.
    * - F6
      - A fill with a dirty victim is dropped while the write-back buffer or
        the write queue is full, and both are shared, so another domain

@@ -49,11 +49,11 @@ Proofs
      - Result
      - Run time
    * - ``lookup_ni.sby``
-     - non-interference of the lookup path
+     - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
      - smtbmc (yices)
-     - bounded to 28 steps
-     - 4 min 24 s
+     - bounded to 32 steps
+     - 10 min 19 s
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -136,104 +136,226 @@ the start states reach both a migration commit and the end of a flush, and
 the owners after each command are checked in simulation by every top-level
 test.
 
-The lookup-path proof uses the SMT bounded engine, because it takes every
-assertion as proved at the steps it has passed, and the harness asserts
-lemmas that keep each step short. Without them abc bmc3 took 90 seconds for
-step 27 and three to four times as long for each further step, and abc pdr
-had not converged after 7 minutes 40 seconds of engine time on a form of the
-harness with free table writes.
+The lookup-path proof uses the SMT bounded engine. The attempts to prove it
+unbounded are described in `Non-interference of the lookup path`_.
 
 Non-interference of the lookup path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness ``rl_fv_lookup_ni`` holds two copies of the LLC lookup path:
-``rl_xlate``, ``rl_tag_pipe_llc`` with its tag array and ``rl_repl``,
-``rl_pipe_decode`` and ``rl_data_array``. They are wired from P0 to P7 as
-``rl_tag_pipe`` wires them, except that the harness decodes each pass with one
-``rl_pipe_decode``, where ``rl_tag_pipe`` decodes the three outcomes of the
-filter victim side by side and selects one. No proof compares the two. The
-proof runs the harness without the data array (``WithData`` set to 0). The
-victim pick and the decode do not read the write queue, so nothing of the
-queue enters that form. With the data array the proof had not finished step
-27 after 14 minutes, so that variant runs in simulation only. Domain A is domain 0, and domain
-B stands for every other domain. In each slot either a pass of domain A
-enters both copies, the same in each, or each copy takes its own free pass of
-domain B, or nothing enters. A pass of A enters only in a slot where both
-copies are ready, and a pass that can place a line enters a copy only while
-that copy's write queue has room for it, as the home issues it. The kind, address, flags, requester and written line of
-every pass are free.
+The harness ``rl_fv_lookup_ni`` holds two copies of ``rl_tag_pipe`` as the
+block is built: the translation unit, the LLC tag array with its replacement
+unit, the filter array with its replacement unit and the decode. Domain A is
+domain 0, and domain B stands for every other domain. Only the data array is
+cut from the proof. The job reads ``dv/formal/rl_fv_data_cut.sv`` in its
+place, a module with the ports of ``rl_data_array`` whose answers (free
+write-queue entries, room for one or two booked passes, bubbles, read valid
+and error flags) are a free value of each copy. The proof tool gives an
+undriven net a value that the harness cannot name in an assumption, so the
+cut module takes its answers from the low bits of the written line, which the
+harness drives with that free value (``cut_i``). Line data therefore take no
+part in the proof.
 
-After the sweeps the harness writes the tables of both copies with ten owner
-and register-port table writes, always the same, and then lets the passes
-in. It gives the translation unit one table write a cycle, where the tag
-pipeline gives it one a frame, to keep the run short. Domains 0 and 1 are
-resident in slots 0 and 1, each owns one column of chunk 0 in both arrays,
-and each maps its logical chunk 0 there. Both sets of that chunk therefore
-hold ways of both domains, and every row that a pass of one domain reads
-holds the other domain's ways too. Passes of other B domains end in an
-error.
+A run has two phases:
 
-``rl_check_lookup_ni`` asserts for every pass of domain A:
+* The setup. From reset until a free point after the sweeps, each copy's
+  migration slot takes the same free operation: an owner write, a commit or a
+  register-port table access, with any owner below ``NumDomains``. Any table
+  layout that the translation unit accepts can therefore be built, with A and
+  B in any slots and any blocks of both arrays. No pass enters.
+* The traffic. In each slot either a pass of A enters both copies, the same
+  in each, or each copy takes its own free pass of a domain other than A, or
+  nothing enters. A pass of A enters only in a slot where both copies are
+  ready. Each copy's migration slot takes its own free operation of B.
 
-* at P4, the same hit, and on a hit the same way and dirty bit,
-* at P4, the same victim flag, and with a victim the same way, valid and
-  dirty bits and address,
-* at P4, the same decoded action (status, tag and data writes, touch, LFSR
-  step, grant and filter write),
-* at P7, the same line and poison bit for a core read or a victim write-back
-  (with the data array only),
-* the same stages in both copies.
+A pass that can place a line in the LLC (``books_room`` set) enters a copy
+only while that copy's tag pipeline asserts ``room_o``, as the home issues it.
+A pass of A that books room enters only where both copies assert it. Room
+depends on the write queue and the write-back buffer, which B's passes fill
+differently in the two copies, so these can delay A's pass but not change
+what it finds. The property covers outcomes, not timing.
 
-The harness also asserts, once the sweeps have ended, that both copies hold
-the same tables, that A's columns of the tag and replacement arrays, A's
-LFSR and A's error marks are the same in both, and, with the data array,
-that every valid line of A reads the same through the write queue in both.
-These are aids to the engine and hold by themselves. With way 0 made
-visible to every domain in a copy of ``rl_tag_pipe_llc``, the proof fails at
-step 25.
+An operation of B may be a close, open, row read, move read, move write, row
+write, commit, owner write, domain close or domain clear, each with a
+register-port table access beside it. It keeps these rules, which the
+migration engine and the register file enforce:
 
-These parts are left out or narrowed:
+.. list-table::
+   :header-rows: 1
 
-* The filter and the shared buffers. The filter's answers and the room in
-  the back-invalidation and write-back buffers at P4 are free inputs, the
-  same for A's pass in both copies. The filter's own isolation is not
-  proved.
-* When a pass enters. The migration slot, the data array's bubbles and the
-  write-queue room hold P0, and B's queued writes decide the bubbles and the
-  room. The property covers outcomes, and A's pass waits for a slot where
-  both copies are ready.
-* Migrations and table writes during traffic, and other table layouts.
-* Address bits above the two-bit tag, logical chunks other than 0, and line
-  data above one byte. The fields that the pipeline only carries (home ID,
-  transaction ID) are zero.
+   * - Field
+     - Rule
+   * - domain
+     - below ``NumDomains`` and not A
+   * - named blocks
+     - not owned by A in that copy
+   * - new owners (commit, owner write)
+     - free, or a domain below ``NumDomains`` other than A
+   * - map write of a commit
+     - not to A's slot
+   * - ways of a move, row read or row write
+     - not in a column that A owns in that chunk
+   * - table writes (CAM, maps)
+     - not to A's slot, and no CAM entry naming A
 
-The sweeps end at step 9, the table writes take steps 9 to 18, and the first
-pass enters at step 19. A pass is compared at P4 four steps after it enters
-and at P7 seven steps after. The migration slot of the first frame is at
-step 24.
+The kind, address, flags and requester of every pass are free, and
+``books_room`` follows the kind and request as the home sets it. Tags are
+narrowed to two bits, and the fields that the pipeline only carries (home ID,
+transaction ID) are zero. The units outside the tag pipeline answer as
+follows:
 
-At 28 steps the proof covered the passes that enter in the five slots from
-step 19 to step 23, each compared at P4. These include fills into free ways,
-hits on lines filled in the same run (reached at step 25), touches and LFSR
-steps of both domains. In that run no pass evicted a valid line within the
-bound, because the busy-way mask of the time kept a newly allocated way from
-the next four passes. The mask has since been removed and the harness now
-gates passes on write-queue room, so evictions can come within the bound,
-but the proof has not been run on the changed harness. The required bound is
-one frame of slots, the pipeline and a fill, which is 36 steps. Step 28 had
-not finished after nine minutes when the longest run was stopped, so the
-proof falls short of that bound.
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - For A's pass
+     - For B's passes
+   * - active trackers and their lines (P4)
+     - free, the same in both copies
+     - free in each copy
+   * - back-invalidation room (P4)
+     - free, the same in both copies
+     - free in each copy
+   * - write-back buffer free count
+     - free in each copy, every cycle
+     - free in each copy, every cycle
+   * - data array (write-queue room, free entries, bubbles)
+     - free in each copy, every cycle
+     - free in each copy, every cycle
+
+The trackers and the back-invalidation buffer are shared, and their answers
+can still differ for A (see the interface specification, section Limits of
+isolation), so the proof assumes them equal. The write-back buffer and the
+write queue enter only through ``room_o`` and the bubbles, so they are left
+free in each copy and not assumed equal.
+
+``rl_check_lookup_ni`` asserts for every pass of A:
+
+* at P5, the same operation, lookup and decoded action. The lookup fields
+  are compared as the pass may use them: hit way and dirty bit only on a
+  hit, victim way, valid and dirty bits and address only with a victim, in
+  both arrays. The back-invalidation answer is an input and is not compared.
+* at P5, the same filter victim push and the same tag and filter error
+  events,
+* at P7, the same victim write-back (address and domain),
+* at P8, the same data-out request (core, transaction, grant and home ID).
+
+Line data and poison at P7 and P8 are compared in the simulation form only.
+
+The harness also asserts a relational invariant:
+
+* both copies run the same sweeps and frame count,
+* every valid CAM entry and every owned block names a domain below
+  ``NumDomains``, because a larger number would index A's LFSR and marks,
+* during the setup, both copies hold the same tables, arrays, replacement
+  rows, LFSRs and marks,
+* after the setup, both copies agree on which blocks and slots are A's, and
+  hold the same closed bits of A's blocks, A's map entries, A's closing bit,
+  A's marks and LFSRs in both arrays, and A's columns of the tag, filter and
+  replacement arrays.
+
+Results
+^^^^^^^
+
+The job has four tasks. ``make formal`` runs the default one (``equal``), and
+you run the others by name, for example::
+
+   sby -f -d build/formal/lookup_ni_deep dv/formal/lookup_ni.sby deep
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``equal`` (default)
+     - bounded, 32 steps
+     - passed
+     - 10 min 19 s (9 min 10 s of processor time)
+   * - ``deep``
+     - bounded, 37 steps
+     - not finished: steps 0 to 32 passed, step 33 still open
+     - stopped after 23 min 23 s
+   * - ``cover``
+     - cover, 40 steps
+     - every cover statement reached
+     - 10 min 26 s (3 min 37 s of processor time)
+   * - ``induction``
+     - k-induction, depth 10
+     - not run on the present RTL (see below)
+     - not run
+
+The times are wall-clock times on the shared machine of eight cores. The
+``equal`` run was made with ``make formal FORMAL_JOBS=1`` at a load average
+of 10 to 25. The ``deep`` and ``cover`` runs were made side by side at a load
+average of 15 to 75. A step is one clock cycle from reset. The tool reports
+an assertion or a cover statement one step after the cycle it describes,
+because it samples the expression at the clock edge, and a bound of N steps
+checks every assertion up to step N-1.
+
+The depth of ``equal`` is the largest that finishes in about 15 minutes, so
+that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test suite)
+keeps a margin of two. It takes in the LLC fill (step 31). The hits at
+step 32 and the evictions of valid lines at step 33 fall outside it. In the
+``deep`` run, steps 29 to 32 took 1 min 4 s, 59 s, 1 min 57 s and 4 min 19 s, and
+step 33 had not finished after 3 min 8 s when the run was stopped. The
+``deep`` task is kept for runs outside CI, and ``make formal`` does not run
+it. Its bound of 37 steps takes in the P7 victim write-back of the first LLC
+eviction of a valid line of A.
+
+The cover task reaches these statements (a pass of A at P5):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover statement
+     - Reached at step
+   * - LLC fill into a victim way
+     - 31
+   * - LLC hit
+     - 32
+   * - filter hit
+     - 32
+   * - LLC fill that evicts a valid line
+     - 33
+   * - filter allocation that evicts a valid entry
+     - 33
+
+The LLC eviction is reached three steps earlier than when the victim pick
+used the busy-way mask (step 36), because the pick no longer skips the ways
+that the four older passes allocated.
+
+The proof is not unbounded. Two attempts were made, both on the RTL before
+fills booked their buffer room at issue (with the write queue assumed to
+answer A alike in both copies), and neither was repeated on the present RTL:
+
+* k-induction of depth 10 with the SMT engine, on the invariant without the
+  rule on table domains, ended in an induction counterexample. A CAM entry of
+  copy 1 named domain 32, which the register port never writes, and a pass of
+  that domain stepped A's LFSR, because the replacement unit indexes its LFSRs
+  with the low bits of the domain. The rule was added to the invariant.
+* With the rule, k-induction of depth 10 was undecided after 48 minutes, and
+  one of depth 12 was stopped after 35 minutes, three steps short of its end.
+  abc pdr, on the harness before the rule was added, had not converged after
+  5 minutes 13 seconds of engine time (frame 15) when it was stopped.
+
+The ``induction`` task holds the depth-10 form, so that it can be repeated on
+a less loaded machine.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
-the simulator and in Verilator. The testbench drives the same harness, with
-the data array, for 20 rounds of 2,000 cycles, so it also compares A's lines
-at P7. It writes the tables with owner and register-port table writes as
-the proof does, but for every chunk (A owns column 0 and B column 1 of every
-chunk in both arrays, and B's map is rotated by one chunk). It then sends
-passes of every kind for A and for B. B's dirty victims fill the write queue
-and delay its drain differently in the two copies, and the checker stays on
-for the whole round. The testbench fails when fewer than 200 hits of A were compared
-or no line of A.
+the simulator and in Verilator. The testbench drives the same harness with the
+real data array, so it also compares A's lines. It writes the tables with
+owner and register-port table writes (A owns column 0 and B column 1 of every
+chunk in both arrays, and B's map is rotated by one chunk) and then sends
+passes of every kind for A and for B, while B's migration slot takes table
+reads, map writes, row reads, closes and opens of B's own blocks. Each copy
+has a write-back buffer model that takes an entry for every victim write-back
+and frees one at random, so B's victims fill each copy's buffer and write
+queue differently. The trackers start at most one a cycle, on a line that no
+other active tracker holds, and are the same in both copies, because the
+filter's tracker checks expect that. The checker stays on for the whole of
+each of the 20 rounds of 2,000 cycles, and the testbench fails when fewer
+than 200 hits of A or no line of A were compared.
 
 Constant window
 ~~~~~~~~~~~~~~~
@@ -441,8 +563,8 @@ way.
 The way is not compared when there is no victim, because ``victim_way_o``
 then follows the tree of a column that the picking domain may not own. The
 tag pipeline must not use the way, or anything read through it, in that
-case. The lookup-path proof checks this within its bound, because it
-compares the whole action decoded for each of domain A's passes.
+case. The lookup-path proof checks this, because it compares the whole action
+decoded for each of domain A's passes.
 
 In simulation, ``rl_check_repl`` is bound into every ``rl_repl`` and checks
 the single-copy property that the two-copy proof rests on: a row write
