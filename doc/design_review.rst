@@ -310,7 +310,8 @@ These were also fixed in the plan. Each is covered as shown.
        resource contention is listed as a known limit.
      - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
        proved unbounded, and of the tag pipeline with both arrays
-       (``lookup_ni.sby``), bounded to 32 steps, which include a fill of A.
+       (``lookup_ni.sby``), bounded to 33 steps, which include a fill and a
+       hit of A in both arrays.
        A 37-step task that takes in the eviction of a valid line of A runs
        outside CI and has not finished. The limit is listed in the interface
        specification.
@@ -501,7 +502,7 @@ the change was designed and written.
        the first differing queue answer, and B now sends every kind of pass.
      - ``dv/unit/lookup_ni``, passes. ``lookup_ni.sby`` on the tag
        pipeline, with the write queue and the write-back buffer free in each
-       copy, bounded to 32 steps.
+       copy, bounded to 33 steps.
    * - F6
      - A fill with a dirty victim is dropped while the write-back buffer or
        the write queue is full, and both are shared, so another domain

@@ -52,8 +52,8 @@ Proofs
      - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
      - smtbmc (yices)
-     - bounded to 32 steps
-     - 10 min 19 s
+     - bounded to 33 steps
+     - 13 min 17 s
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -269,9 +269,9 @@ you run the others by name, for example::
      - Result
      - Run time
    * - ``equal`` (default)
-     - bounded, 32 steps
+     - bounded, 33 steps
      - passed
-     - 10 min 19 s (9 min 10 s of processor time)
+     - 13 min 17 s (12 min 11 s of processor time)
    * - ``deep``
      - bounded, 37 steps
      - not finished: steps 0 to 32 passed, step 33 still open
@@ -286,22 +286,22 @@ you run the others by name, for example::
      - not run
 
 The times are wall-clock times on the shared machine of eight cores. The
-``equal`` run was made with ``make formal FORMAL_JOBS=1`` at a load average
-of 10 to 25. The ``deep`` and ``cover`` runs were made side by side at a load
-average of 15 to 75. A step is one clock cycle from reset. The tool reports
-an assertion or a cover statement one step after the cycle it describes,
-because it samples the expression at the clock edge, and a bound of N steps
-checks every assertion up to step N-1.
+``equal`` run was made with ``make formal FORMAL_JOBS=1`` at a load average of
+3 to 25. At 32 steps the same task passed in 10 min 19 s. The ``deep`` and
+``cover`` runs were made side by side at a load average of 15 to 75. A step is
+one clock cycle from reset. The tool reports an assertion or a cover statement
+one step after the cycle it describes, because it samples the expression at
+the clock edge, and a bound of N steps checks every assertion up to step N-1.
 
 The depth of ``equal`` is the largest that finishes in about 15 minutes, so
 that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test suite)
-keeps a margin of two. It takes in the LLC fill (step 31). The hits at
-step 32 and the evictions of valid lines at step 33 fall outside it. In the
-``deep`` run, steps 29 to 32 took 1 min 4 s, 59 s, 1 min 57 s and 4 min 19 s, and
-step 33 had not finished after 3 min 8 s when the run was stopped. The
-``deep`` task is kept for runs outside CI, and ``make formal`` does not run
-it. Its bound of 37 steps takes in the P7 victim write-back of the first LLC
-eviction of a valid line of A.
+keeps a margin of two. It takes in the LLC fill (step 31) and the hits in both
+arrays (step 32). The evictions of valid lines at step 33 fall one step
+outside it. In the ``deep`` run, steps 29 to 32 took 1 min 4 s, 59 s, 1 min 57
+s and 4 min 19 s, and step 33 had not finished after 3 min 8 s when the run
+was stopped. The ``deep`` task is kept for runs outside CI, and ``make
+formal`` does not run it. Its bound of 37 steps takes in the P7 victim
+write-back of the first LLC eviction of a valid line of A.
 
 The cover task reaches these statements (a pass of A at P5):
 

@@ -6,7 +6,7 @@ induction
 
 [options]
 equal: mode bmc
-equal: depth 32
+equal: depth 33
 deep: mode bmc
 deep: depth 37
 cover: mode cover

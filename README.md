@@ -154,7 +154,7 @@ builds unless the row says otherwise.
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.3% of lines (3,306 of 3,362), 97.1% of branches (1,350 of 1,391); 144 of 147 cover-point bins, the three below missed | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 167 of 167 runs in the simulator on both builds (`smoke_mix`, added later, passed in a run of its own); the measurements were not compared with a behavioural run this time | `make test-macros` |
 | Mutants of the units in CI | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
-| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; non-interference of the tag pipeline with both arrays bounded to 32 steps (37 outside CI, not finished); ownership, map entries and lines to 10 steps from any state that meets the invariants, line and entry conservation in LLC and filter windows to 32; covers reach a migration commit, a flush and the commit of each kind of window | `make formal` |
+| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; non-interference of the tag pipeline with both arrays bounded to 33 steps (37 outside CI, not finished); ownership, map entries and lines to 10 steps from any state that meets the invariants, line and entry conservation in LLC and filter windows to 32; covers reach a migration commit, a flush and the commit of each kind of window | `make formal` |
 | Protocol models (five runs of two models) | no error, deadlock or invariant failure, each under five minutes | clean, 7 to 90 s of checking each on two threads | `make model` |
 
 ## Known issues
@@ -169,7 +169,7 @@ both simulators (see the fill retention row below).
 |---|---|
 | Both builds miss 3.0 ns in synthesis | The snoop arbiter, the reservation change, the register file's reservation check, the request queue's tracker match, the migration plan and the profile adders were shortened in the RTL, and the filter's tracker check moved to P3. Each build met the clock on an earlier revision of those changes, but never both on one revision. The final tree fails by up to -108 ps (small, the tag pipeline's P5-to-P4 loop) and -53 ps (large, the allocation path from `rl_home_resv` through the request pick to the trackers). Synthesis is deterministic, and any change of the RTL moves unrelated paths by tens of picoseconds. The tracker check of the filter is not smaller than before (16 ways by 48 trackers). See "Remaining paths" in the synthesis guide. |
 | Layout of the remaining units | `make pnr` lays out the block unit by unit, because it is far past 40,000 cells. Five units of the small build pass every check. `rl_binv_buf` passed on an earlier revision but now leaves 716 router DRC violations after two attempts, mostly from the hold buffers that the 60 ps clock uncertainty adds. The home engine, the tag pipeline with the snoop filter and data array, and the large build's units have not been laid out. The synthesized netlist has run only `smoke_mix` and the reset check, untimed (`make netlist`). See `doc/layout.rst`. |
-| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, free layouts, B's table writes and migrations, the write queue and write-back buffer free in each copy) is bounded to 32 steps in CI, which take in a fill of A. The first eviction of a valid line of A comes at step 33, and the 37-step task that takes it in did not finish in 23 minutes, so it runs outside CI. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Attempts at an unbounded proof, made before fills booked their buffer room at issue, were undecided. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound. A cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 32 steps, which holds one window of each kind. See `doc/formal.rst`. |
+| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, free layouts, B's table writes and migrations, the write queue and write-back buffer free in each copy) is bounded to 33 steps in CI, which take in a fill and a hit of A in both arrays. The first eviction of a valid line of A comes at step 33, and the 37-step task that takes it in did not finish in 23 minutes, so it runs outside CI. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Attempts at an unbounded proof, made before fills booked their buffer room at issue, were undecided. Ownership is bounded to 10 steps from any state that meets its invariants, so no migration or flush completes within the bound. A cover reaches both, and the owners after each command are checked in simulation. Ownership assumes two software rules that the block does not check (a slot is made resident only with its maps restored for the domain, and no owner change takes away a mapped chunk's last column). Conservation in LLC and filter windows is bounded to 32 steps, which holds one window of each kind. See `doc/formal.rst`. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. See `doc/protocol_model.rst`. |
 | Fill retention depends on shared buffers | A memory fill whose victim is dirty is not kept in the LLC when the shared write-back buffer or write queue is full, so another domain's traffic can decide whether a later access hits. The interface specification lists it under the limits of isolation. Closing it needs a retried fill pass. The reference model already expects every fill to be kept except in a closed block, a flushed domain or after an AXI error, and the three fill retention tests fail on it today. With this check, 22 of the existing tests (among them `wbb_full`, `mig_wait_buffers`, `random_multi` and `noninterference`) were run in the simulator on both builds and 21 more on the small build, and all pass. The rest of the suite has not been run with it, and a failure there that reports a kept fill read again from memory is this issue (see the test plan, section Fill retention tests). |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
