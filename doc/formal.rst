@@ -299,8 +299,8 @@ keeps a margin of two. It takes in the LLC fill (step 31) and the hits in both
 arrays (step 32). The evictions of valid lines at step 33 fall one step
 outside it. In the ``deep`` run, steps 29 to 32 took 1 min 4 s, 59 s, 1 min 57
 s and 4 min 19 s, and step 33 had not finished after 3 min 8 s when the run
-was stopped. The ``deep`` task is kept for runs outside CI, and ``make
-formal`` does not run it. Its bound of 37 steps takes in the P7 victim
+was stopped. The ``deep`` task is kept for runs outside CI, and
+``make formal`` does not run it. Its bound of 37 steps takes in the P7 victim
 write-back of the first LLC eviction of a valid line of A.
 
 The cover task reaches these statements (a pass of A at P5):
