@@ -1,6 +1,8 @@
 # Rurutu-LLC timing constraints (units: ps)
 
 set clock_period 3000
+set setup_uncertainty 60
+set hold_uncertainty 20
 set input_max 900
 set input_min 100
 set output_max 900
@@ -8,7 +10,11 @@ set output_min 100
 
 # Create the block clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 60 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+
+# Give hold a smaller margin, because period jitter does not apply to a hold check on the
+# same edge
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Constrain every port with separate minimum and maximum delays
 set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
