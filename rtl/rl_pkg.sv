@@ -68,6 +68,51 @@ package rl_pkg;
       WqAgeLimit: 32
   };
 
+  // Layout sizes of the tag pipeline
+  //
+  // Each is its build with 256 sets in both arrays, so that the tag pipeline and its arrays can be
+  // laid out within one run. The stored entries and the tag compares keep the build's widths,
+  // because a smaller set index moves its bits from the chunk field into the tag.
+  localparam rl_cfg_t RlCfgLayoutLarge = '{
+      LlcSets: 256,
+      LlcWays: RlCfgLarge.LlcWays,
+      BlockSets: RlCfgLarge.BlockSets,
+      ColumnWays: RlCfgLarge.ColumnWays,
+      SfSets: 256,
+      SfWays: RlCfgLarge.SfWays,
+      NumDomains: RlCfgLarge.NumDomains,
+      NumSlots: RlCfgLarge.NumSlots,
+      NumCores: RlCfgLarge.NumCores,
+      NumTrackers: RlCfgLarge.NumTrackers,
+      EvictEntries: RlCfgLarge.EvictEntries,
+      WbEntries: RlCfgLarge.WbEntries,
+      BinvShared: RlCfgLarge.BinvShared,
+      BinvReserve: RlCfgLarge.BinvReserve,
+      WqEntries: RlCfgLarge.WqEntries,
+      ReqQueueDepth: RlCfgLarge.ReqQueueDepth,
+      WqAgeLimit: RlCfgLarge.WqAgeLimit
+  };
+
+  localparam rl_cfg_t RlCfgLayoutSmall = '{
+      LlcSets: 256,
+      LlcWays: RlCfgSmall.LlcWays,
+      BlockSets: RlCfgSmall.BlockSets,
+      ColumnWays: RlCfgSmall.ColumnWays,
+      SfSets: 256,
+      SfWays: RlCfgSmall.SfWays,
+      NumDomains: RlCfgSmall.NumDomains,
+      NumSlots: RlCfgSmall.NumSlots,
+      NumCores: RlCfgSmall.NumCores,
+      NumTrackers: RlCfgSmall.NumTrackers,
+      EvictEntries: RlCfgSmall.EvictEntries,
+      WbEntries: RlCfgSmall.WbEntries,
+      BinvShared: RlCfgSmall.BinvShared,
+      BinvReserve: RlCfgSmall.BinvReserve,
+      WqEntries: RlCfgSmall.WqEntries,
+      ReqQueueDepth: RlCfgSmall.ReqQueueDepth,
+      WqAgeLimit: RlCfgSmall.WqAgeLimit
+  };
+
   // Four chunks of two sets, two columns of two ways, two domains
   localparam rl_cfg_t RlCfgProof = '{
       LlcSets: 8,
