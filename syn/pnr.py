@@ -31,11 +31,15 @@ def read_units(path):
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
-            if len(line) not in (2, 3) or line[1] not in CONFIGS:
-                sys.exit(f"pnr: {path}:{number}: expected 'unit build [utilization]', got {' '.join(line)}")
-            if len(line) == 3 and not line[2].isdigit():
+            if not 2 <= len(line) <= 4 or line[1] not in CONFIGS:
+                sys.exit(f"pnr: {path}:{number}: expected 'unit build [utilization [configuration]]', "
+                         f"got {' '.join(line)}")
+            if len(line) >= 3 and not line[2].isdigit():
                 sys.exit(f"pnr: {path}:{number}: utilization '{line[2]}' is not a percentage")
-            units.append((line[0], line[1], line[2] if len(line) == 3 else ""))
+            if len(line) == 4 and not re.fullmatch(r"RlCfg\w+", line[3]):
+                sys.exit(f"pnr: {path}:{number}: '{line[3]}' is not an rl_pkg configuration")
+            config = f"rl_pkg::{line[3]}" if len(line) == 4 else CONFIGS[line[1]]
+            units.append((line[0], line[1], line[2] if len(line) >= 3 else "", config))
     return units
 
 
@@ -54,7 +58,7 @@ def tail(log, lines=15):
             print("    " + line.rstrip())
 
 
-def lay_out(unit, build, utilization, args):
+def lay_out(unit, build, utilization, config, args):
     work = os.path.join(args.work, build, unit)
     os.makedirs(work, exist_ok=True)
     synth_dir = os.path.join(work, "synth")
@@ -68,9 +72,9 @@ def lay_out(unit, build, utilization, args):
         if os.path.exists(stale):
             os.remove(stale)
 
-    # Synthesize the unit alone with the build's configuration
-    say(f"{unit} ({build}): synthesizing")
-    env = dict(os.environ, SYNTH_PARAMETERS=f"Cfg={CONFIGS[build]}", SYNTH_STAGES=stages)
+    # Synthesize the unit alone with its configuration
+    say(f"{unit} ({build}): synthesizing with {config}")
+    env = dict(os.environ, SYNTH_PARAMETERS=f"Cfg={config}", SYNTH_STAGES=stages)
     netlist = os.path.join(synth_dir, f"{unit}.v")
     if os.path.exists(netlist):
         os.remove(netlist)
@@ -110,18 +114,18 @@ def lay_out(unit, build, utilization, args):
         tail(log)
         row["failed"].append("check")
 
-    row["equivalence"] = prove(unit, build, work, args)
+    row["equivalence"] = prove(unit, build, config, work, args)
     return row
 
 
-def prove(unit, build, work, args):
+def prove(unit, build, config, work, args):
     """Prove the routed netlist equal to the unit's RTL"""
     say(f"{unit} ({build}): proving the routed netlist")
     routed = os.path.join(work, "flow", "results", "asap7", unit, build, "6_final.v")
     log = os.path.join(work, "equiv.log")
     equiv = shlex.split(args.equiv_cmd) + [unit, os.path.join("rtl", f"rl_{build}.f"), routed,
                                           os.path.join(work, "synth", "stages"),
-                                          os.path.join(work, "equiv"), f"Cfg={CONFIGS[build]}"]
+                                          os.path.join(work, "equiv"), f"Cfg={config}"]
     if run(equiv, log) == 0:
         return "proved"
     tail(log, 5)
@@ -215,7 +219,7 @@ def main():
         sys.exit("pnr: no unit selected")
 
     rows = []
-    for unit, build, utilization in units:
+    for unit, build, utilization, config in units:
         work = os.path.join(args.work, build, unit)
         steps = []
         if args.prove_only:
@@ -224,11 +228,11 @@ def main():
             if problems:
                 steps = problems
             else:
-                results["equivalence"] = prove(unit, build, work, args)
+                results["equivalence"] = prove(unit, build, config, work, args)
                 write_results(work, results)
         elif not args.report_only:
             start = time.time()
-            row = lay_out(unit, build, utilization, args)
+            row = lay_out(unit, build, utilization, config, args)
             write_results(work, {"synth_cells": row.get("synth_cells", "-"),
                                  "equivalence": row.get("equivalence", "not_run"),
                                  "minutes": f"{(time.time() - start) / 60:.1f}"})
