@@ -578,7 +578,12 @@ off for the rest of the test, because they can make ways unusable.
        dirty victim. Each request waits for its completion. The sequence runs
        alone, and again while domain B keeps the write-back buffer full with
        its own dirty victims and write-backs, with write responses 2,000
-       cycles late and AXI ready held low 40 % of the time. A's outcome of
+       cycles late and AXI ready held low 40 % of the time. B's pool is four
+       times its 64 ways, each of B's cores takes RD_UNIQUE only of its own
+       share of the pool, so no read of B is served by a snoop, and a core
+       writes a modified line back before it holds a third. B keeps at most
+       24 requests open, because its passes that wait for room share the room
+       with A's. A's outcome of
        every request (state, version and memory reads), its memory reads in
        order and the lines and versions it wrote to memory must be the same
        in both runs, and at least 10 of A's fills must arrive while 15
@@ -642,10 +647,12 @@ off for the rest of the test, because they can make ways unusable.
        the loaded run after the commit.
 
 The first three tests pass now that a pass that can place a line books its
-buffer room at issue. On the large build, ``noninterference_full_buffers``
-finds A's 120 steps equal alone and beside B, but its own stress check sees
-only 8 of the 10 fills that it requires to complete while 15 writes are open,
-so the large run is listed in ``dv/tests/known_failures.txt``.
+buffer room at issue. ``noninterference_full_buffers`` finds A's 120 steps
+equal alone and beside B on both builds, and 35 of A's 71 fills on the large
+build and 36 on the small build complete while 15 writes are open (simulator,
+seed 72). Before B read only its own share of the pool, most of B's reads on
+the large build were served by snoops of B's other cores, and only 8 fills
+met a full buffer there.
 ``fill_retry_window`` guards the hold time when a fill waits for room. The port
 shows at most 15 writes open when the 16-entry write-back buffer is full, as
 ``wbb_full`` also finds, so the tests take 15 open writes as a full buffer.

@@ -30,18 +30,41 @@ function automatic int unsigned fb_reads_of(int unsigned domain, int unsigned fr
 endfunction
 
 // Domain B keeps its cores busy with RD_UNIQUE and WRITEBACK, so that its dirty victims and the
-// write-backs that replace them hold the write-back buffer and the write queue
+// write-backs that replace them hold the write-back buffer and the write queue. Each core reads
+// only its own share of the pool, so no read is served by a snoop of another core, and a core
+// that holds two modified lines writes one back before it reads again, so B's lines come back to
+// the LLC dirty and every miss in B's full sets has a dirty victim. B keeps at most FbBOpen
+// requests open, because its passes that wait for buffer room share the room with A's.
+localparam int unsigned FbBOpen = 24;
+
 function automatic void fb_b_traffic();
+  int unsigned b_cores;
+  int unsigned open;
+  b_cores = NumCores - NiCoresA;
+  open = 0;
+  for (int unsigned core = NiCoresA; core < NumCores; core++) open += cores[core].txns.num();
   for (int unsigned core = NiCoresA; core < NumCores; core++) begin
+    if (open >= FbBOpen) break;
     rl_tb_core l2;
     line_addr_t addr;
+    int unsigned held;
+    int unsigned share;
     l2 = cores[core];
     if (!ni_b_rng.chance(40)) continue;
-    if (ni_b_rng.chance(50) && ni_pick(l2, MesiM, ni_b_rng, addr)) begin
-      if (l2.issue(ReqWriteback, addr) >= 0) fb_b_sent++;
+    held = 0;
+    foreach (l2.cache[line]) if (l2.cache[line].state == MesiM) held++;
+    if ((held >= 2 || ni_b_rng.chance(50)) && ni_pick(l2, MesiM, ni_b_rng, addr)) begin
+      if (l2.issue(ReqWriteback, addr) >= 0) begin
+        fb_b_sent++;
+        open++;
+      end
     end else begin
-      addr = ni_pool_b[ni_b_rng.below(ni_pool_b.size())];
-      if (l2.issue(ReqRdUnique, addr) >= 0) fb_b_sent++;
+      share = ni_pool_b.size() / b_cores;
+      addr = ni_pool_b[(core - NiCoresA) + b_cores * ni_b_rng.below(share)];
+      if (l2.issue(ReqRdUnique, addr) >= 0) begin
+        fb_b_sent++;
+        open++;
+      end
     end
   end
 endfunction
@@ -158,7 +181,8 @@ task automatic test_noninterference_full_buffers();
     for (int unsigned lchunk = 0; lchunk < 4; lchunk++)
       for (int unsigned offset = 0; offset < 2; offset++)
         ni_pool_a.push_back(tb_addr(NiDomainA, lchunk, offset, tag));
-  for (int unsigned tag = 0; tag < 8; tag++)
+  // B's pool is four times its 64 ways, so most of its reads miss
+  for (int unsigned tag = 0; tag < 16; tag++)
     for (int unsigned lchunk = 0; lchunk < 4; lchunk++)
       for (int unsigned offset = 0; offset < 4; offset++)
         ni_pool_b.push_back(tb_addr(NiDomainB, lchunk, offset, tag));
