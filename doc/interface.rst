@@ -696,6 +696,59 @@ core may free its write-back buffer entry when WB_DONE or ERROR arrives.
 Snoops of one round may be sent in any order, and their answers may come back
 in any order.
 
+Invalidation time
+~~~~~~~~~~~~~~~~~
+
+A tracker sends the snoops of one round at one every other cycle while the
+snoop link has credits, so an UPGRADE or RD_UNIQUE of a line that many cores
+hold spends two cycles on each core that it snoops. On an otherwise idle
+block, with the mesh stop holding back no credit and each snooped core
+answering d cycles after its snoop was on the snoop link, the steps of such a
+request take at most the cycles below.
+
+.. list-table:: Steps of an invalidation
+   :header-rows: 1
+
+   * - Step
+     - Cycles at most
+   * - from the request's flit on the request link to the issue of its first
+       pass (see `Read-hit latency`_ for the issue)
+     - 8
+   * - from that issue to the first snoop on the snoop link
+     - 12
+   * - from one snoop of the round to the next
+     - 2
+   * - from the last snoop to its answer on the completion-in link
+     - d
+   * - from the last answer to the GRANT on the completion link, or to beat 0
+       of the data from the LLC
+     - 16
+
+For k snooped cores the grant therefore follows the request within
+T = 36 + 2 (k - 1) + d cycles. A line that every core holds S gives k = 31 on
+the large build and k = 7 on the small build, and a core that answers in the
+cycle after its snoop gives d = 1. The measured figures below were printed by
+``invalidate_all_sharers`` (``make test``).
+
+.. list-table:: Invalidation of a line that every core holds
+   :header-rows: 1
+
+   * - Build
+     - k
+     - T with d = 1
+     - UPGRADE, measured
+     - RD_UNIQUE, measured
+   * - large
+     - 31
+     - 97
+     - 88
+     - 87
+   * - small
+     - 7
+     - 49
+     - 39
+     - 40
+
 Snoop answers
 ~~~~~~~~~~~~~
 
@@ -775,7 +828,21 @@ cannot exceed the number of trackers. A domain can take a tracker while it
 holds fewer than its reservation, or while the number of free trackers is
 greater than the sum of the other domains' unused reservations. The queue is
 read oldest eligible request first, so a domain at its limit does not block
-another domain's requests.
+another domain's requests. The queue hands out one tracker a cycle, to its
+oldest eligible request, as long as a request is eligible and a tracker is
+free. While every write keeps the sum of the
+reservations at or below the tracker count, a domain that holds fewer
+trackers than its reservation always finds one free, however the other
+domains' reservations are lowered and raised.
+
+A write of ``RESERVE[d]`` takes effect within 8 cycles. If you count the
+cycle in which PREADY of the write is high as cycle 0, the oldest waiting
+request that the new value lets take a free tracker gets one, and has its
+request credit returned, by cycle 8, provided domain d takes no tracker in
+those cycles. A raise lets domain d's own waiting requests in, and a lowering
+lets the other domains take the trackers that it held back.
+``reservation_change_latency`` (``make test``) measured 5 cycles from PREADY
+to the credit for a raise and for a lowering, on both builds.
 
 Fills and allocation
 ~~~~~~~~~~~~~~~~~~~~
