@@ -44,11 +44,11 @@ function automatic void fb_b_traffic();
   open = 0;
   for (int unsigned core = NiCoresA; core < NumCores; core++) open += cores[core].txns.num();
   for (int unsigned core = NiCoresA; core < NumCores; core++) begin
-    if (open >= FbBOpen) break;
     rl_tb_core l2;
     line_addr_t addr;
     int unsigned held;
     int unsigned share;
+    if (open >= FbBOpen) break;
     l2 = cores[core];
     if (!ni_b_rng.chance(40)) continue;
     held = 0;
