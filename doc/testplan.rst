@@ -551,6 +551,130 @@ Flush, credit loop and owner range tests
        names no domain past its 64, so there only the accepted writes are
        checked.
 
+Tracker timing tests
+--------------------
+
+These tests measure the invalidation time and the reservation change of the
+interface specification (Invalidation time, Trackers and reservations) and
+check that a reservation holds while the others change. Every request of
+them is checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``invalidate_all_sharers``
+     - every core of the build reads one line, so that each holds it S, and
+       core 0 sends UPGRADE. Then the line is written back, shared by every
+       core again, dropped silently by core 0, and core 0 sends RD_UNIQUE,
+       whose data comes from the LLC. The cores answer each snoop in the
+       next cycle (d = 1). Each request must send one SNP_INV to each of the
+       other k cores and get one answer from each, its snoops must leave at
+       least one every two cycles, and its grant (GRANT, or beat 0 of the
+       data) must follow its flit on the request link within
+       36 + 2 (k - 1) + d cycles.
+   * - ``reservation_change_latency``
+     - domain 3 has a reservation of 8, and domain 1 sends 44 read misses
+       that memory answers after 6,000 cycles, so 40 take trackers and 4
+       wait, which the mesh stop sees as 12 request credits held. One read
+       of domain 2, whose reservation is 0, waits as well. ``RESERVE[2]`` is
+       then raised to 1, and exactly one request credit must come back
+       within 8 cycles of the write's PREADY, with domain 2's read issued.
+       ``RESERVE[3]`` is then lowered to 0, and domain 1's four waiting
+       reads must take trackers, the first credit within 8 cycles.
+   * - ``reservation_hold``
+     - domain 3 keeps a reservation of 8 and at most 6 requests open, and
+       sends RD_UNIQUE of its own lines, which hit, and WRITEBACK of lines
+       granted at least 64 cycles before. Domain 1 keeps 40 read misses open
+       with a 600-cycle memory, and domain 2 reads its own lines, which hit,
+       with 8 requests open. The reservations of domains 1, 2 and the idle
+       domain 4 are then changed 40 times through the register port, each
+       lowering written before the raise that it pays for: a part of one
+       domain's reservation moved to another, every spare tracker given to
+       domain 4 and taken back, and the sequence of row T1 of the design
+       review (domain 2 raised to every spare tracker, a burst of domain 2's
+       read misses, and while they take trackers domain 2 lowered twice and
+       domain 1 raised by what domain 2 gave up). Every WRITEBACK and read of
+       domain 3 must wait no longer than the bound below, and domain 1 must
+       wait more than 100 cycles on average for its first issue, which shows
+       that the pool was exhausted.
+
+Each WRITEBACK of domain 3 in ``reservation_hold`` is measured from its flit
+on the request link to its WB_PULL on the completion link, and each read
+from its flit to its first issue. The bound is derived from the interface
+specification as follows:
+
+#. The request enters the 16-entry request queue. Domain 3 holds fewer
+   trackers than its reservation, so a tracker is free for it whatever the
+   other reservations are, and the request is eligible from its arrival.
+   The queue hands out one tracker a cycle, oldest eligible request first,
+   so at most the 15 older requests of the queue go first.
+#. A write-back's tracker then sends WB_PULL. The completion link is granted
+   round-robin among the trackers (Interface specification, FLUSH_DOMAIN),
+   and in this test only domain 3's own write-backs use it, because domains
+   1 and 2 send only reads, whose grants travel with their data. At most 5
+   other requests of domain 3 are open, so at most 5 completions go first.
+#. A read's tracker issues its first pass. The issue slots are granted
+   round-robin among the trackers as well, so the pass waits at most
+   4 x 47 + 8 = 196 cycles, the pass-issue term of the flush bound above.
+#. The rest is the latency of the same request on the idle block, which the
+   test measures first with domain 3 alone and one request at a time (W0 for
+   the WRITEBACK, R0 for the read).
+
+The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 196 for a
+read. The T1 sequence can make the reservations in use add up to more than
+48 for a few cycles, and a tracker of domain 3's reservation taken in that
+time is freed only when one of domain 1's reads retires, hundreds of cycles
+later, so such a wait would pass the WRITEBACK bound.
+
+.. list-table:: Tracker timing figures (simulator and Verilator)
+   :header-rows: 1
+
+   * - Figure
+     - Bound
+     - Large
+     - Small
+   * - ``invalidate_all_sharers``: UPGRADE, request to GRANT
+     - 97 large, 49 small
+     - 88
+     - 39
+   * - ``invalidate_all_sharers``: RD_UNIQUE, request to beat 0
+     - 97 large, 49 small
+     - 87
+     - 40
+   * - ``invalidate_all_sharers``: first to last snoop
+     - 2 (k - 1)
+     - 60
+     - 12
+   * - ``reservation_change_latency``: raise, PREADY to the credit
+     - 8
+     - 5
+     - 5
+   * - ``reservation_change_latency``: lowering, PREADY to the credit
+     - 8
+     - 5
+     - 5
+   * - ``reservation_hold``: longest WRITEBACK wait of domain 3
+     - W0 + 20 = 28
+     - 21
+     - 19
+   * - ``reservation_hold``: longest read wait of domain 3
+     - R0 + 211 = 216
+     - 79
+     - 82
+
+The step bounds of the invalidation time and the 8 cycles of a reservation
+change were written into the interface specification 3 cycles above the
+figures first measured, which the table repeats. W0 is 8 cycles and R0 is 5
+on both builds. In ``reservation_hold`` domain 1
+waited 253 cycles on average for its first issue on the large build and 190
+on the small build. With domain 3's reservation set to 0 in a copy of the
+test, its write-backs waited up to 170 cycles on the small build and the test
+failed, so the check sees a domain that gets no reserved tracker. The test
+does not show whether the T1 sequence opened the window of row T1, because
+the reservations in use cannot be seen at the ports.
+
 Fill retention tests
 --------------------
 
@@ -649,8 +773,8 @@ off for the rest of the test, because they can make ways unusable.
 The first three tests pass now that a pass that can place a line books its
 buffer room at issue. ``noninterference_full_buffers`` finds A's 120 steps
 equal alone and beside B on both builds, and 35 of A's 71 fills on the large
-build and 36 on the small build complete while 15 writes are open (simulator,
-seed 72). Before B read only its own share of the pool, most of B's reads on
+build and 36 on the small build complete while 15 writes are open, in the
+simulator and in Verilator (seed 72). Before B read only its own share of the pool, most of B's reads on
 the large build were served by snoops of B's other cores, and only 8 fills
 met a full buffer there.
 ``fill_retry_window`` guards the hold time when a fill waits for room. The port

@@ -267,6 +267,7 @@ module tb_top;
     `include "rl_tb_tests_limits.svh"
     `include "rl_tb_tests_cover.svh"
     `include "rl_tb_tests_fill.svh"
+    `include "rl_tb_tests_trackers.svh"
   endclass
 
   rl_tb_suite suite;
