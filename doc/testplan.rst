@@ -675,6 +675,106 @@ failed, so the check sees a domain that gets no reserved tracker. The test
 does not show whether the T1 sequence opened the window of row T1, because
 the reservations in use cannot be seen at the ports.
 
+Same-set pipeline tests
+-----------------------
+
+These tests send passes of one physical LLC set into the tag pipeline in
+consecutive cycles, so that the write of one pass at P5 meets the lookup of
+the next at P4. The testbench counts such pairs from the observation port,
+which names the requester of every pass, by the kinds of the two passes. The
+reference model checks every grant, the mesh stop model checks that every
+read hit returns its first beat 9 cycles after its issue, and every line is
+read back at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``same_set_back_to_back``
+     - domain 1 owns two columns of chunk 0 (8 ways), and every core sends
+       random reads, upgrades, write-backs, silent drops and stores on lines
+       of one set: 1,500 requests on 8 lines, 1,500 on 12 lines, and 1,500
+       on 16 lines of which each core takes only its own unique and writes
+       them back. There must be at least 100 read hits and 50 memory reads,
+       and at least 20 pairs each of a read and a write-back, of a fill with
+       another pass and of a fill and a write-back, and at least 5 each of a
+       snoop-data pass (RD_SHARED of a modified line, which writes the
+       filter and the LLC) and of an UPGRADE with another pass.
+   * - ``same_set_folded_chunks``
+     - logical chunks 0 and 1 of domain 1 are both mapped to chunk 0 in both
+       arrays, and lines of the two with the same tag and chunk offset are
+       used. The second chunk's line must miss after the first chunk's is
+       placed, and 16 reads of the two, sent in pairs back to back, must all
+       hit. Even cores then work on 6 lines of logical chunk 0 and odd cores
+       on the 6 lines of logical chunk 1 with the same tags (3,000
+       requests), with at least 100 pairs of passes of the two logical
+       chunks back to back and at least 100 read hits.
+   * - ``same_set_two_domains``
+     - domains A and B own different columns of chunk 0, and all lines of
+       both lie in one physical set (A has 4 ways and 8 lines, B 8 ways and
+       12 lines). A's fixed trace of 300 steps, one request at a time as in
+       ``noninterference``, runs alone and then while B's cores send
+       requests on B's lines at 70 % of cycles. A's outcome of every request,
+       its memory reads in order and the lines it wrote to memory must be
+       the same in both runs, with at least 100 pairs of A's and B's passes
+       back to back and at least 100 read hits.
+   * - ``same_set_own_window``
+     - domain 1 owns columns 0 and 1 of chunk 0 and column 0 of chunk 1. 32
+       lines of logical chunk 0, half of them dirty, are moved from column 0
+       to column 1 by an LLC MIGRATE while every core sends random requests
+       on three lines at each offset of logical chunk 1 in chunk 1. The
+       window must hold for 1,296 cycles, at least 200 passes of domain 1
+       must enter the pipeline during it, at least 50 of its reads must be
+       hits during it, each at exactly 9 cycles, and no pass of logical
+       chunk 1 may be issued twice. The moved lines must hit afterwards
+       without a memory read.
+
+The figures below are the same in the simulator and in Verilator, because
+the stimulus comes from the tests' own generators.
+
+.. list-table:: Same-set figures
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - At least
+     - Large
+     - Small
+   * - ``same_set_back_to_back``
+     - pairs of a read and a write-back
+     - 20
+     - 793
+     - 877
+   * - ``same_set_back_to_back``
+     - pairs of a fill and a write-back
+     - 20
+     - 46
+     - 56
+   * - ``same_set_folded_chunks``
+     - pairs of the two logical chunks
+     - 100
+     - 1,766
+     - 3,350
+   * - ``same_set_two_domains``
+     - pairs of A and B
+     - 100
+     - 324
+     - 387
+   * - ``same_set_two_domains``
+     - A's requests in its 300 steps, alone and beside B, every outcome
+       equal
+     - equal
+     - 164 and 164
+     - 156 and 156
+   * - ``same_set_own_window``
+     - passes of domain 1 during its window, read hits among them
+     - 200, 50
+     - 914, 152
+     - 902, 166
+
+Every read hit of the four tests returned its first beat after 9 cycles.
+
 Fill retention tests
 --------------------
 

@@ -268,6 +268,7 @@ module tb_top;
     `include "rl_tb_tests_cover.svh"
     `include "rl_tb_tests_fill.svh"
     `include "rl_tb_tests_trackers.svh"
+    `include "rl_tb_tests_same_set.svh"
   endclass
 
   rl_tb_suite suite;
