@@ -830,10 +830,10 @@ greater than the sum of the other domains' unused reservations. The queue is
 read oldest eligible request first, so a domain at its limit does not block
 another domain's requests. The queue hands out one tracker a cycle, to its
 oldest eligible request, as long as a request is eligible and a tracker is
-free. While every write keeps the sum of the
-reservations at or below the tracker count, a domain that holds fewer
-trackers than its reservation always finds one free, however the other
-domains' reservations are lowered and raised.
+free. While every write keeps the sum of the reservations at or below the
+tracker count, a domain that holds fewer trackers than its reservation always
+finds one free, however the other domains' reservations are lowered and
+raised.
 
 A write of ``RESERVE[d]`` takes effect within 8 cycles. If you count the
 cycle in which PREADY of the write is high as cycle 0, the oldest waiting
