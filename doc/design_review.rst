@@ -514,7 +514,9 @@ the change was designed and written.
        each at issue and issue only with room, so the decode never turns
        them back or drops them for want of a buffer.
      - ``noninterference_full_buffers`` (being written). ``wbb_full``, the
-       buffer assertions in the tag pipeline and the home in every run.
+       buffer assertions in the tag pipeline and the home in every run. The
+       pipeline protocol model's mutants without the booking and without the
+       corrected write-back's margin (``make model``).
    * - F7
      - The victim pick skipped ways with a queued write, and whether the
        write has drained depends on which P5 cycles other domains leave free.

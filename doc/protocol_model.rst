@@ -19,7 +19,8 @@ verifier in ``build/murphi`` (set ``BUILD`` to move it) for two threads (set
 ``THREADS``), compiles it with ``-O2 -mcx16`` and runs it. Each run prints its
 state count, its wall time and rumur's verdict. The target fails if a
 verifier finds an error, gives no verdict, or runs past ``RUN_TIMEOUT``
-seconds. The limit is 300 by default, because a model that needs more than
+seconds. It then runs the pipeline model's own mutants (see `Mutants of the
+pipeline model`_) and fails if any of them ends without its error. The limit is 300 by default, because a model that needs more than
 five minutes must be cut down further. The full log, with the error trace of
 a failure, is in ``build/murphi/<model>.log``.
 
@@ -30,7 +31,7 @@ property true only because its case can no longer happen. A pipeline run
 without the feature counts that cover as reached at once. The log lists how
 often each cover was reached.
 
-The pipeline model runs four times. The makefile makes each run from
+The pipeline model runs five times. The makefile makes each run from
 ``rl_pipeline.m`` by changing its constants.
 
 .. list-table:: Pipeline runs
@@ -40,29 +41,40 @@ The pipeline model runs four times. The makefile makes each run from
      - Lines
      - Migrations
      - Filter
+     - Write queue
      - Checks mainly
    * - ``rl_pipeline``
      - 2
      - 1
      - not modelled
+     - 2 entries
      - the migration window against home passes
    * - ``rl_pipeline_three``
      - 3
      - 0
      - not modelled
+     - 2 entries
      - three home passes in flight in one set
    * - ``rl_pipeline_filter``
      - 2
      - 0
      - one way
+     - 2 entries
      - filter victims and back-invalidation order
    * - ``rl_pipeline_filter_window``
      - 2
      - 1
      - one way
+     - 2 entries
      - back-invalidations against the window, with no write-backs
+   * - ``rl_pipeline_queue``
+     - 3
+     - 0
+     - not modelled
+     - 1 entry
+     - the write-queue booking and the corrected write-back's margin
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 32 to 66)
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 11 to 14)
    :header-rows: 1
 
    * - Run
@@ -73,36 +85,52 @@ The pipeline model runs four times. The makefile makes each run from
    * - ``rl_protocol``
      - 645,705
      - 2,937,593
-     - 77 s
+     - 29 s
      - no error
    * - ``rl_pipeline``
-     - 218,738
-     - 402,753
-     - 14 s
+     - 223,522
+     - 422,118
+     - 4 s
      - no error
    * - ``rl_pipeline_three``
-     - 367,405
-     - 1,266,469
-     - 67 s
+     - 396,615
+     - 1,483,587
+     - 22 s
      - no error
    * - ``rl_pipeline_filter``
-     - 90,199
-     - 205,412
-     - 12 s
+     - 101,955
+     - 254,151
+     - 3 s
      - no error
    * - ``rl_pipeline_filter_window``
-     - 392,046
-     - 713,967
-     - 34 s
+     - 397,122
+     - 742,883
+     - 10 s
      - no error
+   * - ``rl_pipeline_queue``
+     - 221,685
+     - 828,907
+     - 15 s
+     - no error
+   * - ``rl_pipeline_queue_unbooked`` (mutant)
+     - 254,628
+     - 859,018
+     - 14 s
+     - write queue overflow, as required
+   * - ``rl_pipeline_queue_no_margin`` (mutant)
+     - 54,319
+     - 159,130
+     - 3 s
+     - write queue overflow, as required
 
-Check times follow the machine's load. The pipeline runs reach fewer states
-than before the busy-way mask was removed (483,801 for ``rl_pipeline_three``),
-because a logged write no longer carries an allocation flag and the victim
-pick changed. Most of the message model's time goes on its liveness proof,
-which rumur runs on one thread after the search. The whole target took 7 to
-10 minutes from an empty build folder, most of it in generating and compiling
-the verifiers.
+Check times follow the machine's load, and a mutant's state count varies a
+little from run to run because two threads search in parallel and stop at the
+first error. The pipeline runs reach a few more states than when an idle P5
+could leave the write queue undrained only while the blocks were closed
+(367,405 for ``rl_pipeline_three``). Most of the message model's time goes on
+its liveness proof, which rumur runs on one thread after the search. The whole
+target took about 8 minutes from an empty build folder, most of it in
+generating and compiling the verifiers.
 
 Message model
 -------------
@@ -290,13 +318,14 @@ migration engine.
 The rows are one LLC set of two ways in each of two blocks (source and
 destination of a migration), each with a foreign clean line in way 0, and one
 filter set of one way, which only ``rl_pipeline_filter`` models. The data
-array, a write queue of two entries, one back-invalidation entry and memory
-complete the state. The passes are a read
+array, a write queue of two entries (one in ``rl_pipeline_queue``), one
+back-invalidation entry and memory complete the state. The passes are a read
 (first pass of a read), a fill, a write-back data pass, a filter update, a
 back-invalidation data pass and the migration operations (close, source row
 read, destination row read, move read and move write for each way, commit).
-A read hit may queue a corrected write-back. While the blocks are closed, an
-idle P5 may leave the write queue undrained, as another domain's passes would.
+A read hit may queue a corrected write-back. An idle P5 may leave the write
+queue undrained in any cycle, as another domain's passes would by taking the
+data RAM port.
 
 Data is tracked as current or stale per copy, and each data RAM cell records
 whose line it holds, so a cell of the wrong line is never taken as current.
@@ -610,22 +639,91 @@ in turn from a copy of the model, and the run named found the fault.
      - ``rl_pipeline_three``
      - read of an undefined value, the data cell that the queued write hides
 
-Two further removals found nothing at the model's size: issuing a fill or a
-write-back without its write-queue booking, and queuing a corrected write-back
-without the entry it leaves for a booking of the same cycle. Both ran
-``rl_pipeline_three`` to the end with no error (397,523 and 392,092 states),
-so the model at this size does not show either rule to be needed. The tag
-pipeline's assertions check both rules in every simulation instead.
-
 For the first row the home also ignored a CompAck that finds no tracker,
 because otherwise the early retirement shows first as a CompAck with no
 tracker. For the second row the owner test still decided whether the filter
 entry is dropped.
 
-These runs are not part of ``make model``, which runs only the models as
-written. Six faults in the models themselves were fixed while writing them,
+These runs are not part of ``make model``. Six faults in the models themselves were fixed while writing them,
 and none of them was a fault of the design. Snoop data arriving before its
 response was first an error. Memory writes had no capacity limit. A data copy
 was tracked without the line it belonged to. The write queue always drained at
 once, so the window's forward was never exercised. A guard read the wrong
 stage. The filter victim pick indexed past the last way of a one-way set.
+
+Mutants of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two halves of rule 8 that keep a fill whatever other domains do are
+checked on every ``make model``. The makefile copies
+``rl_pipeline_queue.m``, changes one line of the copy with ``sed``, checks
+that the copy differs, and runs it. A mutant passes only if its verifier
+stops with one error and that error is ``write queue overflow``. Any other
+end, a clean run or a time-out included, fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Change in the copy
+     - Error reported
+   * - ``rl_pipeline_queue_unbooked``
+     - ``books_room`` is false for every pass, so a fill or a write-back
+       issues without booking a write-queue entry and is not counted as a
+       claim
+     - write queue overflow
+   * - ``rl_pipeline_queue_no_margin``
+     - a corrected write-back is queued while one entry is free after the
+       claims, instead of two
+     - write queue overflow
+
+The queue size is what lets these faults show. A pass's write of a way
+cancels an older queued write of the same way, so a set of two ways never
+holds more than two queued writes, and a two-entry queue cannot overflow
+whatever the bookings do. ``rl_pipeline_three`` with either rule removed ran
+to the end without an overflow (450,412 and 416,963 states with one thread).
+The unbooked copy then reported only that no pass waited for a booking,
+because no pass books. One entry is the smallest queue, and it needs three
+lines. A push that finds the other way's write still queued must place a line
+that is in neither way over a dirty victim, and both ways then hold lines of
+the chunk. With two lines, one entry and a migration, both mutants ran to the
+end with no error (210,600 and 196,724 states).
+
+The margin mutant also needs an idle P5 that leaves the queue undrained. When
+an idle P5 could skip the drain only while the blocks were closed, the margin
+mutant of ``rl_pipeline_queue`` ran to the end without an overflow (234,648
+states), because the queue then drains in one of the four cycles before the
+booked pass reaches P5 unless four more passes fill them. Another domain's
+passes can take the data RAM port in any cycle, so the model now lets every
+idle P5 skip the drain.
+
+With one entry no corrected write-back is ever queued, because it must leave
+an entry for a booking of the same cycle. ``rl_pipeline_queue`` therefore
+does not check the corrected write itself, which the two-entry runs do, and
+its cover of a victim read that takes a queued write is counted as reached.
+
+With one thread (``THREADS=1``) rumur gives the shortest counterexamples,
+which follow. Lines A, B and C are the model's three lines, and way 0 starts
+with a foreign clean line.
+
+Unbooked fill
+    C is read, misses and is filled into way 1. B and A are read and miss, C
+    is written back (a hit, so way 1 turns dirty), and B's fill replaces the
+    foreign line in way 0. A's fill picks way 1, reads C as a dirty victim
+    and queues its own write in the one entry. C is
+    read again and misses. B is written back, a hit that writes way 0 at once
+    and makes it dirty. The idle P5 slots that follow leave A's write queued.
+    C's fill issues although nothing is free for it, picks way 0, reads B as
+    a dirty victim, and its push finds the queue full. With the booking, C's
+    fill waits until A's write drains.
+
+Corrected write-back without the margin
+    C and B are filled into ways 1 and 0, and C is written back, so way 1 is
+    dirty. A's read misses. B is read again and hits. At P4 the queue is
+    empty and nothing is booked, so the read queues a corrected write-back of
+    way 0. A's fill issues in the same cycle and counts the one entry as free,
+    because the read's decision is not yet a claim. The next four P5 slots
+    are idle and leave the corrected write queued. A's fill picks way 1, reads
+    C as a dirty victim, and its push finds the queue full. With the margin,
+    the corrected write-back is not queued while it would take the last
+    entry.

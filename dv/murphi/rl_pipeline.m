@@ -855,7 +855,7 @@ begin
   if stage[4].valid then
     decide(stage[4], pick, correct);
   end;
-  perform(stage[5], logged, drain | !closed);
+  perform(stage[5], logged, drain);
 
   -- slot 7 changes the tables at P1, seen from the next cycle
   if stage[1].valid & stage[1].pass = POP_MIGRATION then
@@ -965,7 +965,7 @@ begin
 end;
 
 -- The victim pick and the corrected write-back matter only to a pass in P4 that is not turned
--- back, the drain choice only while the blocks are closed and a write is queued
+-- back, the drain choice only while a write is queued
 function choice_matters(pick : Way; correct : boolean; drain : boolean) : boolean;
 begin
   if pick != 0 | correct then
@@ -982,7 +982,7 @@ begin
       return false;
     end;
   end;
-  return drain | (closed & queue[0].valid);
+  return drain | queue[0].valid;
 end;
 
 function can_issue(x : Line) : boolean;
@@ -1068,8 +1068,8 @@ end;
 
 -- Clock
 
--- While the blocks are closed another domain's passes may hold the data port, so an idle
--- P5 of this model need not drain the write queue
+-- Another domain's passes may hold the data port in any cycle, so an idle P5 of this model
+-- need not drain the write queue
 ruleset pick : Way; correct : boolean; drain : boolean do
   rule "cycle"
     choice_matters(pick, correct, drain)
@@ -1258,10 +1258,11 @@ cover "the window's move read takes a queued write"
   | (stage[5].valid & stage[5].pass = POP_MIGRATION & stage[5].data = DATA_MOVE_READ
      & queue_holds(stage[5].set, stage[5].data_way));
 
--- With two lines and no window an idle P5 drains the queue before a victim read can meet it,
--- and without write-backs the only dirty lines are back-invalidation data written on a hit
+-- Without write-backs the only dirty lines are back-invalidation data written on a hit. With
+-- one entry a booked pass issues only into an empty queue and no corrected write-back is
+-- queued, so the queue is still empty when the victim is read.
 cover "a victim read takes a queued write"
-  (LINE_COUNT < 3 & MIGRATION_LIMIT = 0) | WRITEBACKS = 0
+  WRITEBACKS = 0 | QUEUE_ENTRIES < 2
   | stage[5].valid & stage[5].pass != POP_MIGRATION & stage[5].data = DATA_VICTIM_READ
   & queue_holds(stage[5].set, stage[5].data_way);
 
