@@ -74,7 +74,7 @@ The pipeline model runs five times. The makefile makes each run from
      - 1 entry
      - the write-queue booking and the corrected write-back's margin
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 11 to 14)
+.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 12 to 14)
    :header-rows: 1
 
    * - Run
@@ -85,52 +85,58 @@ The pipeline model runs five times. The makefile makes each run from
    * - ``rl_protocol``
      - 645,705
      - 2,937,593
-     - 29 s
+     - 30 s
      - no error
    * - ``rl_pipeline``
-     - 223,522
-     - 422,118
+     - 203,019
+     - 391,365
      - 4 s
      - no error
    * - ``rl_pipeline_three``
-     - 396,615
-     - 1,483,587
-     - 22 s
+     - 287,703
+     - 1,077,458
+     - 17 s
      - no error
    * - ``rl_pipeline_filter``
-     - 101,955
-     - 254,151
-     - 3 s
+     - 89,711
+     - 228,651
+     - 4 s
      - no error
    * - ``rl_pipeline_filter_window``
-     - 397,122
-     - 742,883
-     - 10 s
+     - 357,820
+     - 684,495
+     - 13 s
      - no error
    * - ``rl_pipeline_queue``
-     - 221,685
-     - 828,907
-     - 15 s
+     - 181,126
+     - 691,962
+     - 14 s
      - no error
    * - ``rl_pipeline_queue_unbooked`` (mutant)
-     - 254,628
-     - 859,018
-     - 14 s
+     - 175,814
+     - 596,087
+     - 13 s
      - write queue overflow, as required
    * - ``rl_pipeline_queue_no_margin`` (mutant)
-     - 54,319
-     - 159,130
-     - 3 s
+     - 60,732
+     - 187,910
+     - 5 s
      - write queue overflow, as required
+   * - ``rl_pipeline_unheld`` (mutant)
+     - 8,665
+     - 14,856
+     - 1 s
+     - read hit returns a stale value, as required
 
 Check times follow the machine's load, and a mutant's state count varies a
 little from run to run because two threads search in parallel and stop at the
-first error. The pipeline runs reach a few more states than when an idle P5
-could leave the write queue undrained only while the blocks were closed
-(367,405 for ``rl_pipeline_three``). Most of the message model's time goes on
-its liveness proof, which rumur runs on one thread after the search. The whole
-target took about 8 minutes from an empty build folder, most of it in
-generating and compiling the verifiers.
+first error. The issue hold of rule 13 cuts the pipeline runs' states (from
+396,615 to 287,703 for ``rl_pipeline_three``). An idle P5 that may leave the
+write queue undrained in any cycle, and not only while the blocks are closed,
+added a few (367,405 to 396,615 for ``rl_pipeline_three`` before the hold).
+Most of the message model's time goes on its liveness proof, which rumur runs
+on one thread after the search. The whole target took 6 min 44 s from an
+empty build folder, most of it in generating and compiling the verifiers.
 
 Message model
 -------------
@@ -298,8 +304,8 @@ migration engine.
      - Work in the model
    * - P0
      - a ready tracker or back-invalidation entry issues a pass, or the slot
-       stays empty. Two passes that book data-out cycles never issue back to
-       back. A fill or write-back issues only with a write-queue entry booked
+       stays empty. No home pass issues in the cycle after a home pass (rule
+       13). A fill or write-back issues only with a write-queue entry booked
        for it.
    * - P1
      - chunk map read. In slot 7 the close and the commit change the map and
@@ -308,7 +314,8 @@ migration engine.
      - tag and filter rows and the closed blocks read. A row written at P5 in
        the same cycle reads old.
    * - P3, P4
-     - bypass from the three older passes, compare, victim pick,
+     - bypass from the three older passes (at P4 from a slot-7 operation
+       only, if the older pass is at P5), compare, victim pick,
        back-invalidation availability, action decode
    * - P5
      - tag and filter writes, one data RAM access or a write-queue push, a
@@ -389,7 +396,11 @@ Cores, snoops and messages, which the message model checks. A private copy is
 one bit per line. The pipeline model has no liveness property, because rumur's
 proof took too long at this size, and the stutter check never fires because
 every cycle advances the slot counter. Progress is checked only as the
-invariant on sleeping passes. Also left out are the filter window, MIGRATE
+invariant on sleeping passes. Other domains appear only as passes that take
+the data RAM port. A pass of another domain on the same set may issue in the
+cycle after a home pass, and its whole-row tag and PLRU writes must carry the
+home pass's write. That case is not modelled, because the model has one
+domain and writes tags way by way. Also left out are the filter window, MIGRATE
 with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
 age limit and bubble, and the pull of a WRITEBACK, which comes before its one
@@ -435,12 +446,23 @@ follows them.
    blocks are still closed when its result leaves P5. Otherwise it is replayed
    at once.
 #. The bypass covers three older writers, because a 1R1W RAM read in the
-   cycle of a write of the same row may return the old row.
+   cycle of a write of the same row may return the old row. The lookup at P4
+   takes the write at P5 only from a slot-7 operation (rule 13).
 #. Snoop data on the data-in link may arrive before its DATA response, and
    the home accepts them in either order.
 #. A read's snoop data may be granted before its LLC write. The tracker
    retires only after the write, and the write waits while the block is
    closed.
+#. Two passes of one domain and one set are never issued in adjacent cycles,
+   so the lookup of a pass at P4 never meets a write of its own domain and
+   set at P5, and it takes no write from a home pass there. Another domain's
+   pass at P5 writes only that domain's ways. The model's lines share one
+   domain and one set, so no home pass issues in the cycle after a home pass.
+   The second half of rule 3, a first pass whose line the pass at P5 pushes
+   for back-invalidation, can then no longer arise.
+
+Rule 13 comes with the tag pipeline change that removes the forward from a
+pass at P5 to the lookup of the next pass of its domain and set at P4.
 
 A read hit and a dirty victim read take the line from the write queue when
 its write is still queued, and the window's move read takes and cancels it
@@ -461,8 +483,8 @@ were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
 ``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11,
-12 and 13 have no top-level test yet, and case 7 needs a data error injected
-behind the ports.
+12, 13 and 14 have no top-level test yet, and case 7 needs a data error
+injected behind the ports.
 
 1. BACK_INV overtakes a grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -525,7 +547,7 @@ BACK_INV after WB_DONE, and gets NO_COPY, so A's data is lost. For a read,
 this is case 2. Rule 3 fixes it, and ``first_pass_binv_push.txt`` tests it.
 
 7. Victim read beside a corrected write-back
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A set holds a dirty line in way 0. A read hit on way 0 is at P5 and queues a
 corrected write-back, while a fill of the same set is at P4. The fill picks
@@ -595,6 +617,15 @@ write-back's pass finds no filter entry and drops the only current copy. Core
 0 then reads the old value from memory. The last sentence of rule 7 fixes it,
 and ``wb_pulled_binv.txt`` tests it.
 
+14. Adjacent passes without the issue hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lookup at P4 takes no write of a home pass at P5, and the issue hold is
+removed. Line A is clean in way 1 of the set. B's fill picks way 1 over A, and
+A's read issues in the next cycle. The read is at P4 while the fill writes the
+tag at P5, so it still finds A in way 1, and at P5 it reads B's data as A's.
+Rule 13 fixes it, and ``adjacent_pass_same_set.txt`` tests it.
+
 Checks of the models
 --------------------
 
@@ -619,10 +650,9 @@ in turn from a copy of the model, and the run named found the fault.
    * - memory read waits for a queued write
      - ``rl_protocol``
      - a private copy lost the latest value
-   * - rule 3, a first pass turned back by a push of its line (case 6)
+   * - rule 3, a first pass turned back by an entry or a push of its line
      - ``rl_pipeline_filter``, ``rl_pipeline_filter_window``
-     - write-back completes while its line waits for back-invalidation, and
-       with no write-backs, a first pass completes while its line waits
+     - a first pass completes while its line waits for back-invalidation
    * - rule 9, a pass turned back after the commit replays (case 8)
      - ``rl_pipeline``
      - a pass turned back by a closed block has no commit coming
@@ -639,6 +669,15 @@ in turn from a copy of the model, and the run named found the fault.
      - ``rl_pipeline_three``
      - read of an undefined value, the data cell that the queued write hides
 
+Removing only the second half of rule 3 (case 6) found nothing in either
+filter run (89,711 and 357,820 states, as many as the model as written),
+because rule 13 keeps a home pass at P4 away from a home pass at P5. Before
+rule 13 it gave case 6, and ``rl_pipeline_filter`` reported that a write-back
+completes while its line waits for back-invalidation. The rows for rules 3, 8,
+9 and 10 and for settled decision 1 were run again with the issue hold and
+with an idle P5 that may leave the queue undrained in any cycle. The rows for
+the message model were not, because that model did not change.
+
 For the first row the home also ignored a CompAck that finds no tracker,
 because otherwise the early retirement shows first as a CompAck with no
 tracker. For the second row the owner test still decided whether the filter
@@ -654,12 +693,12 @@ stage. The filter victim pick indexed past the last way of a one-way set.
 Mutants of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two halves of rule 8 that keep a fill whatever other domains do are
-checked on every ``make model``. The makefile copies
-``rl_pipeline_queue.m``, changes one line of the copy with ``sed``, checks
+The two halves of rule 8 that keep a fill whatever other domains do, and the
+issue hold of rule 13, are checked on every ``make model``. The makefile
+copies the run's model, changes one line of the copy with ``sed``, checks
 that the copy differs, and runs it. A mutant passes only if its verifier
-stops with one error and that error is ``write queue overflow``. Any other
-end, a clean run or a time-out included, fails the target.
+stops with one error and that error is the one in the table. Any other end, a
+clean run or a time-out included, fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -676,24 +715,29 @@ end, a clean run or a time-out included, fails the target.
      - a corrected write-back is queued while one entry is free after the
        claims, instead of two
      - write queue overflow
+   * - ``rl_pipeline_unheld``
+     - a copy of ``rl_pipeline`` in which a home pass may issue in the cycle
+       after a home pass
+     - read hit returns a stale value (case 14)
 
 The queue size is what lets these faults show. A pass's write of a way
 cancels an older queued write of the same way, so a set of two ways never
 holds more than two queued writes, and a two-entry queue cannot overflow
 whatever the bookings do. ``rl_pipeline_three`` with either rule removed ran
-to the end without an overflow (450,412 and 416,963 states with one thread).
+to the end without an overflow (309,683 and 299,523 states with one thread).
 The unbooked copy then reported only that no pass waited for a booking,
 because no pass books. One entry is the smallest queue, and it needs three
 lines. A push that finds the other way's write still queued must place a line
 that is in neither way over a dirty victim, and both ways then hold lines of
 the chunk. With two lines, one entry and a migration, both mutants ran to the
-end with no error (210,600 and 196,724 states).
+end with no error (190,139 and 181,844 states).
 
 The margin mutant also needs an idle P5 that leaves the queue undrained. When
 an idle P5 could skip the drain only while the blocks were closed, the margin
-mutant of ``rl_pipeline_queue`` ran to the end without an overflow (234,648
+mutant of ``rl_pipeline_queue`` ran to the end without an overflow (190,213
 states), because the queue then drains in one of the four cycles before the
-booked pass reaches P5 unless four more passes fill them. Another domain's
+booked pass reaches P5, and three lines give too few passes to fill those P5
+slots. Another domain's
 passes can take the data RAM port in any cycle, so the model now lets every
 idle P5 skip the drain.
 
@@ -707,19 +751,19 @@ which follow. Lines A, B and C are the model's three lines, and way 0 starts
 with a foreign clean line.
 
 Unbooked fill
-    C is read, misses and is filled into way 1. B and A are read and miss, C
-    is written back (a hit, so way 1 turns dirty), and B's fill replaces the
-    foreign line in way 0. A's fill picks way 1, reads C as a dirty victim
-    and queues its own write in the one entry. C is
-    read again and misses. B is written back, a hit that writes way 0 at once
-    and makes it dirty. The idle P5 slots that follow leave A's write queued.
+    C and B are read and miss, and C is filled into way 1. A is read and
+    misses, C is written back (a hit, so way 1 turns dirty), and B's fill
+    replaces the foreign line in way 0. A's fill picks way 1, reads C as a
+    dirty victim and queues its own write in the one entry. C is read again
+    and misses. B is written back, a hit that writes way 0 at once and makes
+    it dirty. The idle P5 slots that follow leave A's write queued.
     C's fill issues although nothing is free for it, picks way 0, reads B as
     a dirty victim, and its push finds the queue full. With the booking, C's
     fill waits until A's write drains.
 
 Corrected write-back without the margin
-    C and B are filled into ways 1 and 0, and C is written back, so way 1 is
-    dirty. A's read misses. B is read again and hits. At P4 the queue is
+    C and B are filled into ways 1 and 0. A's read misses, and C is written
+    back, so way 1 is dirty. B is read again and hits. At P4 the queue is
     empty and nothing is booked, so the read queues a corrected write-back of
     way 0. A's fill issues in the same cycle and counts the one entry as free,
     because the read's decision is not yet a claim. The next four P5 slots
@@ -727,3 +771,16 @@ Corrected write-back without the margin
     C as a dirty victim, and its push finds the queue full. With the margin,
     the corrected write-back is not queued while it would take the last
     entry.
+
+The unheld mutant needs no change of size. Its shortest counterexample is
+case 14, found after 8,420 states with one thread.
+
+The forward that rule 13 keeps, from a slot-7 operation at P5 to the lookup
+of a home pass at P4, cannot be checked at this size. With it removed,
+``rl_pipeline`` and ``rl_pipeline_filter_window`` ran to the end with no error
+and with as many states as the model as written (203,019 and 357,820). Every
+slot-7 operation that writes a tag (a move read or a move write) runs while
+the blocks are closed, so the home pass beside it has been turned back at P2
+and uses nothing from its lookup. The forward matters to a flush, which sweeps
+open blocks, and the model has no flush. The tag pipeline's own checks must
+cover it.

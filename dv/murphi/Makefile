@@ -3,7 +3,7 @@
 BUILD ?= ../../build/murphi
 MODELS := rl_protocol rl_pipeline rl_pipeline_three rl_pipeline_filter rl_pipeline_filter_window \
           rl_pipeline_queue
-MUTANTS := rl_pipeline_queue_unbooked rl_pipeline_queue_no_margin
+MUTANTS := rl_pipeline_queue_unbooked rl_pipeline_queue_no_margin rl_pipeline_unheld
 CFLAGS := -O2 -mcx16
 THREADS ?= 2
 RUMUR_FLAGS := --pack-state off --set-capacity 2000000000 --threads $(THREADS)
@@ -59,6 +59,13 @@ $(BUILD)/rl_pipeline_queue_no_margin.m: $(BUILD)/rl_pipeline_queue.m
 	sed -e 's/^  scrub_room := queue_owed() + 2 <= QUEUE_ENTRIES;/  scrub_room := queue_owed() + 1 <= QUEUE_ENTRIES;/' $< > $@
 	@! cmp -s $< $@
 EXPECT_rl_pipeline_queue_no_margin := write queue overflow
+
+# Mutant: a home pass may issue in the cycle after a home pass
+$(BUILD)/rl_pipeline_unheld.m: rl_pipeline.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  if home_pass_issued_last() then/  if false then/' $< > $@
+	@! cmp -s $< $@
+EXPECT_rl_pipeline_unheld := read hit returns a stale value
 
 $(BUILD)/%.c: %.m | rumur
 	@mkdir -p $(BUILD)

@@ -364,9 +364,17 @@ begin
   return count;
 end;
 
+-- The lookup of a home pass at P4 takes no write of a home pass at P5, which the issue hold
+-- keeps a cycle away. A slot-7 operation's writes still reach it, and a row read by slot 7
+-- takes every write.
+function forwarded_from_p5() : boolean;
+begin
+  return stage[5].valid & (stage[4].pass = POP_MIGRATION | stage[5].pass = POP_MIGRATION);
+end;
+
 function filter_way_busy(w : FilterWay) : boolean;
 begin
-  if stage[5].valid then
+  if forwarded_from_p5() then
     if stage[5].write.filter_allocate & stage[5].write.filter_way = w then
       return true;
     end;
@@ -400,7 +408,7 @@ begin
   if BYPASS_DEPTH >= 2 then
     apply_write(row, frow, op.set, write_log[0]);
   end;
-  if BYPASS_DEPTH >= 1 & stage[5].valid then
+  if BYPASS_DEPTH >= 1 & forwarded_from_p5() then
     apply_write(row, frow, op.set, stage[5].write);
   end;
 
@@ -480,7 +488,7 @@ begin
       op.status := RES_BINV_WAIT;
       return;
     end;
-    if stage[5].valid then
+    if forwarded_from_p5() then
       if stage[5].binv_push & stage[5].binv_line = op.line then
         op.status := RES_BINV_WAIT;
         return;
@@ -985,8 +993,18 @@ begin
   return drain | queue[0].valid;
 end;
 
+-- The model's lines share one domain and one set, so the issue hold reads as no home pass in
+-- the cycle after a home pass
+function home_pass_issued_last() : boolean;
+begin
+  return stage[0].valid & stage[0].pass != POP_MIGRATION;
+end;
+
 function can_issue(x : Line) : boolean;
 begin
+  if home_pass_issued_last() then
+    return false;
+  end;
   if binv[x].state = BINV_READY then
     return true;
   end;
