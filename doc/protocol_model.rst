@@ -31,7 +31,7 @@ property true only because its case can no longer happen. A pipeline run
 without the feature counts that cover as reached at once. The log lists how
 often each cover was reached.
 
-The pipeline model runs five times. The makefile makes each run from
+The pipeline model runs six times. The makefile makes each run from
 ``rl_pipeline.m`` by changing its constants.
 
 .. list-table:: Pipeline runs
@@ -73,70 +73,101 @@ The pipeline model runs five times. The makefile makes each run from
      - not modelled
      - 1 entry
      - the write-queue booking and the corrected write-back's margin
+   * - ``rl_pipeline_other``
+     - 2
+     - 0
+     - not modelled
+     - 2 entries
+     - the tag row carried to P5 beside another domain's pass
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 12 to 14)
+.. list-table:: Results of ``make model`` on the 8-core machine shared with other jobs (load average 20 to 27). States and rules are those of the default two-thread run. The last column is the check time of the same target with ``THREADS=1``.
    :header-rows: 1
 
    * - Run
      - States
      - Rules fired
-     - Check time
+     - Check time, two threads
+     - Check time, one thread
      - Result
    * - ``rl_protocol``
      - 645,705
      - 2,937,593
-     - 30 s
+     - 54 s
+     - 49 s
      - no error
    * - ``rl_pipeline``
      - 203,019
      - 391,365
-     - 4 s
+     - 11 s
+     - 10 s
      - no error
    * - ``rl_pipeline_three``
      - 287,703
      - 1,077,458
-     - 17 s
+     - 41 s
+     - 35 s
      - no error
    * - ``rl_pipeline_filter``
      - 89,711
      - 228,651
-     - 4 s
+     - 8 s
+     - 7 s
      - no error
    * - ``rl_pipeline_filter_window``
      - 357,820
      - 684,495
-     - 13 s
+     - 14 s
+     - 12 s
      - no error
    * - ``rl_pipeline_queue``
      - 181,126
      - 691,962
-     - 14 s
+     - 19 s
+     - 20 s
+     - no error
+   * - ``rl_pipeline_other``
+     - 431,622
+     - 1,442,884
+     - 39 s
+     - 35 s
      - no error
    * - ``rl_pipeline_queue_unbooked`` (mutant)
-     - 175,814
-     - 596,087
-     - 13 s
+     - 177,164
+     - 598,600
+     - 21 s
+     - 18 s
      - write queue overflow, as required
    * - ``rl_pipeline_queue_no_margin`` (mutant)
-     - 60,732
-     - 187,910
-     - 5 s
+     - 56,948
+     - 169,235
+     - 6 s
+     - 4 s
      - write queue overflow, as required
    * - ``rl_pipeline_unheld`` (mutant)
-     - 8,665
-     - 14,856
+     - 10,491
+     - 18,449
+     - under 1 s
      - 1 s
      - read hit returns a stale value, as required
+   * - ``rl_pipeline_other_uncarried`` (mutant)
+     - 6,085
+     - 14,077
+     - under 1 s
+     - 1 s
+     - another domain's way keeps its last write, as required
 
 Check times follow the machine's load, and a mutant's state count varies a
 little from run to run because two threads search in parallel and stop at the
-first error. The issue hold of rule 13 cuts the pipeline runs' states (from
-396,615 to 287,703 for ``rl_pipeline_three``). An idle P5 that may leave the
-write queue undrained in any cycle, and not only while the blocks are closed,
-added a few (367,405 to 396,615 for ``rl_pipeline_three`` before the hold).
-Most of the message model's time goes on its liveness proof, which rumur runs
-on one thread after the search. The whole target took 6 min 44 s from an
-empty build folder, most of it in generating and compiling the verifiers.
+first error. With one thread the search is breadth first, and the mutants
+stop after 182,027, 49,360, 8,420 and 7,581 states on their shortest
+counterexamples. The issue hold of rule 13 cuts the pipeline runs' states
+(from 396,615 to 287,703 for ``rl_pipeline_three``). An idle P5 that may
+leave the write queue undrained in any cycle, and not only while the blocks
+are closed, added a few (367,405 to 396,615 for ``rl_pipeline_three`` before
+the hold). Most of the message model's time goes on its liveness proof, which
+rumur runs on one thread after the search. The whole target took 14 min 51 s
+with two threads and 12 min 41 s with one, from an empty build folder, most of
+it in generating and compiling the verifiers.
 
 Message model
 -------------
@@ -334,6 +365,13 @@ A read hit may queue a corrected write-back. An idle P5 may leave the write
 queue undrained in any cycle, as another domain's passes would by taking the
 data RAM port.
 
+In ``rl_pipeline_other`` a pass of another domain may also issue in any slot
+that no home pass takes, one pass at a time. It owns a third way of set A,
+of which the model keeps only the dirty bit. It reads the row at P2 and
+writes the whole row at P5, setting or clearing its own way's dirty bit. A
+home pass that writes the tag row of set A writes that way as well, with the
+value that it carried from P4.
+
 Data is tracked as current or stale per copy, and each data RAM cell records
 whose line it holds, so a cell of the wrong line is never taken as current.
 
@@ -348,7 +386,8 @@ hit, a dirty victim, a moved line and a memory read must all return current
 data, and a dirty victim whose write is still queued is read from the queue. A
 queued write must land on a way that still holds its line, and a push must
 find a free entry. A pass that sleeps on a closed block must have a commit
-still to come. The filter invariants can fail only in the two filter
+still to come. The other domain's way must hold the value of that domain's
+last write. The filter invariants can fail only in the two filter
 runs.
 
 Reductions
@@ -396,19 +435,18 @@ Cores, snoops and messages, which the message model checks. A private copy is
 one bit per line. The pipeline model has no liveness property, because rumur's
 proof took too long at this size, and the stutter check never fires because
 every cycle advances the slot counter. Progress is checked only as the
-invariant on sleeping passes. Other domains appear only as passes that take
-the data RAM port. A pass of another domain on the same set may issue in the
-cycle after a home pass, and its whole-row tag and PLRU writes must carry the
-home pass's write. That case is not modelled, because the model has one
-domain and writes tags way by way. Also left out are the filter window, MIGRATE
-with release, owner writes from the register port (settled decision 3),
+invariant on sleeping passes. Other domains appear as passes that take the
+data RAM port, and in ``rl_pipeline_other`` as one pass at a time with a tag
+way of its own. Their lookups and filter entries are left out, and so is the
+PLRU row, which every pass writes whole. Also left out are the filter window,
+MIGRATE with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
 age limit and bubble, and the pull of a WRITEBACK, which comes before its one
 pass and is modelled as data that the tracker already holds. PLRU and LFSR
 become a free choice of victim. Memory answers a miss at once, and a fill
 issues any number of cycles later. The two-line runs have at most two home
 passes in flight, and with a migration three passes collide only with the
-migration operation in slot 7. The three-line run has no migration.
+migration operation in slot 7. The three-line runs have no migration.
 
 Rules
 -----
@@ -453,16 +491,19 @@ follows them.
 #. A read's snoop data may be granted before its LLC write. The tracker
    retires only after the write, and the write waits while the block is
    closed.
-#. Two passes of one domain and one set are never issued in adjacent cycles,
-   so the lookup of a pass at P4 never meets a write of its own domain and
-   set at P5, and it takes no write from a home pass there. Another domain's
-   pass at P5 writes only that domain's ways. The model's lines share one
-   domain and one set, so no home pass issues in the cycle after a home pass.
+#. Two passes of one domain are never issued in adjacent cycles, so the
+   lookup of a pass at P4 never meets a write of its own domain at P5, and it
+   takes no write from a home pass there. Another domain's pass at P5 writes
+   only that domain's ways. The model's home passes share one domain, so no
+   home pass issues in the cycle after a home pass.
    The second half of rule 3, a first pass whose line the pass at P5 pushes
-   for back-invalidation, can then no longer arise.
+   for back-invalidation, can then no longer arise. The row that a pass
+   carries to P5 still takes every write at P5, because the tag row is
+   written whole and a pass of another domain may be one cycle ahead on the
+   same set (case 15).
 
 Rule 13 comes with the tag pipeline change that removes the forward from a
-pass at P5 to the lookup of the next pass of its domain and set at P4.
+pass at P5 to the lookup at P4 of the next pass of its domain.
 
 A read hit and a dirty victim read take the line from the write queue when
 its write is still queued, and the window's move read takes and cancels it
@@ -482,8 +523,8 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11,
-12, 13 and 14 have no top-level test yet, and case 7 needs a data error
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7 and
+11 to 15 have no top-level test yet, and case 7 needs a data error
 injected behind the ports.
 
 1. BACK_INV overtakes a grant
@@ -626,6 +667,18 @@ A's read issues in the next cycle. The read is at P4 while the fill writes the
 tag at P5, so it still finds A in way 1, and at P5 it reads B's data as A's.
 Rule 13 fixes it, and ``adjacent_pass_same_set.txt`` tests it.
 
+15. Whole-row write without the carried forward
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row that a pass carries to P5 no longer takes the write of the pass at
+P5. Another domain's write-back hit issues, and A's fill issues in the next
+cycle, which the hold allows because the two passes belong to different
+domains. The write-back sets its way dirty at P5 while the fill is at P4, and
+in the next cycle the fill writes the whole row back with that way clean. The
+other domain's line would then be dropped without a write-back at its next
+eviction. The last sentence of rule 13 fixes it, and
+``adjacent_other_domain_row.txt`` tests it.
+
 Checks of the models
 --------------------
 
@@ -719,6 +772,10 @@ clean run or a time-out included, fails the target.
      - a copy of ``rl_pipeline`` in which a home pass may issue in the cycle
        after a home pass
      - read hit returns a stale value (case 14)
+   * - ``rl_pipeline_other_uncarried``
+     - a copy of ``rl_pipeline_other`` in which the row carried to P5 takes no
+       write at P5
+     - another domain's way keeps its last write (case 15)
 
 The queue size is what lets these faults show. A pass's write of a way
 cancels an older queued write of the same way, so a set of two ways never
@@ -773,7 +830,18 @@ Corrected write-back without the margin
     entry.
 
 The unheld mutant needs no change of size. Its shortest counterexample is
-case 14, found after 8,420 states with one thread.
+case 14, found after 8,420 states with one thread. The uncarried mutant needs
+the other domain's pass of ``rl_pipeline_other``, because the home passes
+alone are never one cycle apart. Its shortest counterexample is case 15, found
+after 7,581 states with one thread.
+
+``rl_pipeline_other`` is cut down twice. The other domain has one pass in
+flight at a time, because with a pass allowed in every free slot the run was
+stopped after 169 s at 900,000 states with 198,322 more queued. It has no
+migration, because with one the run was stopped after 280 s at 3,170,000
+states with the queue still growing. The writes of the window are therefore
+not checked against another domain's carried row, and neither is the slot-7
+forward below.
 
 The forward that rule 13 keeps, from a slot-7 operation at P5 to the lookup
 of a home pass at P4, cannot be checked at this size. With it removed,

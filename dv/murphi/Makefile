@@ -2,8 +2,9 @@
 
 BUILD ?= ../../build/murphi
 MODELS := rl_protocol rl_pipeline rl_pipeline_three rl_pipeline_filter rl_pipeline_filter_window \
-          rl_pipeline_queue
-MUTANTS := rl_pipeline_queue_unbooked rl_pipeline_queue_no_margin rl_pipeline_unheld
+          rl_pipeline_queue rl_pipeline_other
+MUTANTS := rl_pipeline_queue_unbooked rl_pipeline_queue_no_margin rl_pipeline_unheld \
+           rl_pipeline_other_uncarried
 CFLAGS := -O2 -mcx16
 THREADS ?= 2
 RUMUR_FLAGS := --pack-state off --set-capacity 2000000000 --threads $(THREADS)
@@ -48,6 +49,13 @@ $(BUILD)/rl_pipeline_queue.m: rl_pipeline.m
 	@grep -q '^  LINE_COUNT : 3;' $@ && grep -q '^  QUEUE_ENTRIES : 1;' $@ \
 	  && grep -q '^  MIGRATION_LIMIT : 0;' $@
 
+# The pipeline model again with another domain's passes and no migration
+$(BUILD)/rl_pipeline_other.m: rl_pipeline.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  OTHER_DOMAIN : 0;/  OTHER_DOMAIN : 1;/' \
+	    -e 's/^  MIGRATION_LIMIT : 1;/  MIGRATION_LIMIT : 0;/' $< > $@
+	@grep -q '^  OTHER_DOMAIN : 1;' $@ && grep -q '^  MIGRATION_LIMIT : 0;' $@
+
 # Mutant: fills and write-backs issue without booking a write-queue entry
 $(BUILD)/rl_pipeline_queue_unbooked.m: $(BUILD)/rl_pipeline_queue.m
 	sed -e 's/^  return p = POP_FILL | p = POP_WRITEBACK;/  return false;/' $< > $@
@@ -66,6 +74,12 @@ $(BUILD)/rl_pipeline_unheld.m: rl_pipeline.m
 	sed -e 's/^  if home_pass_issued_last() then/  if false then/' $< > $@
 	@! cmp -s $< $@
 EXPECT_rl_pipeline_unheld := read hit returns a stale value
+
+# Mutant: the row carried to P5 misses the write of the pass at P5
+$(BUILD)/rl_pipeline_other_uncarried.m: $(BUILD)/rl_pipeline_other.m
+	sed -e 's/^  if BYPASS_DEPTH >= 1 & stage\[5\].valid then/  if false then/' $< > $@
+	@! cmp -s $< $@
+EXPECT_rl_pipeline_other_uncarried := another domain's way keeps its last write
 
 $(BUILD)/%.c: %.m | rumur
 	@mkdir -p $(BUILD)
@@ -104,7 +118,7 @@ $(MUTANTS): %: $(BUILD)/%.bin
 	failure=$$(awk 'found && NF { print; exit } /error trace for the error/ { found = 1 }' $(BUILD)/$*.log | sed -e 's/^[[:space:]]*//'); \
 	echo "$*: $${summary:-no state count}, $$((end - start)) s wall, $${failure:-no error} (exit $$status)"; \
 	if [ $$status -ne 1 ] || ! grep -q '^[[:space:]]*1 error(s) found' $(BUILD)/$*.log \
-	   || ! echo "$$failure" | grep -q -F '$(EXPECT_$*)'; then \
-	  echo "$*: FAILED, the mutant was not caught by '$(EXPECT_$*)', log in $(BUILD)/$*.log"; exit 1; \
+	   || ! echo "$$failure" | grep -q -F "$(EXPECT_$*)"; then \
+	  echo "$*: FAILED, the mutant was not caught by \"$(EXPECT_$*)\", log in $(BUILD)/$*.log"; exit 1; \
 	fi; \
 	echo "$*: caught as expected"

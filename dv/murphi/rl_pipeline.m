@@ -10,6 +10,7 @@ const
   MIGRATION_LIMIT : 1;
   FILTER_MODEL : 0;
   WRITEBACKS : 1;
+  OTHER_DOMAIN : 0;
   FRAME_SLOTS : 8;
   MIGRATION_SLOT : 7;
 
@@ -34,7 +35,7 @@ type
   end;
 
   Pass : enum {
-    POP_READ, POP_FILL, POP_WRITEBACK, POP_SF_UPDATE, POP_BINV_DATA, POP_MIGRATION
+    POP_READ, POP_FILL, POP_WRITEBACK, POP_SF_UPDATE, POP_BINV_DATA, POP_MIGRATION, POP_OTHER
   };
   MigrationStep : enum {
     MIG_IDLE, MIG_CLOSE, MIG_ROW_SOURCE, MIG_ROW_DEST, MIG_MOVE_READ_0,
@@ -61,12 +62,17 @@ type
   TagRow : array [Way] of TagEntry;
   FilterRow : array [FilterWay] of FilterEntry;
 
-  -- Writes that a pass makes at P5, decided at P4
+  -- Writes that a pass makes at P5, decided at P4. The tag row is written whole, so a pass that
+  -- writes it also writes the other domain's way from the copy that it carried.
   RowWrite : record
     tag_write : boolean;
     tag_set : SetName;
     tag_way : Way;
     tag_entry : TagEntry;
+    whole_row : boolean;
+    row_value : TagRow;
+    other_write : boolean;
+    other_dirty : boolean;
     filter_write : boolean;
     filter_way : FilterWay;
     filter_entry : FilterEntry;
@@ -81,6 +87,7 @@ type
     set : SetName;
     closed : boolean;
     row : TagRow;
+    other_row : boolean;
     filter_row : FilterRow;
     value : Value;
     status : Status;
@@ -145,6 +152,8 @@ var
   moved : MovedLine;
   memory : array [Line] of Value;
   held : array [Line] of boolean;
+  other_dirty : boolean;
+  other_written : boolean;
 
 -- Helpers
 
@@ -155,6 +164,12 @@ begin
   else
     return SET_A;
   end;
+end;
+
+-- A pass of another domain shares set A with the home passes and owns a way of its own
+function home_pass(p : Pass) : boolean;
+begin
+  return p != POP_MIGRATION & p != POP_OTHER;
 end;
 
 function holds_line(e : TagEntry; x : Line) : boolean;
@@ -221,14 +236,23 @@ procedure clear_write(var w : RowWrite);
 begin
   undefine w;
   w.tag_write := false;
+  w.whole_row := false;
+  w.other_write := false;
   w.filter_write := false;
   w.filter_allocate := false;
 end;
 
-procedure apply_write(var row : TagRow; var filter_row : FilterRow; s : SetName; var w : RowWrite);
+procedure apply_write(var row : TagRow; var other : boolean; var filter_row : FilterRow; s : SetName;
+                      var w : RowWrite);
 begin
+  if w.whole_row & w.tag_set = s then
+    row := w.row_value;
+  end;
   if w.tag_write & w.tag_set = s then
     row[w.tag_way] := w.tag_entry;
+  end;
+  if w.other_write & s = SET_A then
+    other := w.other_dirty;
   end;
   if w.filter_write then
     filter_row[w.filter_way] := w.filter_entry;
@@ -393,23 +417,53 @@ procedure decide(var op : StageRegister; pick : Way; correct : boolean);
 var row : TagRow; frow : FilterRow; hit_way : Way; found : boolean;
     victim_ok : boolean; victim : Way; filter_hit : boolean;
     filter_ok : boolean; filter_victim : FilterWay; binv_free : boolean;
-    scrub_room : boolean; pending_binv : 0..1;
+    scrub_room : boolean; pending_binv : 0..1; other : boolean;
+    carried : TagRow; carried_other : boolean; carried_filter : FilterRow;
 begin
   -- overlay the writes that the P2 read missed, oldest first
   row := op.row;
-  if op.pass != POP_MIGRATION then
+  other := op.other_row;
+  if home_pass(op.pass) then
     frow := op.filter_row;
   else
     frow := filter;
   end;
   if BYPASS_DEPTH >= 3 then
-    apply_write(row, frow, op.set, write_log[1]);
+    apply_write(row, other, frow, op.set, write_log[1]);
   end;
   if BYPASS_DEPTH >= 2 then
-    apply_write(row, frow, op.set, write_log[0]);
+    apply_write(row, other, frow, op.set, write_log[0]);
+  end;
+
+  -- the row carried to P5 takes every write at P5, the lookup only that of slot 7
+  carried := row;
+  carried_other := other;
+  carried_filter := frow;
+  if BYPASS_DEPTH >= 1 & stage[5].valid then
+    apply_write(carried, carried_other, carried_filter, op.set, stage[5].write);
   end;
   if BYPASS_DEPTH >= 1 & forwarded_from_p5() then
-    apply_write(row, frow, op.set, stage[5].write);
+    apply_write(row, other, frow, op.set, stage[5].write);
+  end;
+  op.other_row := carried_other;
+
+  -- another domain's pass writes back its own way and carries the rest of the row
+  if op.pass = POP_OTHER then
+    undefine op.row;
+    undefine op.filter_row;
+    clear_write(op.write);
+    op.write.whole_row := true;
+    op.write.tag_set := SET_A;
+    op.write.row_value := carried;
+    op.write.other_write := true;
+    op.write.other_dirty := op.value;
+    op.data := DATA_NONE;
+    op.queue_push := false;
+    op.binv_push := false;
+    op.corrected := false;
+    op.memory_write := false;
+    op.status := RES_DONE;
+    return;
   end;
 
   -- the rows go idle once decoded
@@ -717,6 +771,12 @@ begin
     return;
   end;
   logged := op.write;
+  if op.pass = POP_OTHER then
+    tags[SET_A] := op.write.row_value;
+    other_dirty := op.write.other_dirty;
+    other_written := op.write.other_dirty;
+    return;
+  end;
   if (op.pass = POP_WRITEBACK & op.status = RES_DONE)
      | (op.pass = POP_BINV_DATA & op.status != RES_CLOSED) then
     supersede(op.line);
@@ -789,6 +849,9 @@ begin
       undefine data[op.write.tag_set][op.write.tag_way];
     end;
   end;
+  if op.write.other_write then
+    other_dirty := op.write.other_dirty;
+  end;
   if op.write.filter_write then
     filter[op.write.filter_way] := op.write.filter_entry;
   end;
@@ -836,13 +899,16 @@ end;
 -- One clock cycle of the whole pipeline
 
 procedure clock(issue : boolean; var x : Line; start_migration : boolean; pick : Way; correct : boolean;
-                drain : boolean);
+                drain : boolean; other_issue : boolean; other_value : boolean);
 var logged : RowWrite; entering : StageRegister; s : SetName;
 begin
   -- P2: RAM rows read before this cycle's P5 write, closed blocks checked
   if stage[2].valid then
     s := stage[2].set;
-    if stage[2].pass != POP_MIGRATION then
+    stage[2].other_row := other_dirty;
+    if stage[2].pass = POP_OTHER then
+      stage[2].row := tags[s];
+    elsif stage[2].pass != POP_MIGRATION then
       stage[2].closed := closed;
       -- a pass that will be turned back never looks at its rows
       if !closed then
@@ -855,13 +921,20 @@ begin
   end;
 
   -- P1: chunk map read
-  if stage[1].valid & stage[1].pass != POP_MIGRATION then
+  if stage[1].valid & home_pass(stage[1].pass) then
     stage[1].set := map;
   end;
 
   -- P4 and P5
   if stage[4].valid then
     decide(stage[4], pick, correct);
+    if OTHER_DOMAIN = 1 & stage[4].write.tag_write then
+      if stage[4].write.tag_set = SET_A then
+        stage[4].write.other_write := true;
+        stage[4].write.other_dirty := stage[4].other_row;
+      end;
+    end;
+    undefine stage[4].other_row;
   end;
   perform(stage[5], logged, drain);
 
@@ -939,6 +1012,12 @@ begin
       tracker[x].phase := T_BUSY;
     end;
     booked_last := entering.pass = POP_READ;
+  elsif other_issue then
+    entering.valid := true;
+    entering.pass := POP_OTHER;
+    entering.set := SET_A;
+    entering.value := other_value;
+    booked_last := false;
   else
     booked_last := false;
   end;
@@ -980,7 +1059,7 @@ begin
     if !stage[4].valid then
       return false;
     end;
-    if stage[4].pass = POP_MIGRATION then
+    if !home_pass(stage[4].pass) then
       return false;
     end;
     if stage[4].closed then
@@ -993,11 +1072,16 @@ begin
   return drain | queue[0].valid;
 end;
 
--- The model's lines share one domain and one set, so the issue hold reads as no home pass in
--- the cycle after a home pass
+-- The home passes share one domain, so the issue hold reads as no home pass in the cycle
+-- after a home pass
 function home_pass_issued_last() : boolean;
 begin
-  return stage[0].valid & stage[0].pass != POP_MIGRATION;
+  return stage[0].valid & home_pass(stage[0].pass);
+end;
+
+function other_in_flight() : boolean;
+begin
+  return exists i : StageIndex do stage[i].valid & stage[i].pass = POP_OTHER end;
 end;
 
 function can_issue(x : Line) : boolean;
@@ -1082,6 +1166,8 @@ begin
   undefine dest_free;
   undefine moved;
   moved.valid := false;
+  other_dirty := false;
+  other_written := false;
 end;
 
 -- Clock
@@ -1094,7 +1180,7 @@ ruleset pick : Way; correct : boolean; drain : boolean do
   ==>
   var x : Line;
   begin
-    clock(false, x, false, pick, correct, drain);
+    clock(false, x, false, pick, correct, drain, false, false);
   end;
 
   rule "cycle, migration starts"
@@ -1103,7 +1189,7 @@ ruleset pick : Way; correct : boolean; drain : boolean do
   ==>
   var x : Line;
   begin
-    clock(false, x, true, pick, correct, drain);
+    clock(false, x, true, pick, correct, drain, false, false);
   end;
 
   ruleset x : Line do
@@ -1113,7 +1199,20 @@ ruleset pick : Way; correct : boolean; drain : boolean do
     var y : Line;
     begin
       y := x;
-      clock(true, y, false, pick, correct, drain);
+      clock(true, y, false, pick, correct, drain, false, false);
+    end;
+  end;
+
+  -- Another domain's pass is not held by a home pass, and its write-back hit may set or clear
+  -- the dirty bit of its way
+  ruleset dirty : boolean do
+    rule "cycle, another domain's pass issued"
+      OTHER_DOMAIN = 1 & slot != MIGRATION_SLOT & !other_in_flight()
+      & choice_matters(pick, correct, drain)
+    ==>
+    var x : Line;
+    begin
+      clock(false, x, false, pick, correct, drain, true, dirty);
     end;
   end;
 end;
@@ -1214,6 +1313,9 @@ invariant "a clean LLC line matches memory"
     end
   end;
 
+invariant "another domain's way keeps its last write"
+  other_dirty = other_written;
+
 invariant "a filter entry is never duplicated"
   forall u : FilterWay do
     forall v : FilterWay do
@@ -1260,9 +1362,9 @@ cover "three home passes in flight"
       exists j : StageIndex do
         exists k : StageIndex do
           i < j & j < k
-          & stage[i].valid & stage[i].pass != POP_MIGRATION
-          & stage[j].valid & stage[j].pass != POP_MIGRATION
-          & stage[k].valid & stage[k].pass != POP_MIGRATION
+          & stage[i].valid & home_pass(stage[i].pass)
+          & stage[j].valid & home_pass(stage[j].pass)
+          & stage[k].valid & home_pass(stage[k].pass)
         end
       end
     end;
@@ -1281,7 +1383,7 @@ cover "the window's move read takes a queued write"
 -- queued, so the queue is still empty when the victim is read.
 cover "a victim read takes a queued write"
   WRITEBACKS = 0 | QUEUE_ENTRIES < 2
-  | stage[5].valid & stage[5].pass != POP_MIGRATION & stage[5].data = DATA_VICTIM_READ
+  | stage[5].valid & home_pass(stage[5].pass) & stage[5].data = DATA_VICTIM_READ
   & queue_holds(stage[5].set, stage[5].data_way);
 
 cover "a fill sleeps on a closed block"
@@ -1294,6 +1396,16 @@ cover "a pass waits for a write-queue booking"
   | exists x : Line do
     tracker[x].phase = T_READY & books_room(tracker[x].pass) & queue_owed() + 1 > QUEUE_ENTRIES
   end;
+
+cover "a home pass that may write the tag row meets another domain's pass at P5"
+  OTHER_DOMAIN = 0
+  | stage[4].valid & (stage[4].pass = POP_FILL | stage[4].pass = POP_WRITEBACK) & !stage[4].closed
+  & stage[5].valid & stage[5].pass = POP_OTHER;
+
+cover "another domain's pass meets a home tag write at P5"
+  OTHER_DOMAIN = 0
+  | stage[4].valid & stage[4].pass = POP_OTHER
+  & stage[5].valid & home_pass(stage[5].pass) & stage[5].write.tag_write;
 
 cover "a first pass waits for a back-invalidation entry"
   FILTER_MODEL = 0
