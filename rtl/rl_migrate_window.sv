@@ -418,13 +418,13 @@ module rl_migrate_window
   ))
   else $error("rl_migrate_window: destination way planned twice");
 
-  // The body operation of a slot comes from the plan of its rows
+  // The body operation of a slot comes from the plan of its rows. The copy sent in the slot was
+  // taken in the cycle before, so it must still equal the plan in the slot cycle itself.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_taken_i && (phase_q == PhaseBody) && (step_q >= StepWidth'(2)) |-> $past(
+      slot_taken_i && (phase_q == PhaseBody) && (step_q >= StepWidth'(2)) |->
       plan_move_q == plan_move && plan_remove_q == plan_remove &&
-      plan_dst_way_q == plan_dst_way && dst_fill_mask_q == dst_fill_mask
-  ))
-  else $error("rl_migrate_window: plan changed in the cycle before its slot");
+      plan_dst_way_q == plan_dst_way && dst_fill_mask_q == dst_fill_mask)
+  else $error("rl_migrate_window: plan changed between its copy and its slot");
 
   // The registered destination row is the row of the plan
   assert property (@(posedge clk_i) disable iff (!rst_ni)
