@@ -35,10 +35,10 @@ module rl_home_resv
   // and counted a cycle later. The counts hold every event but the last allocation, and the rule
   // adds that one from registers. Only the domain's decode is made after the pick. Whether the
   // allocation took a tracker of the pool is found a cycle later from the registered terms.
-  logic                  alloc_q;
-  logic [DomainBits-1:0] alloc_domain_q;
-  logic [   Domains-1:0] alloc_here_q;
-  logic                  alloc_pool;
+  logic                                  alloc_q;
+  logic [DomainBits-1:0]                 alloc_domain_q;
+  logic [   Domains-1:0]                 alloc_here_q;
+  logic                                  alloc_pool;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,31 +88,58 @@ module rl_home_resv
   logic                  pending_valid;
   logic [DomainBits-1:0] pending_domain;
   logic [CountWidth-1:0] pending_value;
+  logic                  pending_decrease;
+  logic                  pending_ready;
+  logic                  pending_current;
   logic                  pending_apply;
+  logic                  pending_end;
+  logic                  decrease_waiting;
+  logic [   Domains-1:0] lower;
+  logic [   Domains-1:0] higher;
+  logic                  decrease_found;
+  logic [DomainBits-1:0] decrease_domain;
+  logic                  increase_found;
+  logic [DomainBits-1:0] increase_domain;
   logic                  change_found;
   logic [DomainBits-1:0] change_domain;
 
-  // Find a domain whose register value differs from the one in use
+  // Compare every register with the value in use
   always_comb begin
-    change_found  = 1'b0;
-    change_domain = '0;
-    for (int d = Domains - 1; d >= 0; d--) begin
-      if (CountWidth'(reservation_i[d]) != reserved[d] &&
-          !(pending_valid && pending_domain == DomainBits'(d))) begin
-        change_found  = 1'b1;
-        change_domain = DomainBits'(d);
-      end
+    for (int d = 0; d < Domains; d++) begin
+      lower[d]  = CountWidth'(reservation_i[d]) < reserved[d];
+      higher[d] = CountWidth'(reservation_i[d]) > reserved[d];
     end
   end
 
-  // Apply it two cycles later, unless that domain's count changes in the same cycle. The cycle
-  // between registers the change it makes to the unused total, which keeps the domain's select
-  // and the subtractions off the rule's path.
-  logic                  pending_ready;
-  logic [TotalWidth-1:0] pending_delta;
+  // Pick the lowest domain with a decrease, or failing that the lowest with an increase
+  always_comb begin
+    decrease_found  = 1'b0;
+    decrease_domain = '0;
+    increase_found  = 1'b0;
+    increase_domain = '0;
+    for (int d = Domains - 1; d >= 0; d--) begin
+      if (!(pending_valid && pending_domain == DomainBits'(d))) begin
+        if (lower[d]) begin
+          decrease_found  = 1'b1;
+          decrease_domain = DomainBits'(d);
+        end
+        if (higher[d]) begin
+          increase_found  = 1'b1;
+          increase_domain = DomainBits'(d);
+        end
+      end
+    end
+    change_found  = decrease_found || increase_found;
+    change_domain = decrease_found ? decrease_domain : increase_domain;
+  end
 
-  assign pending_apply = pending_valid && pending_ready && !alloc_here_q[pending_domain] &&
-      !(retire_i && retire_domain_i == pending_domain);
+  // A pending change ends in the cycle after it is taken, two cycles after its register was read.
+  // It is applied only if its register still holds the value taken, and an increase only while no
+  // register is below its value in use. Both checks come from the registers and the values in use
+  // of the cycle before, in which nothing was applied, so an increase never lifts the sum in use
+  // above the sum of the registers of that cycle. Any other change is dropped and found again.
+  assign pending_end   = pending_valid && pending_ready;
+  assign pending_apply = pending_end && pending_current && (pending_decrease || !decrease_waiting);
 
   // Unused part of a reservation
   function automatic logic [CountWidth-1:0] unused(logic [CountWidth-1:0] reservation,
@@ -131,9 +158,30 @@ module rl_home_resv
   logic [TotalWidth-1:0]                 unused_kept;
   logic [TotalWidth-1:0]                 unused_applied;
   logic [TotalWidth-1:0]                 unused_next;
+  logic                                  pending_alloc;
+  logic                                  pending_retire;
+  logic [TotalWidth-1:0]                 pending_delta;
+  logic [TotalWidth-1:0]                 pending_delta_less;
+  logic [TotalWidth-1:0]                 pending_delta_same;
+  logic [TotalWidth-1:0]                 pending_delta_more;
 
   // An allocation and a retirement of one domain cancel out
   assign same_domain = alloc_q && retire_i && (alloc_domain_q == retire_domain_i);
+
+  // The pending domain's count may change in the cycle of the change, so its change to the unused
+  // total is ready for one tracker less, the same count and one tracker more
+  assign pending_alloc = alloc_q && !same_domain && alloc_domain_q == pending_domain;
+  assign pending_retire = retire_i && !same_domain && retire_domain_i == pending_domain;
+
+  always_comb begin
+    if (pending_alloc) begin
+      pending_delta = pending_delta_more;
+    end else if (pending_retire) begin
+      pending_delta = pending_delta_less;
+    end else begin
+      pending_delta = pending_delta_same;
+    end
+  end
 
   always_comb begin
     used_next     = used;
@@ -170,26 +218,40 @@ module rl_home_resv
   // Find the pending domain's count after this cycle, for the change of the next cycle
   logic [CountWidth-1:0] pending_used;
   logic [CountWidth-1:0] pending_used_next;
-  logic [TotalWidth-1:0] pending_delta_next;
+  logic [CountWidth-1:0] pending_used_less;
+  logic [CountWidth-1:0] pending_used_more;
 
   assign pending_used = used[pending_domain];
 
   always_comb begin
     pending_used_next = pending_used;
-    if (alloc_q && !same_domain && alloc_domain_q == pending_domain) begin
+    if (pending_alloc) begin
       pending_used_next = pending_used + 1'b1;
     end
-    if (retire_i && !same_domain && retire_domain_i == pending_domain) begin
+    if (pending_retire) begin
       pending_used_next = pending_used - 1'b1;
     end
   end
 
-  logic [CountWidth-1:0] pending_unused_new;
-  logic [CountWidth-1:0] pending_unused_old;
+  // A count of zero has no tracker to retire, so its lower choice is never taken
+  assign pending_used_less = (pending_used_next != '0) ? pending_used_next - 1'b1 : '0;
+  assign pending_used_more = pending_used_next + 1'b1;
 
-  assign pending_unused_new = unused(pending_value, pending_used_next);
-  assign pending_unused_old = unused(reserved[pending_domain], pending_used_next);
-  assign pending_delta_next = TotalWidth'(pending_unused_new) - TotalWidth'(pending_unused_old);
+  // Change of the unused total that the pending value makes at a count
+  function automatic logic [TotalWidth-1:0] change_delta(
+      logic [CountWidth-1:0] value, logic [CountWidth-1:0] old_value, logic [CountWidth-1:0] count);
+    return TotalWidth'(unused(value, count)) - TotalWidth'(unused(old_value, count));
+  endfunction
+
+  logic [CountWidth-1:0] pending_old;
+  logic [TotalWidth-1:0] delta_less_next;
+  logic [TotalWidth-1:0] delta_same_next;
+  logic [TotalWidth-1:0] delta_more_next;
+
+  assign pending_old = reserved[pending_domain];
+  assign delta_less_next = change_delta(pending_value, pending_old, pending_used_less);
+  assign delta_same_next = change_delta(pending_value, pending_old, pending_used_next);
+  assign delta_more_next = change_delta(pending_value, pending_old, pending_used_more);
 
   // Prepare the terms of the next cycle's rule, for each choice of the reservation change
   logic               open_next;
@@ -210,20 +272,25 @@ module rl_home_resv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used           <= '0;
-      reserved       <= '0;
-      free           <= CountWidth'(Cfg.NumTrackers);
-      unused_total   <= '0;
-      under          <= '0;
-      not_over       <= '1;
-      rule_kept      <= '1;
-      rule_own       <= '1;
-      rule_pool      <= '1;
-      pending_valid  <= 1'b0;
-      pending_domain <= '0;
-      pending_value  <= '0;
-      pending_ready  <= 1'b0;
-      pending_delta  <= '0;
+      used               <= '0;
+      reserved           <= '0;
+      free               <= CountWidth'(Cfg.NumTrackers);
+      unused_total       <= '0;
+      under              <= '0;
+      not_over           <= '1;
+      rule_kept          <= '1;
+      rule_own           <= '1;
+      rule_pool          <= '1;
+      pending_valid      <= 1'b0;
+      pending_domain     <= '0;
+      pending_value      <= '0;
+      pending_decrease   <= 1'b0;
+      pending_ready      <= 1'b0;
+      pending_current    <= 1'b0;
+      decrease_waiting   <= 1'b0;
+      pending_delta_less <= '0;
+      pending_delta_same <= '0;
+      pending_delta_more <= '0;
     end else begin
       used         <= used_next;
       reserved     <= reserved_next;
@@ -237,12 +304,17 @@ module rl_home_resv
         rule_pool[d] <= under_next[d] || open_tight_next;
       end
 
-      pending_delta <= pending_delta_next;
-      if (!pending_valid || pending_apply) begin
-        pending_valid  <= change_found;
-        pending_domain <= change_domain;
-        pending_value  <= CountWidth'(reservation_i[change_domain]);
-        pending_ready  <= 1'b0;
+      pending_delta_less <= delta_less_next;
+      pending_delta_same <= delta_same_next;
+      pending_delta_more <= delta_more_next;
+      pending_current    <= CountWidth'(reservation_i[pending_domain]) == pending_value;
+      decrease_waiting   <= lower != '0;
+      if (!pending_valid || pending_end) begin
+        pending_valid    <= change_found;
+        pending_domain   <= change_domain;
+        pending_value    <= CountWidth'(reservation_i[change_domain]);
+        pending_decrease <= decrease_found;
+        pending_ready    <= 1'b0;
       end else begin
         pending_ready <= 1'b1;
       end
@@ -287,18 +359,48 @@ module rl_home_resv
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) unused_total == unused_sum)
   else $error("rl_home_resv: unused total %0d differs from the sum %0d", unused_total, unused_sum);
+
   logic [TotalWidth-1:0] pending_delta_now;
 
-  logic [CountWidth-1:0] unused_applied_now;
-  logic [CountWidth-1:0] unused_kept_now;
-
-  assign unused_applied_now = unused(pending_value, used[pending_domain]);
-  assign unused_kept_now = unused(reserved[pending_domain], used[pending_domain]);
-  assign pending_delta_now = TotalWidth'(unused_applied_now) - TotalWidth'(unused_kept_now);
+  assign pending_delta_now = change_delta(pending_value, pending_old, used_next[pending_domain]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pending_valid && pending_ready |-> pending_delta == pending_delta_now)
+                   pending_apply |-> pending_delta == pending_delta_now)
   else $error("rl_home_resv: registered reservation change out of date");
+
+  // Keep the reservations in use within the tracker count while the registers have stayed within
+  // it since reset
+  logic [TotalWidth-1:0] register_sum;
+  logic [TotalWidth-1:0] reserved_sum;
+  logic                  registers_over;
+
+  always_comb begin
+    register_sum = '0;
+    reserved_sum = '0;
+    for (int d = 0; d < Domains; d++) begin
+      register_sum += TotalWidth'(reservation_i[d]);
+      reserved_sum += TotalWidth'(reserved[d]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      registers_over <= 1'b0;
+    end else if (int'(register_sum) > Cfg.NumTrackers) begin
+      registers_over <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !registers_over |-> int'(reserved_sum) <= Cfg.NumTrackers)
+  else
+    $error("rl_home_resv: reservations in use add up to %0d, over the tracker count", reserved_sum);
+
+  // Keep the kind of a pending change, which only its own apply can alter
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_valid |-> pending_decrease == (pending_value < pending_old))
+  else
+    $error("rl_home_resv: pending change of domain %0d is not of the kind taken", pending_domain);
 
   // Give a domain at or over its reservation only a tracker beyond every unused reservation,
   // counting the allocation that the counters take a cycle late
