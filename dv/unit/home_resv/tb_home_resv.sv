@@ -16,6 +16,7 @@ module tb_home_resv;
   localparam int unsigned ChangeCycles = 40;
   localparam int unsigned SettleCycles = 2 * Domains + 8;
   localparam int unsigned CheckCycles = 120;
+  localparam int unsigned StressCycles = 60;
   localparam int unsigned WatchdogCycles = 400000;
 
   logic                                  clk;
@@ -51,6 +52,9 @@ module tb_home_resv;
   int unsigned used[Domains];
   int unsigned free_count;
   int unsigned domains[Active];
+  int unsigned stress_writes;
+  int unsigned full_in_flight;
+  int unsigned worst_in_use;
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -124,6 +128,24 @@ module tb_home_resv;
     #1;
   endtask
 
+  // Take and return trackers of one domain only, which changes its count in every cycle
+  task automatic step_domain(int unsigned domain);
+    alloc = can_alloc[domain] && free_count > 0;
+    alloc_domain = DomainBits'(domain);
+    retire = used[domain] > 0;
+    retire_domain = DomainBits'(domain);
+    @(posedge clk);
+    if (alloc) begin
+      used[domain]++;
+      free_count--;
+    end
+    if (retire) begin
+      used[domain]--;
+      free_count++;
+    end
+    #1;
+  endtask
+
   // Change one active domain's reservation, keeping the sum within the tracker count
   task automatic change_reservation();
     int unsigned domain;
@@ -131,6 +153,87 @@ module tb_home_resv;
     domain = domains[$urandom_range(Active - 1)];
     room = Trackers - (reserved_sum() - reservation[domain]);
     reservation[domain] = MaxTrackerWidth'($urandom_range(room < 16 ? room : 16));
+  endtask
+
+  // Sum of the reservations that the rule uses now
+  function automatic int unsigned in_use_sum();
+    int unsigned sum;
+    sum = 0;
+    for (int d = 0; d < Domains; d++) sum += int'(u_dut.reserved[d]);
+    return sum;
+  endfunction
+
+  // Check every cycle that the reservations in use fit the trackers, as the registers always do
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (in_use_sum() > Trackers) begin
+        $fatal(1, "FAIL cycle %0d: reservations in use add up to %0d of %0d trackers (registers %0d)",
+               cycle, in_use_sum(), Trackers, reserved_sum());
+      end
+      if (in_use_sum() > worst_in_use) worst_in_use = in_use_sum();
+      if (reserved_sum() == Trackers && in_use_sum() != Trackers) full_in_flight++;
+    end
+  end
+
+  // Write one register, keeping the sum within the tracker count as the register file does
+  function automatic void write_reservation(int unsigned domain, int unsigned value);
+    int unsigned room;
+    room = Trackers - (reserved_sum() - reservation[domain]);
+    if (value > room) value = room;
+    reservation[domain] = MaxTrackerWidth'(value);
+    stress_writes++;
+  endfunction
+
+  // Lower one domain and raise another by the amount freed, with the sum at the tracker count,
+  // rewrite a register before its change can apply, and write at random in between
+  task automatic stress_reservations();
+    int unsigned from;
+    int unsigned to;
+    int unsigned amount;
+    for (int unsigned count = 0; count < StressCycles; count++) begin
+      case ($urandom_range(5))
+        0: begin
+          from = domains[$urandom_range(Active - 1)];
+          to = domains[$urandom_range(Active - 1)];
+          amount = $urandom_range(reservation[from]);
+          write_reservation(from, reservation[from] - amount);
+          if (to != from) write_reservation(to, Trackers);
+        end
+        1: begin
+          from = domains[$urandom_range(Active - 1)];
+          write_reservation(from, $urandom_range(Trackers));
+        end
+        2: begin
+          from = domains[$urandom_range(Active - 1)];
+          write_reservation(from, Trackers);
+        end
+        default: ;
+      endcase
+      step(85, 60);
+    end
+  endtask
+
+  // The case of the design review: a raise of domain A held back while A allocates, A lowered
+  // again, then B raised into the room, all with the registers at the tracker count
+  task automatic replay_review_case();
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    a = domains[2];
+    b = domains[1];
+    c = domains[3];
+    foreach (reservation[d]) reservation[d] = '0;
+    reservation[b] = MaxTrackerWidth'(Trackers / 6);
+    reservation[c] = MaxTrackerWidth'(Trackers - Trackers / 3 - Trackers / 6);
+    repeat (SettleCycles) step(0, 0);
+    reservation[a] = MaxTrackerWidth'(Trackers / 3);
+    repeat (3) step_domain(a);
+    reservation[a] = MaxTrackerWidth'(Trackers / 24);
+    repeat (3) step_domain(a);
+    reservation[b] = MaxTrackerWidth'(Trackers - Trackers / 24 - reservation[c]);
+    repeat (12) step_domain(a);
+    repeat (SettleCycles) step(0, 0);
+    compare("after the review case");
   endtask
 
   task automatic reset_all();
@@ -170,6 +273,9 @@ module tb_home_resv;
         step(85, 60);
       end
 
+      // Write the registers faster than their changes apply
+      if (round % 4 == 3) stress_reservations();
+
       // Let every change apply, then check each cycle under greedy allocation
       repeat (SettleCycles) step(0, 0);
       compare("settled");
@@ -183,8 +289,15 @@ module tb_home_resv;
                  round, cycle, checks, pool_closed);
     end
 
+    replay_review_case();
+
     if (pool_closed == 0) $fatal(1, "FAIL the shared pool never closed, so the rule was not probed");
+    if (full_in_flight == 0) begin
+      $fatal(1, "FAIL no change was in flight with the registers at the tracker count");
+    end
     $display("home_resv: %0d checks, %0d cycles with the pool closed", checks, pool_closed);
+    $display("home_resv: %0d stress writes, %0d cycles in flight at the tracker count, in use at most %0d of %0d",
+             stress_writes, full_in_flight, worst_in_use, Trackers);
     $display("PASS tb_home_resv after %0d cycles", cycle);
     $finish;
   end
