@@ -153,27 +153,42 @@ module rl_home
   // ---------------------------------------------------------------------------
 
   logic      [Cfg.NumDomains-1:0] can_alloc;
+  logic      [Cfg.NumDomains-1:0] under;
+  logic      [Cfg.NumDomains-1:0] under_one;
+  logic      [Cfg.NumDomains-1:0] alloc_here;
+  logic                           open;
   logic                           tracker_free;
   logic      [  TrackerWidth-1:0] alloc_index;
   logic                           pick_valid;
   mesh_req_t                      pick_req;
+  logic      [    DomainBits-1:0] pick_domain;
 
-  // Find the lowest idle tracker a cycle ahead, leaving out the one taken in this cycle, so
-  // that the queue pick and the reservation counts start from registers
-  logic [    Trackers-1:0] tracker_idle_next;
-  logic                    free_next;
-  logic [TrackerWidth-1:0] free_index_next;
+  // Find the lowest idle tracker a cycle ahead, leaving out the one taken in this cycle, so that
+  // the queue pick and the reservation counts start from registers. The search is made with and
+  // without the tracker that the pick may take, from registers, and the pick only selects.
+  logic      [      Trackers-1:0] tracker_idle;
+  logic      [      Trackers-1:0] tracker_idle_taken;
+  logic                           free_next;
+  logic                           free_next_taken;
+  logic      [  TrackerWidth-1:0] free_index_next;
+  logic      [  TrackerWidth-1:0] free_index_next_taken;
 
-  assign tracker_idle_next = ~tracker_active & ~alloc;
-  assign free_next = tracker_idle_next != '0;
-  assign free_index_next = rl_onehot#(Trackers)::index(
-      rl_onehot#(Trackers)::lowest(tracker_idle_next)
+  assign tracker_idle = ~tracker_active;
+  assign tracker_idle_taken = ~tracker_active & ~(Trackers'(1) << alloc_index);
+  assign free_next = tracker_idle != '0;
+  assign free_next_taken = tracker_idle_taken != '0;
+  assign free_index_next = rl_onehot#(Trackers)::index(rl_onehot#(Trackers)::lowest(tracker_idle));
+  assign free_index_next_taken = rl_onehot#(Trackers)::index(
+      rl_onehot#(Trackers)::lowest(tracker_idle_taken)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracker_free <= 1'b0;
       alloc_index  <= '0;
+    end else if (pick_valid) begin
+      tracker_free <= free_next_taken;
+      alloc_index  <= free_index_next_taken;
     end else begin
       tracker_free <= free_next;
       alloc_index  <= free_index_next;
@@ -229,11 +244,16 @@ module rl_home
       .tracker_addr_i  (tracker_addr),
       .retire_i        (retire_valid),
       .retire_index_i  (retire_index),
+      .under_i         (under),
+      .under_one_i     (under_one),
+      .alloc_here_i    (alloc_here),
+      .open_i          (open),
       .can_alloc_i     (can_alloc),
       .tracker_free_i  (tracker_free),
       .alloc_index_i   (alloc_index),
       .pick_valid_o    (pick_valid),
-      .pick_req_o      (pick_req)
+      .pick_req_o      (pick_req),
+      .pick_domain_o   (pick_domain)
   );
 
   rl_home_resv #(
@@ -242,12 +262,16 @@ module rl_home
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .alloc_i        (pick_valid),
-      .alloc_domain_i (pick_req.domain[DomainBits-1:0]),
+      .alloc_domain_i (pick_domain),
       .retire_i       (resv_retire),
       .retire_domain_i(resv_retire_domain),
       .reservation_i  (reservation_i),
       .can_alloc_o    (can_alloc),
-      .domain_busy_o  (domain_busy_o)
+      .domain_busy_o  (domain_busy_o),
+      .under_o        (under),
+      .under_one_o    (under_one),
+      .alloc_here_o   (alloc_here),
+      .open_o         (open)
   );
 
   // ---------------------------------------------------------------------------

@@ -24,12 +24,19 @@ module rl_home_queue
     input logic                          retire_i,
     input logic       [TrackerWidth-1:0] retire_index_i,
 
+    // Reservation rule terms, and the rule itself for the assertions
+    input logic [Cfg.NumDomains-1:0] under_i,
+    input logic [Cfg.NumDomains-1:0] under_one_i,
+    input logic [Cfg.NumDomains-1:0] alloc_here_i,
+    input logic                      open_i,
+    input logic [Cfg.NumDomains-1:0] can_alloc_i,
+
     // Pick into the free tracker alloc_index_i
-    input  logic      [Cfg.NumDomains-1:0] can_alloc_i,
-    input  logic                           tracker_free_i,
-    input  logic      [  TrackerWidth-1:0] alloc_index_i,
-    output logic                           pick_valid_o,
-    output mesh_req_t                      pick_req_o
+    input  logic                         tracker_free_i,
+    input  logic      [TrackerWidth-1:0] alloc_index_i,
+    output logic                         pick_valid_o,
+    output mesh_req_t                    pick_req_o,
+    output logic      [  DomainBits-1:0] pick_domain_o
 );
 
   localparam int unsigned EntryWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -48,7 +55,6 @@ module rl_home_queue
   logic      [       Depth-1:0]            blocked;
   logic      [       Depth-1:0]            eligible;
   logic      [       Depth-1:0]            pick;
-  logic      [  EntryWidth-1:0]            pick_index;
 
   // Block a request behind an older one to the same line
   always_comb begin
@@ -59,10 +65,26 @@ module rl_home_queue
           blocked[i] = 1'b1;
         end
       end
-      eligible[i] = valid[i] && !blocked[i] && !wait_valid[i] && tracker_free_i &&
-          can_alloc_i[entries[i].domain[DomainBits-1:0]];
     end
   end
+
+  // Select each entry's rule terms by its domain from registers, in parallel with the margin of
+  // free trackers that the last pick moved, and combine them after the select
+  logic [Depth-1:0] entry_here;
+  logic [Depth-1:0] entry_under;
+  logic [Depth-1:0] entry_under_one;
+  logic [Depth-1:0] entry_rule;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      entry_here[i]      = alloc_here_i[entries[i].domain[DomainBits-1:0]];
+      entry_under[i]     = under_i[entries[i].domain[DomainBits-1:0]];
+      entry_under_one[i] = under_one_i[entries[i].domain[DomainBits-1:0]];
+      entry_rule[i]      = (entry_here[i] ? entry_under_one[i] : entry_under[i]) || open_i;
+    end
+  end
+
+  assign eligible = valid & ~blocked & ~wait_valid & entry_rule & {Depth{tracker_free_i}};
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -75,18 +97,38 @@ module rl_home_queue
     end
   end
 
-  always_comb begin
-    pick_index = '0;
-    for (int i = 0; i < Depth; i++) begin
-      if (pick[i]) begin
-        pick_index = EntryWidth'(i);
-      end
-    end
+  assign pick_valid_o = (pick != '0);
+  assign req_free_o   = pick_valid_o;
+
+  // Read the picked request and its domain through one-hot selects, which start from the pick
+  // without an encoder
+  logic [Depth-1:0][DomainBits-1:0] entry_domain;
+
+  for (genvar i = 0; i < Depth; i++) begin : gen_entry_domain
+    assign entry_domain[i] = entries[i].domain[DomainBits-1:0];
   end
 
-  assign pick_valid_o = (pick != '0);
-  assign pick_req_o   = entries[pick_index];
-  assign req_free_o   = pick_valid_o;
+  rl_onehot_mux #(
+      .Count(Depth),
+      .T    (mesh_req_t)
+  ) u_pick_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick),
+      .data_i  (entries),
+      .data_o  (pick_req_o)
+  );
+
+  rl_onehot_mux #(
+      .Count(Depth),
+      .T    (logic [DomainBits-1:0])
+  ) u_pick_domain_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick),
+      .data_i  (entry_domain),
+      .data_o  (pick_domain_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Insert a new request
@@ -126,7 +168,7 @@ module rl_home_queue
     insert_tracker = rl_onehot#(Trackers)::index(insert_match);
 
     // The request picked in this cycle becomes a tracker of the same line
-    if (pick_valid_o && insert_same[pick_index]) begin
+    if ((insert_same & pick) != '0) begin
       insert_wait    = 1'b1;
       insert_tracker = alloc_index_i;
     end
@@ -155,13 +197,12 @@ module rl_home_queue
       end
 
       // Hand the waiters of a picked request over to its tracker
-      if (pick_valid_o) begin
-        valid[pick_index] <= 1'b0;
-        for (int i = 0; i < Depth; i++) begin
-          if (valid[i] && same_line[i][pick_index] && i != int'(pick_index)) begin
-            wait_valid[i]   <= 1'b1;
-            wait_tracker[i] <= alloc_index_i;
-          end
+      for (int i = 0; i < Depth; i++) begin
+        if (pick[i]) begin
+          valid[i] <= 1'b0;
+        end else if (valid[i] && (same_line[i] & pick) != '0) begin
+          wait_valid[i]   <= 1'b1;
+          wait_tracker[i] <= alloc_index_i;
         end
       end
 
@@ -171,7 +212,7 @@ module rl_home_queue
         wait_tracker[insert_index] <= insert_tracker;
         for (int i = 0; i < Depth; i++) begin
           older[insert_index][i] <= 1'b0;
-          older[i][insert_index] <= valid[i] && !(pick_valid_o && i == int'(pick_index));
+          older[i][insert_index] <= valid[i] && !pick[i];
           same_line[insert_index][i] <= insert_same[i];
           same_line[i][insert_index] <= insert_same[i];
         end
@@ -200,9 +241,15 @@ module rl_home_queue
   // Pick at most one entry, and never one blocked by an older request to its line
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick))
   else $error("rl_home_queue: more than one pick");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pick_valid_o |-> !blocked[pick_index] && !wait_valid[pick_index])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick & (blocked | wait_valid)) == '0)
   else $error("rl_home_queue: picked a request that must wait");
+
+  // Allow each entry exactly what the reservation rule allows its domain
+  for (genvar i = 0; i < Depth; i++) begin : gen_rule_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid[i] |-> entry_rule[i] == can_alloc_i[entries[i].domain[DomainBits-1:0]])
+    else $error("rl_home_queue: rule of entry %0d differs from its domain's", i);
+  end
 
   // Keep the age order strict between valid entries
   for (genvar i = 0; i < Depth; i++) begin : gen_age_check

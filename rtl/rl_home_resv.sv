@@ -20,7 +20,13 @@ module rl_home_resv
 
     input  logic [Domains-1:0][MaxTrackerWidth-1:0] reservation_i,
     output logic [Domains-1:0]                      can_alloc_o,
-    output logic [Domains-1:0]                      domain_busy_o
+    output logic [Domains-1:0]                      domain_busy_o,
+
+    // Terms of the rule, for the request queue to select by domain
+    output logic [Domains-1:0] under_o,
+    output logic [Domains-1:0] under_one_o,
+    output logic [Domains-1:0] alloc_here_o,
+    output logic               open_o
 );
 
   logic [   Domains-1:0][CountWidth-1:0] used;
@@ -60,26 +66,30 @@ module rl_home_resv
   // Allocation rule
   // ---------------------------------------------------------------------------
 
-  // A domain under its reservation may always allocate. Any other domain takes only
-  // trackers that no domain's unused reservation holds. The last allocation used a unit of
-  // its domain's reservation if it was under it, and otherwise a tracker of the pool. The rule
-  // is registered for each of the three cases, so that the pick starts one gate from registers.
-  logic [Domains-1:0] rule_kept;
-  logic [Domains-1:0] rule_own;
-  logic [Domains-1:0] rule_pool;
+  // A domain under its reservation may always allocate. Any other domain takes only trackers
+  // that no domain's unused reservation holds, so while the free trackers exceed the unused total.
+  // The counts miss the last allocation, which moved its
+  // domain's count and, if it came from the pool, lowered that margin by one. The rule's terms are
+  // registered for the domains and the margin, so that the pick selects them by domain from
+  // registers and only then applies the last allocation.
+  logic [Domains-1:0] under_one;
+  logic               margin_two;
+  logic               margin_one;
+  logic               open;
+
+  assign open = alloc_pool ? margin_two : margin_one;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      if (alloc_here_q[d]) begin
-        can_alloc_o[d] = rule_own[d];
-      end else if (alloc_pool) begin
-        can_alloc_o[d] = rule_pool[d];
-      end else begin
-        can_alloc_o[d] = rule_kept[d];
-      end
+      can_alloc_o[d]   = (alloc_here_q[d] ? under_one[d] : under[d]) || open;
       domain_busy_o[d] = (used[d] != '0) || alloc_here_q[d];
     end
   end
+
+  assign under_o      = under;
+  assign under_one_o  = under_one;
+  assign alloc_here_o = alloc_here_q;
+  assign open_o       = open;
 
   // ---------------------------------------------------------------------------
   // Reservation changes, one domain at a time
@@ -134,10 +144,10 @@ module rl_home_resv
   end
 
   // A pending change ends in the cycle after it is taken, two cycles after its register was read.
-  // It is applied only if its register still holds the value taken, and an increase only while no
-  // register is below its value in use. Both checks come from the registers and the values in use
-  // of the cycle before, in which nothing was applied, so an increase never lifts the sum in use
-  // above the sum of the registers of that cycle. Any other change is dropped and found again.
+  // It is applied only if its register still holds the value taken. An increase is applied only
+  // while no register is below its value in use, which is checked from the registers and values
+  // of the cycle before, in which nothing was applied, so it never lifts the sum in use above the
+  // sum of the registers of that cycle. Any other change is dropped and found again.
   assign pending_end   = pending_valid && pending_ready;
   assign pending_apply = pending_end && pending_current && (pending_decrease || !decrease_waiting);
 
@@ -254,14 +264,14 @@ module rl_home_resv
   assign delta_more_next = change_delta(pending_value, pending_old, pending_used_more);
 
   // Prepare the terms of the next cycle's rule, for each choice of the reservation change
-  logic               open_next;
-  logic               open_tight_next;
+  logic               margin_two_next;
+  logic               margin_one_next;
   logic [Domains-1:0] under_one_next;
 
-  assign open_next = pending_apply ? (TotalWidth'(free_next) > unused_applied)
-      : (TotalWidth'(free_next) > unused_kept);
-  assign open_tight_next = pending_apply ? (TotalWidth'(free_next) > unused_applied + 1'b1)
+  assign margin_two_next = pending_apply ? (TotalWidth'(free_next) > unused_applied + 1'b1)
       : (TotalWidth'(free_next) > unused_kept + 1'b1);
+  assign margin_one_next = pending_apply ? (TotalWidth'(free_next) > unused_applied)
+      : (TotalWidth'(free_next) > unused_kept);
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
@@ -277,10 +287,10 @@ module rl_home_resv
       free               <= CountWidth'(Cfg.NumTrackers);
       unused_total       <= '0;
       under              <= '0;
+      under_one          <= '0;
       not_over           <= '1;
-      rule_kept          <= '1;
-      rule_own           <= '1;
-      rule_pool          <= '1;
+      margin_two         <= 1'b1;
+      margin_one         <= 1'b1;
       pending_valid      <= 1'b0;
       pending_domain     <= '0;
       pending_value      <= '0;
@@ -296,12 +306,12 @@ module rl_home_resv
       reserved     <= reserved_next;
       free         <= free_next;
       unused_total <= unused_next;
+      under        <= under_next;
+      under_one    <= under_one_next;
+      margin_two   <= margin_two_next;
+      margin_one   <= margin_one_next;
       for (int d = 0; d < Domains; d++) begin
-        under[d]     <= under_next[d];
-        not_over[d]  <= used_next[d] <= reserved_next[d];
-        rule_kept[d] <= under_next[d] || open_next;
-        rule_own[d]  <= under_one_next[d] || (under_next[d] ? open_next : open_tight_next);
-        rule_pool[d] <= under_next[d] || open_tight_next;
+        not_over[d] <= used_next[d] <= reserved_next[d];
       end
 
       pending_delta_less <= delta_less_next;
@@ -336,13 +346,17 @@ module rl_home_resv
                    alloc_i |-> free != CountWidth'(alloc_q) || retire_i)
   else $error("rl_home_resv: allocation with no free tracker");
 
-  // Keep the registered terms equal to the rule
+  // Keep the registered terms equal to the counts
   for (genvar d = 0; d < Domains; d++) begin : gen_rule_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      under[d] == (used[d] < reserved[d]) && not_over[d] == (used[d] <= reserved[d])
-                     && rule_kept[d] == (under[d] || (TotalWidth'(free) > unused_total)))
+                     && under_one[d] == (used[d] + 1'b1 < reserved[d]))
     else $error("rl_home_resv: reservation terms of domain %0d out of date", d);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   margin_two == (TotalWidth'(free) > unused_total + 1'b1)
+                   && margin_one == (TotalWidth'(free) > unused_total))
+  else $error("rl_home_resv: margin of free trackers out of date");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_q |-> alloc_pool == !under[alloc_domain_q])
   else $error("rl_home_resv: pool use of the last allocation out of date");
@@ -403,17 +417,10 @@ module rl_home_resv
     $error("rl_home_resv: pending change of domain %0d is not of the kind taken", pending_domain);
 
   // Give a domain at or over its reservation only a tracker beyond every unused reservation,
-  // counting the allocation that the counters take a cycle late
-  logic [CountWidth-1:0] used_now;
-  logic [TotalWidth-1:0] free_now;
-  logic [TotalWidth-1:0] unused_now;
-
-  assign used_now   = used[alloc_domain_i] + CountWidth'(alloc_here_q[alloc_domain_i]);
-  assign free_now   = TotalWidth'(free) - TotalWidth'(alloc_q);
-  assign unused_now = unused_total - TotalWidth'(alloc_q && !alloc_pool);
-
+  // counting the allocation and the retirement that the counters take a cycle late
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_i && !(used_now < reserved[alloc_domain_i]) |-> free_now > unused_now)
+                   alloc_i && !(used_next[alloc_domain_i] < reserved[alloc_domain_i])
+                   |-> TotalWidth'(free_next) > unused_kept)
   else $error("rl_home_resv: allocation for domain %0d takes a reserved tracker", alloc_domain_i);
 
   // Keep the free count in range
