@@ -67,17 +67,18 @@ module rl_home_resv
   // ---------------------------------------------------------------------------
 
   // A domain under its reservation may always allocate. Any other domain takes only trackers
-  // that no domain's unused reservation holds, so while the free trackers exceed the unused total.
-  // The counts miss the last allocation, which moved its
+  // that no domain's unused reservation holds, so while the free trackers exceed the unused total,
+  // and none while a raise waits for room. The counts miss the last allocation, which moved its
   // domain's count and, if it came from the pool, lowered that margin by one. The rule's terms are
   // registered for the domains and the margin, so that the pick selects them by domain from
   // registers and only then applies the last allocation.
   logic [Domains-1:0] under_one;
   logic               margin_two;
   logic               margin_one;
+  logic               increase_waiting;
   logic               open;
 
-  assign open = alloc_pool ? margin_two : margin_one;
+  assign open = (alloc_pool ? margin_two : margin_one) && !increase_waiting;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
@@ -147,9 +148,14 @@ module rl_home_resv
   // It is applied only if its register still holds the value taken. An increase is applied only
   // while no register is below its value in use, which is checked from the registers and values
   // of the cycle before, in which nothing was applied, so it never lifts the sum in use above the
-  // sum of the registers of that cycle. Any other change is dropped and found again.
+  // sum of the registers of that cycle. It also needs as many free trackers beyond the unused total
+  // as it adds to that total, so that every domain under its reservation still finds a free tracker.
+  // Any other change is dropped and found again.
+  logic increase_fits;
+
   assign pending_end   = pending_valid && pending_ready;
-  assign pending_apply = pending_end && pending_current && (pending_decrease || !decrease_waiting);
+  assign pending_apply = pending_end && pending_current &&
+      (pending_decrease || (!decrease_waiting && increase_fits));
 
   // Unused part of a reservation
   function automatic logic [CountWidth-1:0] unused(logic [CountWidth-1:0] reservation,
@@ -223,6 +229,7 @@ module rl_home_resv
   end
 
   assign unused_applied = unused_kept + pending_delta;
+  assign increase_fits  = TotalWidth'(free_next) >= unused_applied;
   assign unused_next = pending_apply ? unused_applied : unused_kept;
 
   // Find the pending domain's count after this cycle, for the change of the next cycle
@@ -291,6 +298,7 @@ module rl_home_resv
       not_over           <= '1;
       margin_two         <= 1'b1;
       margin_one         <= 1'b1;
+      increase_waiting   <= 1'b0;
       pending_valid      <= 1'b0;
       pending_domain     <= '0;
       pending_value      <= '0;
@@ -319,6 +327,7 @@ module rl_home_resv
       pending_delta_more <= delta_more_next;
       pending_current    <= CountWidth'(reservation_i[pending_domain]) == pending_value;
       decrease_waiting   <= lower != '0;
+      increase_waiting   <= higher != '0;
       if (!pending_valid || pending_end) begin
         pending_valid    <= change_found;
         pending_domain   <= change_domain;
@@ -357,6 +366,10 @@ module rl_home_resv
                    margin_two == (TotalWidth'(free) > unused_total + 1'b1)
                    && margin_one == (TotalWidth'(free) > unused_total))
   else $error("rl_home_resv: margin of free trackers out of date");
+
+  // Keep a free tracker for every unit of unused reservation
+  assert property (@(posedge clk_i) disable iff (!rst_ni) TotalWidth'(free) >= unused_total)
+  else $error("rl_home_resv: %0d free trackers for %0d unused reservations", free, unused_total);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_q |-> alloc_pool == !under[alloc_domain_q])
   else $error("rl_home_resv: pool use of the last allocation out of date");

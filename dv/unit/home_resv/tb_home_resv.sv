@@ -55,6 +55,8 @@ module tb_home_resv;
   int unsigned stress_writes;
   int unsigned full_in_flight;
   int unsigned worst_in_use;
+  bit          written[Domains];
+  int unsigned guarantee_checks;
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -97,6 +99,19 @@ module tb_home_resv;
     end
   endtask
 
+  // Keep a free tracker for every unit of unused reservation of the domains whose registers were
+  // not written since the last settle, whatever the other domains' changes do
+  task automatic check_guarantee();
+    int unsigned needed;
+    needed = 0;
+    for (int d = 0; d < Domains; d++) if (!written[d]) needed += unused(d);
+    if (free_count < needed) begin
+      $fatal(1, "FAIL cycle %0d: %0d free trackers for %0d unused reservations of unchanged domains",
+             cycle, free_count, needed);
+    end
+    guarantee_checks++;
+  endtask
+
   // Drive one cycle of allocations and retirements of the active domains
   task automatic step(int unsigned alloc_percent, int unsigned retire_percent);
     int unsigned pick;
@@ -126,6 +141,7 @@ module tb_home_resv;
       free_count++;
     end
     #1;
+    check_guarantee();
   endtask
 
   // Take and return trackers of one domain only, which changes its count in every cycle
@@ -144,6 +160,7 @@ module tb_home_resv;
       free_count++;
     end
     #1;
+    check_guarantee();
   endtask
 
   // Change one active domain's reservation, keeping the sum within the tracker count
@@ -153,6 +170,34 @@ module tb_home_resv;
     domain = domains[$urandom_range(Active - 1)];
     room = Trackers - (reserved_sum() - reservation[domain]);
     reservation[domain] = MaxTrackerWidth'($urandom_range(room < 16 ? room : 16));
+    written[domain] = 1'b1;
+  endtask
+
+  // Return the trackers that domains hold beyond their reservations, which a raise may wait for,
+  // then let every change apply
+  task automatic settle();
+    int unsigned over;
+    bit found;
+    for (int unsigned count = 0; count < Trackers; count++) begin
+      found = 1'b0;
+      foreach (domains[index]) begin
+        if (used[domains[index]] > reservation[domains[index]]) begin
+          found = 1'b1;
+          over  = domains[index];
+        end
+      end
+      if (!found) break;
+      retire = 1'b1;
+      retire_domain = DomainBits'(over);
+      alloc = 1'b0;
+      @(posedge clk);
+      used[over]--;
+      free_count++;
+      #1;
+      retire = 1'b0;
+    end
+    repeat (SettleCycles) step(0, 0);
+    foreach (written[d]) written[d] = 1'b0;
   endtask
 
   // Sum of the reservations that the rule uses now
@@ -181,6 +226,7 @@ module tb_home_resv;
     room = Trackers - (reserved_sum() - reservation[domain]);
     if (value > room) value = room;
     reservation[domain] = MaxTrackerWidth'(value);
+    written[domain] = 1'b1;
     stress_writes++;
   endfunction
 
@@ -225,15 +271,106 @@ module tb_home_resv;
     foreach (reservation[d]) reservation[d] = '0;
     reservation[b] = MaxTrackerWidth'(Trackers / 6);
     reservation[c] = MaxTrackerWidth'(Trackers - Trackers / 3 - Trackers / 6);
-    repeat (SettleCycles) step(0, 0);
+    settle();
+    written[a] = 1'b1;
+    written[b] = 1'b1;
     reservation[a] = MaxTrackerWidth'(Trackers / 3);
     repeat (3) step_domain(a);
     reservation[a] = MaxTrackerWidth'(Trackers / 24);
     repeat (3) step_domain(a);
     reservation[b] = MaxTrackerWidth'(Trackers - Trackers / 24 - reservation[c]);
     repeat (12) step_domain(a);
-    repeat (SettleCycles) step(0, 0);
+    settle();
     compare("after the review case");
+  endtask
+
+  // The case of the second review: with every tracker but four in use within the reservations,
+  // domain A is lowered, which leaves its trackers beyond its reservation, and B is raised. C keeps
+  // its reservation and must still get its four trackers while A holds on to its own.
+  task automatic replay_raise_case();
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned taken;
+    a = domains[2];
+    b = domains[1];
+    c = domains[3];
+    settle_all();
+    foreach (reservation[d]) reservation[d] = '0;
+    reservation[b] = MaxTrackerWidth'(Trackers / 6);
+    reservation[a] = MaxTrackerWidth'(Trackers / 3);
+    reservation[c] = MaxTrackerWidth'(Trackers / 2);
+    settle();
+    take(b, Trackers / 6);
+    take(a, Trackers / 3);
+    take(c, Trackers / 2 - 4);
+    written[a] = 1'b1;
+    written[b] = 1'b1;
+    reservation[a] = MaxTrackerWidth'(Trackers / 24);
+    repeat (4) step(0, 0);
+    reservation[b] = MaxTrackerWidth'(Trackers / 6 + 7);
+    repeat (4) step(0, 0);
+
+    // B asks first and must wait for room, C then takes its four
+    for (int unsigned count = 0; count < 8; count++) begin
+      alloc = can_alloc[b] && free_count > 0;
+      alloc_domain = DomainBits'(b);
+      finish_alloc();
+    end
+    taken = 0;
+    for (int unsigned count = 0; count < 8; count++) begin
+      alloc = can_alloc[c] && free_count > 0;
+      alloc_domain = DomainBits'(c);
+      if (alloc) taken++;
+      finish_alloc();
+    end
+    if (taken != 4) begin
+      $fatal(1, "FAIL domain C under its unchanged reservation got %0d of its 4 trackers", taken);
+    end
+    settle();
+    compare("after the raise case");
+  endtask
+
+  // Take trackers for one domain within its reservation
+  task automatic take(int unsigned domain, int unsigned count);
+    repeat (count) begin
+      if (!can_alloc[domain] || free_count == 0) begin
+        $fatal(1, "FAIL cycle %0d: domain %0d under its reservation refused (used %0d of %0d)",
+               cycle, domain, used[domain], reservation[domain]);
+      end
+      alloc = 1'b1;
+      alloc_domain = DomainBits'(domain);
+      finish_alloc();
+    end
+  endtask
+
+  // Count one cycle's allocation
+  task automatic finish_alloc();
+    retire = 1'b0;
+    @(posedge clk);
+    if (alloc) begin
+      used[alloc_domain]++;
+      free_count--;
+    end
+    #1;
+    alloc = 1'b0;
+    check_guarantee();
+  endtask
+
+  // Return every tracker
+  task automatic settle_all();
+    alloc = 1'b0;
+    foreach (domains[index]) begin
+      while (used[domains[index]] > 0) begin
+        retire = 1'b1;
+        retire_domain = DomainBits'(domains[index]);
+        @(posedge clk);
+        used[domains[index]]--;
+        free_count++;
+        #1;
+        retire = 1'b0;
+      end
+    end
   endtask
 
   task automatic reset_all();
@@ -263,7 +400,8 @@ module tb_home_resv;
       if (round == Rounds / 2) begin
         $display("home_resv: reset at cycle %0d", cycle);
         reset_all();
-        repeat (SettleCycles) step(0, 0);
+        foreach (written[d]) written[d] = 1'b1;
+        settle();
         compare("after the mid-traffic reset");
       end
 
@@ -277,7 +415,7 @@ module tb_home_resv;
       if (round % 4 == 3) stress_reservations();
 
       // Let every change apply, then check each cycle under greedy allocation
-      repeat (SettleCycles) step(0, 0);
+      settle();
       compare("settled");
       for (int unsigned count = 0; count < CheckCycles; count++) begin
         step(90, 35);
@@ -290,12 +428,14 @@ module tb_home_resv;
     end
 
     replay_review_case();
+    replay_raise_case();
 
     if (pool_closed == 0) $fatal(1, "FAIL the shared pool never closed, so the rule was not probed");
     if (full_in_flight == 0) begin
       $fatal(1, "FAIL no change was in flight with the registers at the tracker count");
     end
-    $display("home_resv: %0d checks, %0d cycles with the pool closed", checks, pool_closed);
+    $display("home_resv: %0d checks, %0d cycles with the pool closed, %0d checks of the free trackers",
+             checks, pool_closed, guarantee_checks);
     $display("home_resv: %0d stress writes, %0d cycles in flight at the tracker count, in use at most %0d of %0d",
              stress_writes, full_in_flight, worst_in_use, Trackers);
     $display("PASS tb_home_resv after %0d cycles", cycle);
