@@ -769,13 +769,39 @@ Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request leaves the request queue when it gets a tracker, and its request
-credit is then returned. Each domain has a tracker reservation
+credit is then returned. One request gets a tracker in a cycle at most. Each
+domain has a tracker reservation
 (``RESERVE[d]``). The sum of the reservations
 cannot exceed the number of trackers. A domain can take a tracker while it
 holds fewer than its reservation, or while the number of free trackers is
 greater than the sum of the other domains' unused reservations. The queue is
 read oldest eligible request first, so a domain at its limit does not block
 another domain's requests.
+
+The block keeps at least as many trackers free as the domains' unused
+reservations add up to, so a domain that holds fewer than its reservation
+always finds a free tracker. Only the request queue's order can delay it.
+
+A ``RESERVE`` write takes effect in the home engine three cycles after the
+register changes at the earliest, and the reservations in use follow these
+rules:
+
+* A decrease takes effect before any increase. No increase takes effect while
+  a register is below the reservation in use for its domain.
+* An increase takes effect only when the free trackers beyond the unused
+  reservations are at least as many as it adds to them. From the cycle after
+  the write until it takes effect, no domain takes a tracker beyond its
+  reservation, so the increase waits at most until the trackers that domains
+  hold beyond their reservations have retired.
+* A register written again before its change has taken effect takes effect
+  with its last value.
+* A domain whose reservation is lowered below the trackers it holds keeps them
+  until they retire. Those trackers then count as trackers beyond its
+  reservation.
+
+The reservations in use therefore never add up to more than the tracker count,
+and a domain whose reservation does not change keeps its guarantee while other
+domains' reservations are lowered and raised.
 
 Fills and allocation
 ~~~~~~~~~~~~~~~~~~~~
@@ -1531,7 +1557,8 @@ own state and operations. When an operation enters the pipeline can still
 depend on other domains, because they share these resources:
 
 * the request queue and its credits,
-* the shared pool of trackers beyond each domain's reservation,
+* the shared pool of trackers beyond each domain's reservation, which is
+  closed while a raised reservation waits for free trackers,
 * the write-back buffer and the data array's write queue,
 * the 16 shared back-invalidation entries, which a read hit needs for a
   deferred filter update and which a flush of its domain then waits for,

@@ -541,7 +541,9 @@ A write to ``BUDGET[d]`` in the cycle in which a MIGRATE of domain d commits
 wins over the charge. The reservations of all domains must not add up to more
 than the build's tracker count (48). A ``RESERVE`` write that would exceed it
 is refused with PSLVERR. To move reservations between domains, lower one
-before you raise the other.
+before you raise the other. A raise takes effect only once enough trackers are
+free, as the interface specification describes under Trackers and
+reservations.
 
 Profiling
 ---------
