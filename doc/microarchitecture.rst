@@ -400,6 +400,61 @@ The outcome of the write-back pass is one of these:
      - partitioning error, or a filter miss at a filter-marked offset
      - ERROR, line dropped
 
+Allocation and reservations
+---------------------------
+
+The request queue picks one request a cycle and loads it into a tracker in the
+same cycle. The tracker is the lowest idle one, found a cycle ahead from
+registers (``alloc_index``). The home searches the idle trackers both with and
+without the tracker that the pick may take, and the pick only selects which
+result is registered for the next cycle. The picked request and its domain are
+read through one-hot selects of the queue entries.
+
+``rl_home_resv`` holds each domain's count of trackers and reservation in use,
+the free count and the unused total (the sum over the domains of the
+reservation in use less the count, where positive). The counts take an
+allocation a cycle after the pick and a retirement a cycle after its grant. The
+rule is kept in registers for the domains and for the margin of free trackers
+over the unused total:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``under[d]``
+     - the count of domain d is below its reservation
+   * - ``under_one[d]``
+     - the count of domain d plus one is below its reservation
+   * - ``margin_one``, ``margin_two``
+     - the free count exceeds the unused total by at least one, by at least
+       two
+   * - ``alloc_here_q[d]``
+     - the last pick was of domain d, and is not yet counted
+
+Each queue entry selects ``under``, ``under_one`` and ``alloc_here_q`` of its
+domain from these registers. The last pick lowers the margin by one if it took
+a tracker beyond its domain's reservation (``alloc_pool``), so the pool is open
+when ``margin_two`` is set after such a pick and ``margin_one`` otherwise. An
+entry may be picked if its domain is under its reservation (``under_one`` when
+the last pick was its own) or the pool is open. Only this last choice follows
+the pool use, which leaves the domain selects off the path from the last pick.
+
+A reservation change is handled one domain at a time. Every cycle the unit
+compares each register with the reservation in use and takes the lowest domain
+with a decrease, or failing that the lowest with an increase. The change is
+held for one cycle while its effect on the unused total is registered for the
+domain's count less one, the same count and one more, and in the next cycle it
+is applied or dropped. It is dropped if its register has been written again,
+and an increase is also dropped while a register is below its reservation in
+use or while the free count would fall below the unused total. A dropped change
+is found again by the next compare. While any register is above its
+reservation in use, the pool is closed. Assertions check that the registered
+terms match the counts, that the unused total equals the sum over the domains,
+that the free count never falls below the unused total, and that the
+reservations in use add up to at most the tracker count while the registers
+do. The queue checks that each entry's rule equals the rule of its domain.
+
 Migration slot
 --------------
 
