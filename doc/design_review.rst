@@ -9,9 +9,10 @@ the amended plan, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
 held at the close, rows F1 to F10 from the change that keeps fills
-whatever other domains do, and rows T1 to T3 from a review of the timing
-fixes after their RTL was written. The interface specification states the
-visible result of every fix.
+whatever other domains do, rows T1 to T3 from a review of the timing
+fixes after their RTL was written, and rows T4 to T6 from the change of the
+allocation path. The interface specification states the visible result of
+every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
 are listed in ``dv/tests/tests.txt``. A test marked "not yet written" is
@@ -579,21 +580,90 @@ run of ``rl_home_resv`` alone.
        although it holds fewer than its reservation. The window was present
        before the timing fix, which widens it by a cycle.
      - isolation break (bounded)
-     - Not fixed. Apply decreases before increases and drop a pending change
-       whose register was written again. Listed among the known issues.
-     - none; a unit check of the sum of reservations in use is not written
+     - Fixed. A pending change is applied only if its register still holds
+       the value taken, and an increase only while no register is below its
+       reservation in use, both read from the cycle before. Any other change
+       is dropped and found again, and decreases are found first. A change no
+       longer waits for a cycle without its domain's own allocation or
+       retirement. An assertion checks the sum in use.
+     - ``unit/home_resv`` (the review's sequence, which reached 62 of 48 with
+       the old order, and a stress of writes at the tracker count)
    * - T2
      - The assertion that the window's plan is unchanged in the cycle before
        its slot compares one cycle too early, so a plan that changes in the
        slot cycle itself would not be flagged.
      - minor (verification gap)
-     - Not fixed. Compare the registered copy with the plan in the slot
-       cycle. The conservation proof runs the window with a three-cycle
-       frame, which keeps the plan stable, and a two-cycle frame broke it.
-     - ``moves.sby``
+     - Fixed. The assertion compares the registered copy with the plan in
+       the slot cycle. The conservation proof runs the window with a
+       three-cycle frame, which keeps the plan stable, and a two-cycle frame
+       broke it.
+     - ``moves.sby``; the window tests in simulation (``window_hold``,
+       ``mig_window_saturated``)
    * - T3
      - The 3.0 ns clock is still missed, mostly on paths from the
        allocation register through the pool use.
      - target missed
      - Listed among the known issues with the best figures.
      - ``make synth``
+
+Allocation path
+---------------
+
+Rows T4 and T5 came from a review of a plan to register the request queue's
+pick before the trackers, made before its RTL was written, by working cases
+through the plan's text. Row T6 came from running the top-level tests on a
+prototype of that plan. The pick was not registered in the end. The rule's
+domain selects were moved ahead of the pool use instead, and the search for
+the next idle tracker was made for both outcomes of the pick. Rows T4 and T5
+hold for that change as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T4
+     - With T1 fixed, domains 1, 2 and 3 reserve 8, 16 and 24 and hold 8, 16
+       and 20, so 4 trackers are free for domain 3's 4 unused. Software
+       lowers domain 2 to 2, which leaves 14 of its trackers beyond its
+       reservation, and then raises domain 1 to 15. Both apply within a few
+       cycles. Domain 1 takes the 4 free trackers within its new
+       reservation, and domain 3, which never changed its register, finds
+       no free tracker until domain 2's trackers retire.
+     - isolation break (bounded by other domains' tracker lifetimes)
+     - Fixed. An increase is applied only if the free count stays at or
+       above the unused total after it, and from the cycle after any
+       register rises until its change is applied, no domain takes a tracker
+       beyond its reservation. The interface specification states the wait
+       of a raise.
+     - ``unit/home_resv`` (the sequence of this row, a check every cycle
+       that the free trackers cover the unused reservations of domains whose
+       registers did not change, and an assertion on the counts)
+   * - T5
+     - The queue selects the rule's terms for each entry by its domain, and
+       no check compares that select with the rule of ``rl_home_resv``. A
+       select with the pool and kept terms swapped lets a domain over its
+       reservation take the tracker that another domain's unused reservation
+       needs, while every check of the rule by domain passes.
+     - minor (verification gap)
+     - Fixed. An assertion at the end of ``rl_home_queue`` compares each
+       valid entry's rule with the rule of its domain every cycle.
+     - ``unit/home`` and every top-level test
+   * - T6
+     - With the pick registered, a request gets its tracker a cycle later.
+       ``all_hit_mix`` measured 3,494 lookups of 3,500 (0.874). Reads held
+       most trackers while they waited to issue, and the write-backs came too
+       late to fill every slot between them. Counting a retirement of a tracker
+       beyond its domain's reservation in the rule of its own cycle restored
+       0.875, but ``miss_rate`` then fell to 0.375. The fills' reads of the
+       line buffer at P4 then took the cycles in which the line-out engine
+       could read, and a miss waited 22 cycles on average to send its line,
+       against 7 before.
+     - target missed
+     - The pick was not registered. The allocation path was shortened
+       without a new stage, so the allocation timing is as before.
+     - ``all_hit_mix``, ``miss_rate``
