@@ -153,7 +153,7 @@ module rl_home_resv
   // Any other change is dropped and found again.
   logic increase_fits;
 
-  assign pending_end   = pending_valid && pending_ready;
+  assign pending_end = pending_valid && pending_ready;
   assign pending_apply = pending_end && pending_current &&
       (pending_decrease || (!decrease_waiting && increase_fits));
 
@@ -229,8 +229,20 @@ module rl_home_resv
   end
 
   assign unused_applied = unused_kept + pending_delta;
-  assign increase_fits  = TotalWidth'(free_next) >= unused_applied;
   assign unused_next = pending_apply ? unused_applied : unused_kept;
+
+  // Check the fit from registers, against the growth at one tracker less if the domain retires
+  // one and at its count otherwise, and against a margin lowered by a last allocation from the
+  // pool. The other events of the cycle only raise the margin or lower the growth, so the check
+  // can only hold an increase back.
+  logic [TotalWidth-1:0] growth;
+  logic                  fits_open;
+  logic                  fits_tight;
+
+  assign growth        = pending_retire ? pending_delta_less : pending_delta_same;
+  assign fits_open     = TotalWidth'(free) >= unused_total + growth;
+  assign fits_tight    = TotalWidth'(free) >= unused_total + growth + 1'b1;
+  assign increase_fits = alloc_pool ? fits_tight : fits_open;
 
   // Find the pending domain's count after this cycle, for the change of the next cycle
   logic [CountWidth-1:0] pending_used;
@@ -367,7 +379,10 @@ module rl_home_resv
                    && margin_one == (TotalWidth'(free) > unused_total))
   else $error("rl_home_resv: margin of free trackers out of date");
 
-  // Keep a free tracker for every unit of unused reservation
+  // Keep a free tracker for every unit of unused reservation, also after an increase
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_apply && !pending_decrease |-> TotalWidth'(free_next) >= unused_applied)
+  else $error("rl_home_resv: increase of domain %0d applied without room", pending_domain);
   assert property (@(posedge clk_i) disable iff (!rst_ni) TotalWidth'(free) >= unused_total)
   else $error("rl_home_resv: %0d free trackers for %0d unused reservations", free, unused_total);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
