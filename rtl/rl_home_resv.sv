@@ -234,15 +234,26 @@ module rl_home_resv
   // Check the fit from registers, against the growth at one tracker less if the domain retires
   // one and at its count otherwise, and against a margin lowered by a last allocation from the
   // pool. The other events of the cycle only raise the margin or lower the growth, so the check
-  // can only hold an increase back.
-  logic [TotalWidth-1:0] growth;
-  logic                  fits_open;
-  logic                  fits_tight;
+  // can only hold an increase back. The four compares are made side by side and then selected.
+  logic growth_less;
+  logic fits_same;
+  logic fits_less;
+  logic fits_same_tight;
+  logic fits_less_tight;
 
-  assign growth        = pending_retire ? pending_delta_less : pending_delta_same;
-  assign fits_open     = TotalWidth'(free) >= unused_total + growth;
-  assign fits_tight    = TotalWidth'(free) >= unused_total + growth + 1'b1;
-  assign increase_fits = alloc_pool ? fits_tight : fits_open;
+  assign growth_less     = retire_i && retire_domain_i == pending_domain;
+  assign fits_same       = TotalWidth'(free) >= unused_total + pending_delta_same;
+  assign fits_less       = TotalWidth'(free) >= unused_total + pending_delta_less;
+  assign fits_same_tight = TotalWidth'(free) > unused_total + pending_delta_same;
+  assign fits_less_tight = TotalWidth'(free) > unused_total + pending_delta_less;
+
+  always_comb begin
+    if (alloc_pool) begin
+      increase_fits = growth_less ? fits_less_tight : fits_same_tight;
+    end else begin
+      increase_fits = growth_less ? fits_less : fits_same;
+    end
+  end
 
   // Find the pending domain's count after this cycle, for the change of the next cycle
   logic [CountWidth-1:0] pending_used;
