@@ -447,8 +447,12 @@ held for one cycle while its effect on the unused total is registered for the
 domain's count less one, the same count and one more, and in the next cycle it
 is applied or dropped. It is dropped if its register has been written again,
 and an increase is also dropped while a register is below its reservation in
-use or while the free count would fall below the unused total. A dropped change
-is found again by the next compare. While any register is above its
+use or unless the registered free count covers the unused total and the
+increase's growth of it. The growth is taken at one tracker less when the domain
+retires one in that cycle, and one more tracker is asked for after a pick from
+the pool, so the check never lets the free count fall below the unused total.
+The compares are made from registers, side by side, and then selected. A
+dropped change is found again by the next compare. While any register is above its
 reservation in use, the pool is closed. Assertions check that the registered
 terms match the counts, that the unused total equals the sum over the domains,
 that the free count never falls below the unused total, and that the
