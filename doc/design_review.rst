@@ -586,8 +586,9 @@ run of ``rl_home_resv`` alone.
        is dropped and found again, and decreases are found first. A change no
        longer waits for a cycle without its domain's own allocation or
        retirement. An assertion checks the sum in use.
-     - ``unit/home_resv`` (the review's sequence, which reached 62 of 48 with
-       the old order, and a stress of writes at the tracker count)
+     - ``unit/home_resv`` (a sequence of this kind with the registers at the
+       tracker count, which reached 62 of 48 with the old order, and a stress
+       of writes at the tracker count)
    * - T2
      - The assertion that the window's plan is unchanged in the cycle before
        its slot compares one cycle too early, so a plan that changes in the
