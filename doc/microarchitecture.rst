@@ -452,8 +452,8 @@ increase's growth of it. The growth is taken at one tracker less when the domain
 retires one in that cycle, and one more tracker is asked for after a pick from
 the pool, so the check never lets the free count fall below the unused total.
 The compares are made from registers, side by side, and then selected. A
-dropped change is found again by the next compare. While any register is above its
-reservation in use, the pool is closed. Assertions check that the registered
+dropped change is found again by the next compare. While any register is above
+its reservation in use, the pool is closed. Assertions check that the registered
 terms match the counts, that the unused total equals the sum over the domains,
 that the free count never falls below the unused total, and that the
 reservations in use add up to at most the tracker count while the registers
