@@ -489,14 +489,19 @@ module rl_snoop_filter
   // P3 stays busy while its tracker is active. A tracker that started since P3, one at most,
   // is compared here. A way that the pass at P5 writes with its own line is busy if that line
   // has a tracker. A corrected entry keeps the line compared at P3.
-  logic       [Trackers-1:0] started;
-  line_addr_t                started_addr;
-  logic                      p5_line_busy;
-  ways_t                     entry_covered;
-  ways_t                     busy_ways;
-  logic                      victim_busy;
+  // The registered tracker number reads a vector padded to a power of two
+  localparam int unsigned TrackerSlots = 2 ** TrackerWidth;
+
+  logic       [    Trackers-1:0] started;
+  logic       [TrackerSlots-1:0] active_padded;
+  line_addr_t                    started_addr;
+  logic                          p5_line_busy;
+  ways_t                         entry_covered;
+  ways_t                         busy_ways;
+  logic                          victim_busy;
 
   assign started = tracker_active_i & ~p4_was_active_q;
+  assign active_padded = TrackerSlots'(tracker_active_i);
 
   always_comb begin
     started_addr = '0;
@@ -514,7 +519,7 @@ module rl_snoop_filter
       if (entry_covered[way]) begin
         busy_ways[way] = p5_line_busy;
       end else begin
-        busy_ways[way] = (p4_busy_q[way] && tracker_active_i[p4_busy_tracker_q[way]]) ||
+        busy_ways[way] = (p4_busy_q[way] && active_padded[p4_busy_tracker_q[way]]) ||
             ((started != '0) &&
              (started_addr == line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset})));
       end
