@@ -24,16 +24,16 @@ module rl_repl
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Row read (P2)
-    input logic     rd_valid_i,
-    input set_idx_t rd_set_i,
+    input logic       rd_valid_i,
+    input set_idx_t   rd_set_i,
+    input domain_id_t rd_domain_i,
 
     // Victim pick (P4)
-    input  domain_id_t pick_domain_i,
-    input  way_mask_t  pick_eligible_i,
-    input  way_mask_t  pick_free_i,
-    output logic       victim_ok_o,
-    output way_idx_t   victim_way_o,
-    output way_mask_t  victim_ways_o,
+    input  way_mask_t pick_eligible_i,
+    input  way_mask_t pick_free_i,
+    output logic      victim_ok_o,
+    output way_idx_t  victim_way_o,
+    output way_mask_t victim_ways_o,
 
     // Updates (P5)
     input logic       touch_valid_i,
@@ -228,41 +228,40 @@ module rl_repl
     end
   end
 
-  // Take the step of the older miss still at P5
+  // Read the domain's LFSR at P3 with the step of the miss then at P5. The miss at P5 in the
+  // next cycle is of another domain, because the home never issues two passes of one domain in
+  // adjacent cycles, so the pick needs no later step.
+  logic  [DomainWidth-1:0] p3_domain;
+  logic  [DomainWidth-1:0] p4_domain;
+  lfsr_t                   read_lfsr;
+
   always_comb begin
-    pick_lfsr = lfsr_q[pick_domain_i[DomainWidth-1:0]];
-    if (step_valid_i && step_domain_i[DomainWidth-1:0] == pick_domain_i[DomainWidth-1:0]) begin
-      pick_lfsr = lfsr_next(pick_lfsr);
+    read_lfsr = lfsr_q[p3_domain];
+    if (step_valid_i && step_domain_i[DomainWidth-1:0] == p3_domain) begin
+      read_lfsr = lfsr_next(read_lfsr);
     end
   end
 
-  // Tree of each column, with the write at P5 selected last
+  always_ff @(posedge clk_i) begin
+    p3_domain <= rd_domain_i[DomainWidth-1:0];
+    p4_domain <= p3_domain;
+    pick_lfsr <= read_lfsr;
+  end
+
+  // The row carried to P5 takes the touch at P5, because the whole row is written back
   assign bypass = touch_valid_i && p5_bypass_ok;
 
-  // Offer one way a column
+  // Offer one way a column. The pick reads the stored trees alone: a touch at P5 of this set
+  // belongs to another domain's column, because the home never issues two passes of one domain
+  // in adjacent cycles.
   logic         [Columns-1:0] offer_valid;
   column_ways_t [Columns-1:0] offer_ways;
   column_ways_t [Columns-1:0] column_eligible;
 
   for (genvar column = 0; column < Columns; column++) begin : g_offer
-    column_way_t  stored_way;
-    column_way_t  kept_way;
-    column_way_t  touched_way;
-    column_way_t  tree_way;
     column_ways_t tree_ways;
 
-    assign stored_way = plru_victim(p4_row[column]);
-    assign kept_way = plru_victim(p5_row[column]);
-    assign touched_way = plru_victim(plru_touch(p5_row[column], touch_column_way));
-
-    always_comb begin
-      tree_way = stored_way;
-      if (bypass) begin
-        tree_way = (touch_column == ColumnSelWidth'(column)) ? touched_way : kept_way;
-      end
-    end
-
-    assign tree_ways = column_onehot(tree_way);
+    assign tree_ways = column_onehot(plru_victim(p4_row[column]));
     assign column_eligible[column] = pick_eligible_i[column*Cfg.ColumnWays+:Cfg.ColumnWays];
     assign offer_valid[column] = |column_eligible[column];
 
@@ -327,6 +326,14 @@ module rl_repl
       victim_ok_o |-> pick_eligible_i[victim_way_o])
   else $error("rl_repl: victim outside the eligible mask");
 
+  // The pick reads the domain's LFSR with every older step, and no step at P5 is of its domain
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && !init_active |-> pick_lfsr == lfsr_q[p4_domain])
+  else $error("rl_repl: LFSR read at P3 differs from the domain's LFSR at P4");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && step_valid_i |-> step_domain_i[DomainWidth-1:0] != p4_domain)
+  else $error("rl_repl: step at P5 of the domain of the pick at P4");
+
   // The early bypass flag matches the late compare
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p5_bypass_ok == (p5_valid && !init_active && p5_set == p4_set))
@@ -351,6 +358,11 @@ module rl_repl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       init_active |-> !touch_valid_i && !step_valid_i)
   else $error("rl_repl: update during the initialization sweep");
+
+  // A touch at P5 of the set at P4 falls outside the columns that the pick may choose
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass |-> column_eligible[touch_column] == '0)
+  else $error("rl_repl: touch at P5 in a column that the pick at P4 reads");
 
   // A touch belongs to a pass that read its row
   assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> p5_valid)

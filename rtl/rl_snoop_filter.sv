@@ -15,9 +15,10 @@ module rl_snoop_filter
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Row read
-    input logic     p2_valid_i,
-    input set_idx_t p2_set_i,
-    input logic     p2_mig_row_read_i,
+    input logic       p2_valid_i,
+    input set_idx_t   p2_set_i,
+    input domain_id_t p2_domain_i,
+    input logic       p2_mig_row_read_i,
 
     // Translation
     input xlate_res_t p3_res_i,
@@ -70,7 +71,6 @@ module rl_snoop_filter
   localparam int unsigned CheckWidth = rl_secded_pkg::secded_check_width(EntryWidth);
   localparam int unsigned StoredWidth = EntryWidth + CheckWidth;
   localparam int unsigned Trackers = Cfg.NumTrackers;
-  localparam int unsigned TrackerWidth = $clog2(Trackers);
 
   typedef struct packed {
     logic                  valid;
@@ -256,41 +256,22 @@ module rl_snoop_filter
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // P3 active-tracker check
-  // ---------------------------------------------------------------------------
-
-  // Compare every way with the active trackers a stage early, keeping the matching tracker,
-  // since a line has one tracker at most. A migration row write at P5 will replace the ways of
-  // its mask when this lookup is at P4, so those ways are compared with the row itself. The
-  // window unit holds that row steady until its slot.
-  logic p3_row_write;
-  row_t p3_check_row;
+  // A migration row write at P5 replaces the ways of its mask when this lookup is at P4. Its
+  // row is known a stage early, because the window unit holds it steady from P4 to P5, so the
+  // lookup's row takes it here and P4 starts from registers.
+  logic  p3_row_write;
+  ways_t p3_mig_ways;
+  ways_t p3_mig_bad;
+  row_t  p3_lookup_row;
 
   assign p3_row_write = p4_mig_op_i.valid && (p4_mig_op_i.kind == MigRowWrite) &&
       p4_mig_op_i.sf && (p4_mig_op_i.set[SetWidth-1:0] == p3_set_q);
+  assign p3_mig_ways = p3_row_write ? p4_mig_op_i.way_mask[Ways-1:0] : '0;
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      p3_check_row[way] = (p3_row_write && p4_mig_op_i.way_mask[way]) ?
-          from_mig_entry(p5_mig_row_i[way]) : p3_row[way];
-    end
-  end
-
-  ways_t                              p3_busy;
-  logic  [Ways-1:0][TrackerWidth-1:0] p3_busy_tracker;
-  logic  [Ways-1:0][    Trackers-1:0] p3_way_trackers;
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      for (int tracker = 0; tracker < Trackers; tracker++) begin
-        p3_way_trackers[way][tracker] = tracker_active_i[tracker] &&
-            (tracker_addr_i[tracker] == line_addr_t'({p3_check_row[way].tag,
-                                                      p3_check_row[way].lchunk,
-                                                      p3_set_q[OffsetWidth-1:0]}));
-      end
-      p3_busy[way] = p3_check_row[way].valid && (p3_way_trackers[way] != '0);
-      p3_busy_tracker[way] = rl_onehot#(Trackers)::index(p3_way_trackers[way]);
+      p3_lookup_row[way] = p3_mig_ways[way] ? from_mig_entry(p5_mig_row_i[way]) : p3_row[way];
+      p3_mig_bad[way] = p5_mig_row_i[way].uncorrectable;
     end
   end
 
@@ -298,37 +279,26 @@ module rl_snoop_filter
   // P4 compare and victim
   // ---------------------------------------------------------------------------
 
-  logic                                   p4_valid_q;
-  logic                                   p4_row_read_q;
-  logic  [SetWidth-1:0]                   p4_set_q;
-  row_t                                   p4_row_q;
-  ways_t                                  p4_owned_q;
-  ways_t                                  p4_single_q;
-  ways_t                                  p4_double_q;
-  ways_t                                  p4_bad_q;
-  ways_t                                  p4_busy_q;
-  logic  [    Ways-1:0][TrackerWidth-1:0] p4_busy_tracker_q;
-  logic  [Trackers-1:0]                   p4_was_active_q;
-  ways_t                                  p4_mig_covered_q;
+  logic                 p4_valid_q;
+  logic                 p4_row_read_q;
+  logic  [SetWidth-1:0] p4_set_q;
+  row_t                 p4_row_q;
+  ways_t                p4_owned_q;
+  ways_t                p4_single_q;
+  ways_t                p4_double_q;
+  ways_t                p4_bad_q;
+  ways_t                p4_mig_covered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p4_valid_q       <= 1'b0;
       p4_row_read_q    <= 1'b0;
-      p4_busy_q        <= '0;
-      p4_was_active_q  <= '0;
       p4_mig_covered_q <= '0;
     end else begin
       p4_valid_q       <= p3_valid_q;
       p4_row_read_q    <= p3_row_read_q;
-      p4_busy_q        <= p3_busy;
-      p4_was_active_q  <= tracker_active_i;
-      p4_mig_covered_q <= p3_row_write ? p4_mig_op_i.way_mask[Ways-1:0] : '0;
+      p4_mig_covered_q <= p3_mig_ways;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p4_busy_tracker_q <= p3_busy_tracker;
   end
 
   // Compare the set of the write at P5 with the set at P4 a cycle early
@@ -337,80 +307,66 @@ module rl_snoop_filter
   always_ff @(posedge clk_i) begin
     p4_set_q    <= p3_set_q;
     p5_same_set_q <= p4_set_q == p3_set_q;
-    p4_row_q    <= p3_row;
+    p4_row_q    <= p3_lookup_row;
     p4_owned_q  <= p3_owned;
-    p4_single_q <= p3_single & ~p3_covered;
-    p4_double_q <= p3_double & ~p3_covered;
-    p4_bad_q    <= p3_bad;
+    p4_single_q <= p3_single & ~p3_covered & ~p3_mig_ways;
+    p4_double_q <= p3_double & ~p3_covered & ~p3_mig_ways;
+    p4_bad_q    <= (p3_bad & ~p3_mig_ways) | (p3_mig_ways & p3_mig_bad);
   end
 
-  // Take the write of the pass or the migration row write now at P5. The ways that a row write
-  // covers are found a stage early, which keeps its flag off the lookup's path. A pass and a row
-  // write never meet at P5.
-  row_t                    p4_row;
-  ways_t                   p4_pass_covered;
-  ways_t                   p4_covered;
-  ways_t                   p4_bad;
-  ways_t                   p4_scope;
-  ways_t                   p4_fixable;
-  ways_t                   p4_broken;
+  // The lookup takes no write of the pass now at P5, which is of another domain and writes none
+  // of the ways that the lookup owns, because the home never issues two passes of one domain in
+  // adjacent cycles. The migration row write now at P5 is already in the registered row, and a
+  // pass and a row write never meet at P5.
+  row_t                    p4_lookup_row;
+  ways_t                   p4_lookup_bad;
+  ways_t                   p4_lookup_broken;
   logic  [   TagWidth-1:0] p4_tag;
   logic  [ ChunkWidth-1:0] p4_lchunk;
   logic  [OffsetWidth-1:0] p4_offset;
 
-  assign p4_pass_covered = (!sweep_active_q && p5_same_set_q) ? pass_mask : '0;
-  assign p4_covered = p4_mig_covered_q | p4_pass_covered;
-  assign p4_bad = (p4_bad_q & ~p4_covered) | (p4_mig_covered_q & mig_bad);
-
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      if (p4_mig_covered_q[way]) begin
-        p4_row[way] = from_mig_entry(p5_mig_row_i[way]);
-      end else if (p4_pass_covered[way]) begin
-        p4_row[way] = pass_entries[way];
-      end else begin
-        p4_row[way] = p4_row_q[way];
-      end
-    end
-  end
-
+  assign p4_lookup_row = p4_row_q;
+  assign p4_lookup_bad = p4_bad_q;
   assign p4_tag = p4_op_i.addr[SetWidth+:TagWidth];
   assign p4_lchunk = p4_op_i.addr[OffsetWidth+:ChunkWidth];
   assign p4_offset = p4_set_q[OffsetWidth-1:0];
+  assign p4_lookup_broken = p4_double_q & p4_owned_q & {Ways{p4_valid_q}};
+
+  // The row read of a migration takes the pass at P5 as well, since a flush sweeps open blocks
+  row_t  p4_row;
+  ways_t p4_pass_covered;
+  ways_t p4_covered;
+  ways_t p4_bad;
+  ways_t p4_scope;
+  ways_t p4_fixable;
+  ways_t p4_broken;
+
+  assign p4_pass_covered = (!sweep_active_q && p5_same_set_q) ? pass_mask : '0;
+  assign p4_covered = p4_mig_covered_q | p4_pass_covered;
+  assign p4_bad = p4_lookup_bad & ~p4_pass_covered;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      p4_row[way] = p4_pass_covered[way] ? pass_entries[way] : p4_lookup_row[way];
+    end
+  end
 
   // A row read looks for errors in the migrating domain's ways, a lookup in its owned ways
-  assign p4_scope = p4_row_read_q ? p4_mig_op_i.way_mask[Ways-1:0] : p4_owned_q;
+  assign p4_scope   = p4_row_read_q ? p4_mig_op_i.way_mask[Ways-1:0] : p4_owned_q;
   assign p4_fixable = p4_single_q & ~p4_covered & p4_scope & {Ways{p4_valid_q || p4_row_read_q}};
-  assign p4_broken = p4_double_q & ~p4_covered & p4_scope & {Ways{p4_valid_q || p4_row_read_q}};
+  assign p4_broken  = p4_double_q & ~p4_covered & p4_scope & {Ways{p4_valid_q || p4_row_read_q}};
 
-  // Compare the stored entries and each entry that the write at P5 may carry side by side, so
-  // that the bypass select comes after the compares and not before them
-  ways_t p4_match_stored;
-  ways_t p4_match_moved;
-  ways_t p4_match_written;
-  logic  p4_match_new;
-  logic  p4_match_fixed;
+  // Compare the owned ways
   ways_t p4_match;
   ways_t p4_eligible;
   ways_t p4_free;
 
-  assign p4_match_new = p5_action_i.sf_new_valid && (p5_op_i.addr[SetWidth+:TagWidth] == p4_tag) &&
-      (p5_op_i.addr[OffsetWidth+:ChunkWidth] == p4_lchunk);
-  assign p4_match_fixed = p5_fix_entry_q.valid && (p5_fix_entry_q.tag == p4_tag) &&
-      (p5_fix_entry_q.lchunk == p4_lchunk);
-
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      p4_match_stored[way] = p4_row_q[way].valid && (p4_row_q[way].tag == p4_tag) &&
-          (p4_row_q[way].lchunk == p4_lchunk);
-      p4_match_moved[way] = p5_mig_row_i[way].valid && (TagWidth'(p5_mig_row_i[way].tag) == p4_tag)
-          && (p5_mig_row_i[way].lchunk[ChunkWidth-1:0] == p4_lchunk);
-      p4_match_written[way] = p4_mig_covered_q[way] ? p4_match_moved[way]
-          : ((fix_write && p5_fix_ways_q[way]) ? p4_match_fixed : p4_match_new);
-      p4_match[way] = p4_owned_q[way] && !p4_bad[way] &&
-          (p4_covered[way] ? p4_match_written[way] : p4_match_stored[way]);
-      p4_eligible[way] = p4_owned_q[way] && !p4_bad[way];
-      p4_free[way] = p4_eligible[way] && !p4_row[way].valid;
+      p4_match[way] = p4_owned_q[way] && !p4_lookup_bad[way] && p4_lookup_row[way].valid &&
+          (p4_lookup_row[way].tag == p4_tag) && (p4_lookup_row[way].lchunk == p4_lchunk);
+      p4_eligible[way] = p4_owned_q[way] && !p4_lookup_bad[way];
+      p4_free[way] = p4_eligible[way] && !p4_lookup_row[way].valid;
     end
   end
 
@@ -433,8 +389,8 @@ module rl_snoop_filter
     hit_excl    = 1'b0;
     hit_sharers = '0;
     for (int way = 0; way < Ways; way++) begin
-      hit_excl |= p4_match[way] && p4_row[way].excl;
-      hit_sharers |= p4_row[way].sharers & {Cores{p4_match[way]}};
+      hit_excl |= p4_match[way] && p4_lookup_row[way].excl;
+      hit_sharers |= p4_lookup_row[way].sharers & {Cores{p4_match[way]}};
     end
   end
 
@@ -461,7 +417,7 @@ module rl_snoop_filter
       .init_done_o    (repl_init_done),
       .rd_valid_i     (p2_valid_i),
       .rd_set_i       (p2_set_i),
-      .pick_domain_i  (p4_op_i.domain),
+      .rd_domain_i    (p2_domain_i),
       .pick_eligible_i(way_mask_t'(p4_eligible)),
       .pick_free_i    (way_mask_t'(p4_free)),
       .victim_ok_o    (victim_ok),
@@ -481,49 +437,24 @@ module rl_snoop_filter
   always_comb begin
     p4_victim = '0;
     for (int way = 0; way < Ways; way++) begin
-      p4_victim |= victim_ways[way] ? p4_row[way] : '0;
+      p4_victim |= victim_ways[way] ? p4_lookup_row[way] : '0;
     end
   end
 
-  // Finish the tracker check beside the pick, which only selects the answer. A way matched at
-  // P3 stays busy while its tracker is active. A tracker that started since P3, one at most,
-  // is compared here. A way that the pass at P5 writes with its own line is busy if that line
-  // has a tracker. A corrected entry keeps the line compared at P3.
-  // The registered tracker number reads a vector padded to a power of two
-  localparam int unsigned TrackerSlots = 2 ** TrackerWidth;
-
-  logic       [    Trackers-1:0] started;
-  logic       [TrackerSlots-1:0] active_padded;
-  line_addr_t                    started_addr;
-  logic                          p5_line_busy;
-  ways_t                         entry_covered;
-  ways_t                         busy_ways;
-  logic                          victim_busy;
-
-  assign started = tracker_active_i & ~p4_was_active_q;
-  assign active_padded = TrackerSlots'(tracker_active_i);
-
-  always_comb begin
-    started_addr = '0;
-    p5_line_busy = 1'b0;
-    for (int tracker = 0; tracker < Trackers; tracker++) begin
-      started_addr |= started[tracker] ? tracker_addr_i[tracker] : '0;
-      p5_line_busy |= tracker_active_i[tracker] && (tracker_addr_i[tracker] == p5_op_i.addr);
-    end
-  end
-
-  assign entry_covered = p4_pass_covered & ~(fix_write ? p5_fix_ways_q : '0);
+  // Compare every way of the lookup row with the active trackers beside the pick, which only
+  // selects the answer. The row takes no write of the pass at P5, so the compare starts from
+  // registers.
+  logic  [Ways-1:0][Trackers-1:0] way_trackers;
+  ways_t                          busy_ways;
+  logic                           victim_busy;
 
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      if (entry_covered[way]) begin
-        busy_ways[way] = p5_line_busy;
-      end else begin
-        busy_ways[way] = (p4_busy_q[way] && active_padded[p4_busy_tracker_q[way]]) ||
-            ((started != '0) &&
-             (started_addr == line_addr_t'({p4_row[way].tag, p4_row[way].lchunk, p4_offset})));
+      for (int tracker = 0; tracker < Trackers; tracker++) begin
+        way_trackers[way][tracker] = tracker_active_i[tracker] && (tracker_addr_i[tracker] ==
+            line_addr_t'({p4_lookup_row[way].tag, p4_lookup_row[way].lchunk, p4_offset}));
       end
-      busy_ways[way] = busy_ways[way] && p4_row[way].valid;
+      busy_ways[way] = p4_lookup_row[way].valid && (way_trackers[way] != '0);
     end
   end
 
@@ -563,11 +494,24 @@ module rl_snoop_filter
     end
   end
 
-  // A clear at P5 comes before the lookup at P4
+  // Read the mark at P3 with the changes that P4 and P5 make in the same cycle. A clear at P5
+  // in the next cycle still comes before the lookup at P4.
+  logic [DomainWidth-1:0] p3_domain_q;
+  logic                   p3_marked;
+  logic                   p4_marked_q;
+
+  always_ff @(posedge clk_i) begin
+    p3_domain_q <= p2_domain_i[DomainWidth-1:0];
+    p4_marked_q <= p3_marked;
+  end
+
+  assign p3_marked = (mark_q[p3_domain_q][p3_set_q[OffsetWidth-1:0]]
+      && !(mark_clear && p5_mig_op_i.domain[DomainWidth-1:0] == p3_domain_q))
+      || (mark_set && mark_domain[DomainWidth-1:0] == p3_domain_q
+          && p4_offset == p3_set_q[OffsetWidth-1:0]);
   assign mark_cleared = mark_clear &&
       (p5_mig_op_i.domain[DomainWidth-1:0] == p4_op_i.domain[DomainWidth-1:0]);
-  assign p4_marked_o = p4_valid_q &&
-      ((mark_q[p4_op_i.domain[DomainWidth-1:0]][p4_offset] && !mark_cleared) || mark_set);
+  assign p4_marked_o = p4_valid_q && ((p4_marked_q && !mark_cleared) || (p4_lookup_broken != '0));
 
   // Hand the corrected row to the migration engine
   always_comb begin
@@ -587,16 +531,25 @@ module rl_snoop_filter
 
   assign mig_row_valid_o = p4_row_read_q;
 
-  // Choose the way to correct and the way to report
-  logic [WayWidth-1:0] fix_way;
-  logic [WayWidth-1:0] broken_way;
+  // Choose the way to correct and the ways to report. A lookup corrects a way of its own, which
+  // the pass at P5 never writes, so the corrected entry and its line take no part of that write.
+  ways_t                p4_lookup_fixable;
+  logic  [WayWidth-1:0] fix_way;
+  logic  [WayWidth-1:0] report_way;
+  logic  [WayWidth-1:0] broken_way;
+
+  assign p4_lookup_fixable = p4_single_q & p4_owned_q & {Ways{p4_valid_q}};
 
   always_comb begin
     fix_way    = '0;
+    report_way = '0;
     broken_way = '0;
     for (int way = Ways - 1; way >= 0; way--) begin
-      if (p4_fixable[way]) begin
+      if (p4_lookup_fixable[way]) begin
         fix_way = WayWidth'(way);
+      end
+      if (p4_fixable[way]) begin
+        report_way = WayWidth'(way);
       end
       if (p4_broken[way]) begin
         broken_way = WayWidth'(way);
@@ -610,7 +563,8 @@ module rl_snoop_filter
   line_addr_t fix_addr;
 
   assign broken_addr = '0;
-  assign fix_addr = p4_row_read_q ? '0 : {p4_row[fix_way].tag, p4_row[fix_way].lchunk, p4_offset};
+  assign fix_addr = p4_row_read_q ? '0
+      : {p4_lookup_row[fix_way].tag, p4_lookup_row[fix_way].lchunk, p4_offset};
 
   // ---------------------------------------------------------------------------
   // P5 write
@@ -638,7 +592,7 @@ module rl_snoop_filter
       p5_err_q       <= '0;
     end else begin
       p5_valid_q     <= p4_valid_q;
-      p5_fix_valid_q <= p4_valid_q && (p4_fixable != '0);
+      p5_fix_valid_q <= p4_lookup_fixable != '0;
       row_write      <= p4_mig_op_i.valid && (p4_mig_op_i.kind == MigRowWrite) && p4_mig_op_i.sf;
       p5_err_q       <= '0;
       if (p4_broken != '0) begin
@@ -656,7 +610,7 @@ module rl_snoop_filter
             kind: ErrSfCorrected,
             domain: mark_domain,
             set: set_idx_t'(p4_set_q),
-            way: way_idx_t'(fix_way),
+            way: way_idx_t'(report_way),
             addr: fix_addr
         };
       end
@@ -670,7 +624,7 @@ module rl_snoop_filter
     p5_victim_valid_q   <= p4_victim.valid;
     p5_victim_sharers_q <= p4_victim.sharers;
     p5_victim_addr_q    <= p4_victim_addr_o;
-    p5_fix_entry_q      <= p4_row[fix_way];
+    p5_fix_entry_q      <= p4_lookup_row[fix_way];
     p5_fix_hit_q        <= fix_way == hit_way;
     p5_fix_victim_q     <= fix_way == victim_way[WayWidth-1:0];
     p5_hit_ways_q       <= ways_t'(1) << hit_way;
@@ -851,9 +805,9 @@ module rl_snoop_filter
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_o |=> init_done_o)
   else $error("rl_snoop_filter: init_done dropped");
 
-  // Match each way with one tracker at most at P3
+  // Match each way with one tracker at most
   for (genvar way = 0; way < Ways; way++) begin : gen_busy_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(p3_way_trackers[way]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_trackers[way]))
     else $error("rl_snoop_filter: way %0d matches several trackers", way);
   end
 
@@ -871,9 +825,20 @@ module rl_snoop_filter
   ) : p5_same_set_q)) ? write_mask : '0))
   else $error("rl_snoop_filter: early row-write cover differs from the write at P5");
 
-  // Start one tracker at most a cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(started))
-  else $error("rl_snoop_filter: several trackers started in one cycle");
+  // The pass at P5 writes no way that the lookup at P4 owns on the same set
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid_q && !sweep_active_q |-> (p4_pass_covered & p4_owned_q) == '0)
+  else $error("rl_snoop_filter: pass at P5 writes a way that the lookup at P4 owns");
+
+  // A lookup corrects and reports the same ways with and without the write of the pass at P5
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid_q |-> p4_lookup_fixable == p4_fixable && p4_lookup_broken == p4_broken)
+  else $error("rl_snoop_filter: the pass at P5 covers a corrected or broken way of the lookup");
+
+  // The mark read at P3 is the one that the table holds at P4
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid_q |-> p4_marked_q == mark_q[p4_op_i.domain[DomainWidth-1:0]][p4_offset])
+  else $error("rl_snoop_filter: mark read at P3 differs from the mark at P4");
 
   // Give the same answer as a compare of every way with every active tracker at P4
   ways_t busy_reference;

@@ -271,6 +271,7 @@ module rl_tag_pipe
       .p2_read_i        (p2_llc_read),
       .p2_lookup_i      (p2_op.valid),
       .p2_set_i         (p2_llc_set),
+      .p2_domain_i      (p2_op.domain),
       .p4_lookup_i      (p4_op.valid),
       .p4_domain_i      (p4_op.domain),
       .p4_addr_i        (p4_op.addr),
@@ -301,6 +302,7 @@ module rl_tag_pipe
       .init_done_o        (sf_init_done),
       .p2_valid_i         (p2_op.valid),
       .p2_set_i           (p2_sf_set),
+      .p2_domain_i        (p2_op.domain),
       .p2_mig_row_read_i  (p2_mig_sf),
       .p3_res_i           (p3_res),
       .p4_op_i            (p4_op),
@@ -357,8 +359,9 @@ module rl_tag_pipe
 
   // Decode each outcome of the filter victim beside the pick, and select by the victim's ok and
   // valid bits, which settle last. The valid bit counts only with a victim, because the decode
-  // never takes the victim way without one.
-  localparam int unsigned VictimOutcomes = 3;
+  // never takes the victim way without one. A valid victim is decoded with and without a free
+  // back-invalidation entry, because that answer counts the push of the pass at P5.
+  localparam int unsigned VictimOutcomes = 4;
 
   pipe_action_t [VictimOutcomes-1:0] outcome_action;
 
@@ -368,7 +371,8 @@ module rl_tag_pipe
     always_comb begin
       outcome_lookup = lookup;
       outcome_lookup.sf_victim_ok = (outcome != 0);
-      outcome_lookup.sf_victim_valid = (outcome == 2);
+      outcome_lookup.sf_victim_valid = (outcome >= 2);
+      outcome_lookup.binv_avail = (outcome == 3);
     end
 
     rl_pipe_decode #(
@@ -383,7 +387,10 @@ module rl_tag_pipe
   always_comb begin
     action = outcome_action[0];
     if (lookup.sf_victim_ok) begin
-      action = lookup.sf_victim_valid ? outcome_action[2] : outcome_action[1];
+      action = outcome_action[1];
+      if (lookup.sf_victim_valid) begin
+        action = lookup.binv_avail ? outcome_action[3] : outcome_action[2];
+      end
     end
   end
 
@@ -610,6 +617,12 @@ module rl_tag_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frame_count == 3'(MigrationSlot) |-> !op_ready_o)
   else $error("rl_tag_pipe: home pass offered in the migration slot");
+
+  // Two passes of one domain never enter in adjacent cycles, so the lookup at P4 needs no write
+  // of the pass at P5
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_op.valid && p5_op.valid |-> p4_op.domain != p5_op.domain)
+  else $error("rl_tag_pipe: two passes of domain %0d at P4 and P5", p4_op.domain);
 
   // A home pass and a migration operation never share a stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(p1_op.valid && p1_mig.valid))

@@ -24,9 +24,10 @@ module rl_tag_pipe_llc
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Row read (P2)
-    input logic     p2_read_i,
-    input logic     p2_lookup_i,
-    input set_idx_t p2_set_i,
+    input logic       p2_read_i,
+    input logic       p2_lookup_i,
+    input set_idx_t   p2_set_i,
+    input domain_id_t p2_domain_i,
 
     // Lookup (P4)
     input  logic         p4_lookup_i,
@@ -128,6 +129,9 @@ module rl_tag_pipe_llc
   ways_t      p5_hit_ways;
   ways_t      p5_victim_ways;
   ways_t      p5_mig_way;
+  ways_t      p5_mig_ways;
+  ways_t      p5_single;
+  ways_t      p5_bad;
   logic       mig_row_read;
   logic       mig_move_read;
   logic       mig_move_write;
@@ -205,10 +209,42 @@ module rl_tag_pipe_llc
     end
   end
 
+  // The row carried to P5 takes every write at P5, because the whole row is written back
   always_comb begin
     p4_row = p4_row_q;
     if (write_valid && p5_same_set) begin
       p4_row = write_row;
+    end
+  end
+
+  // The lookup takes only the migration operation's write at P5. A pass at P5 on this set is of
+  // another domain and writes none of the ways that the lookup owns, because the home never
+  // issues two passes of one domain in adjacent cycles.
+  ways_t      mig_new_ways;
+  ways_t      mig_cleared;
+  ways_t      mig_scrub;
+  row_state_t lookup_row;
+
+  assign mig_new_ways = (p5_same_set && mig_move_write) ? p5_mig_way : '0;
+  assign mig_cleared = p5_same_set ? ((mig_move_read ? p5_mig_way : '0)
+      | (mig_row_write ? p5_mig_ways : '0)) : '0;
+  assign mig_scrub = (p5_same_set && mig_row_read) ? (p5_mig_ways & p5_single & ~p5_bad) : '0;
+
+  always_comb begin
+    lookup_row = p4_row_q;
+    for (int way = 0; way < Ways; way++) begin
+      if (mig_new_ways[way]) begin
+        lookup_row[way].entry.valid = p5_mig.entry.valid;
+        lookup_row[way].entry.dirty = p5_mig.entry.dirty;
+        lookup_row[way].entry.lchunk = p5_mig.entry.lchunk[ChunkWidth-1:0];
+        lookup_row[way].entry.tag = p5_mig.entry.tag[TagWidth-1:0];
+        lookup_row[way].corrected = 1'b0;
+        lookup_row[way].uncorrectable = p5_mig.entry.uncorrectable;
+      end else if (mig_cleared[way]) begin
+        lookup_row[way] = '0;
+      end else if (mig_scrub[way]) begin
+        lookup_row[way].corrected = 1'b0;
+      end
     end
   end
 
@@ -242,7 +278,6 @@ module rl_tag_pipe_llc
   ways_t                   owned;
   ways_t                   entry_valid;
   ways_t                   entry_bad;
-  ways_t                   entry_single;
   ways_t                   match;
   ways_t                   eligible;
   ways_t                   free;
@@ -252,15 +287,10 @@ module rl_tag_pipe_llc
   assign p4_offset = p4_addr_i[OffsetWidth-1:0];
   assign owned     = column_ways(p4_columns_i);
 
-  // Compare the stored row, the row at P5 and the entry written at P5 side by side, and take
-  // the write at P5 after the compares
+  // Compare the stored row and the entry that a move writes at P5 side by side, and take the
+  // move after the compares
   ways_t stored_match;
-  ways_t kept_match;
-  logic  pass_match;
   logic  moved_match;
-  logic  new_match;
-  ways_t p4_new;
-  ways_t p4_cleared;
 
   // The dirty bit, check bits and correction flag take no part in the compare
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,31 +301,21 @@ module rl_tag_pipe_llc
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pass_match = p5_addr[SetWidth+:TagWidth] == p4_tag
-      && p5_addr[OffsetWidth+:ChunkWidth] == p4_lchunk;
   assign moved_match = p5_mig.entry.valid && !p5_mig.entry.uncorrectable
       && p5_mig.entry.tag[TagWidth-1:0] == p4_tag
       && p5_mig.entry.lchunk[ChunkWidth-1:0] == p4_lchunk;
-  assign new_match = mig_move_write ? moved_match : (p5_action_i.llc_new_valid && pass_match);
-  assign p4_new = p5_same_set ? new_ways : '0;
-  assign p4_cleared = p5_same_set ? cleared : '0;
 
   for (genvar way = 0; way < Ways; way++) begin : g_compare
-    assign entry_valid[way] = p4_row[way].entry.valid;
-    assign entry_bad[way] = p4_row[way].uncorrectable;
-    assign entry_single[way] = p4_row[way].corrected;
+    assign entry_valid[way] = lookup_row[way].entry.valid;
+    assign entry_bad[way] = lookup_row[way].uncorrectable;
     assign stored_match[way] = entry_match(p4_row_q[way], p4_tag, p4_lchunk);
-    assign kept_match[way] = entry_match(p5_row[way], p4_tag, p4_lchunk);
 
     always_comb begin
       match[way] = stored_match[way];
-      if (write_valid && p5_same_set) begin
-        match[way] = kept_match[way];
-        if (p4_new[way]) begin
-          match[way] = new_match;
-        end else if (p4_cleared[way]) begin
-          match[way] = 1'b0;
-        end
+      if (mig_new_ways[way]) begin
+        match[way] = moved_match;
+      end else if (mig_cleared[way]) begin
+        match[way] = 1'b0;
       end
       match[way] = match[way] && owned[way];
     end
@@ -331,7 +351,7 @@ module rl_tag_pipe_llc
       .init_done_o    (repl_init_done),
       .rd_valid_i     (p2_lookup_i),
       .rd_set_i       (p2_set_i),
-      .pick_domain_i  (p4_domain_i),
+      .rd_domain_i    (p2_domain_i),
       .pick_eligible_i(pick_eligible),
       .pick_free_i    (pick_free),
       .victim_ok_o    (pick_ok),
@@ -381,8 +401,8 @@ module rl_tag_pipe_llc
   always_comb begin
     victim_entry = '0;
     for (int way = 0; way < Ways; way++) begin
-      entry_dirty[way] = p4_row[way].entry.dirty;
-      victim_entry |= victim_ways[way] ? p4_row[way].entry : '0;
+      entry_dirty[way] = lookup_row[way].entry.dirty;
+      victim_entry |= victim_ways[way] ? lookup_row[way].entry : '0;
     end
   end
 
@@ -394,7 +414,24 @@ module rl_tag_pipe_llc
   assign p4_victim_valid_o = |(victim_ways & entry_valid);
   assign p4_victim_dirty_o = |(victim_ways & entry_dirty);
   assign p4_victim_addr_o = line_addr_t'({victim_entry.tag, victim_entry.lchunk, p4_offset});
-  assign p4_marked_o = p4_lookup_i && (mark_q[p4_domain_i[DomainWidth-1:0]][p4_offset]
+
+  // Read the mark at P3 with the changes that P5 makes in the same cycle, and take the mark that
+  // P5 sets in the next cycle at P4
+  logic [DomainWidth-1:0] p3_domain;
+  logic                   p3_marked;
+  logic                   p4_marked_q;
+
+  always_ff @(posedge clk_i) begin
+    p3_domain   <= p2_domain_i[DomainWidth-1:0];
+    p4_marked_q <= p3_marked;
+  end
+
+  assign p3_marked = (mark_q[p3_domain][p3_set[OffsetWidth-1:0]]
+      && !(mark_clear && p5_mig.domain[DomainWidth-1:0] == p3_domain))
+      || (mark_set && mark_domain[DomainWidth-1:0] == p3_domain
+          && mark_offset == p3_set[OffsetWidth-1:0]);
+
+  assign p4_marked_o = p4_lookup_i && (p4_marked_q
       || |(owned & entry_bad)
       || (mark_set && mark_domain == p4_domain_i && mark_offset == p4_offset));
 
@@ -410,11 +447,16 @@ module rl_tag_pipe_llc
     end
   end
 
-  // Carry the lookup to P5
+  // Carry the lookup to P5. The error flags come from the carried row, which a row read needs.
+  ways_t row_single;
+  ways_t row_bad;
+
+  for (genvar way = 0; way < Ways; way++) begin : g_carry
+    assign row_single[way] = p4_row[way].corrected;
+    assign row_bad[way] = p4_row[way].uncorrectable;
+  end
+
   ways_t p4_mig_ways;
-  ways_t p5_mig_ways;
-  ways_t p5_single;
-  ways_t p5_bad;
 
   assign p4_mig_ways = p4_mig_i.way_mask[Ways-1:0];
 
@@ -441,7 +483,7 @@ module rl_tag_pipe_llc
       mig_move_read  <= p4_mig_llc && p4_mig_i.kind == MigMoveRead;
       mig_move_write <= p4_mig_llc && p4_mig_i.kind == MigMoveWrite;
       mig_row_write  <= p4_mig_llc && p4_mig_i.kind == MigRowWrite;
-      p5_scrub_any   <= |(p4_watched & entry_single & ~entry_bad);
+      p5_scrub_any   <= |(p4_watched & row_single & ~row_bad);
       p5_clear_any   <= p4_mig_llc && p4_mig_i.kind == MigRowWrite && |p4_mig_ways;
     end
   end
@@ -459,8 +501,8 @@ module rl_tag_pipe_llc
     p5_addr        <= p4_addr_i;
     p5_mig         <= p4_mig_i;
     p5_mig_ways    <= p4_mig_ways;
-    p5_single      <= entry_single;
-    p5_bad         <= entry_bad;
+    p5_single      <= row_single;
+    p5_bad         <= row_bad;
   end
 
   // Ways written at P5
@@ -631,6 +673,35 @@ module rl_tag_pipe_llc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p5_clear_any == (mig_row_write && p5_mig_ways != '0))
   else $error("rl_tag_pipe_llc: early clear flag differs");
+
+  // The pass at P5 writes no way that the lookup at P4 owns on the same set
+  ways_t pass_ways;
+
+  assign pass_ways = p5_lookup ? (new_ways | scrub) : '0;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && p4_lookup_i && p5_same_set |-> (pass_ways & owned) == '0)
+  else $error("rl_tag_pipe_llc: pass at P5 writes a way that the lookup at P4 owns");
+
+  // The lookup sees the carried row in every way that it owns, check bits aside
+  ways_t lookup_differs;
+
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      lookup_differs[way] = owned[way] && ((lookup_row[way].entry != p4_row[way].entry)
+          || (lookup_row[way].corrected != p4_row[way].corrected)
+          || (lookup_row[way].uncorrectable != p4_row[way].uncorrectable));
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && p4_lookup_i |-> lookup_differs == '0)
+  else $error("rl_tag_pipe_llc: lookup row differs from the carried row in an owned way");
+
+  // The mark read at P3 is the one that the table holds at P4
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && p4_lookup_i |-> p4_marked_q == mark_q[p4_domain_i[DomainWidth-1:0]][p4_offset])
+  else $error("rl_tag_pipe_llc: mark read at P3 differs from the mark at P4");
 
   // One tag write a way
   assert property (@(posedge clk_i) disable iff (!rst_ni) (new_ways & cleared) == '0)

@@ -86,12 +86,27 @@ module rl_fv_lookup_ni
     end
   end
 
-  // Give A's pass to both copies in one slot, or nothing. A pass that can place a line enters
-  // only where both copies have booked room for it, as the home issues it only with room.
-  assign a_take = !setup_q && a_valid_i && (&op_ready) && (!a_op_i.books_room || (&room));
-
   // Mark A's pass in each stage
   logic [8:1] a_stage_q;
+
+  // Pass that each copy took in the last cycle. As in the home, a pass never enters in the cycle
+  // after a pass of its own domain. A's pass of the last cycle entered both copies, and B's
+  // passes are of other domains.
+  logic       [Copies-1:0] last_valid_q;
+  domain_id_t [Copies-1:0] last_domain_q;
+  logic       [Copies-1:0] b_held;
+  logic                    a_held;
+
+  assign a_held = a_stage_q[1];
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_held
+    assign b_held[copy] = last_valid_q[copy] && (last_domain_q[copy] == b_op_i[copy].domain);
+  end
+
+  // Give A's pass to both copies in one slot, or nothing. A pass that can place a line enters
+  // only where both copies have booked room for it, as the home issues it only with room.
+  assign a_take = !setup_q && a_valid_i && !a_held && (&op_ready)
+      && (!a_op_i.books_room || (&room));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,9 +140,19 @@ module rl_fv_lookup_ni
     mig_line_t   mig_line;
 
     // Form the pass, the slot operation and the answers of this copy
-    assign op_valid = a_take || (!setup_q && !a_valid_i && b_valid_i[copy]
+    assign op_valid = a_take || (!setup_q && !a_valid_i && b_valid_i[copy] && !b_held[copy]
                                  && (!b_op_i[copy].books_room || room[copy]));
     assign op = a_take ? a_op_i : b_op_i[copy];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_valid_q[copy]  <= 1'b0;
+        last_domain_q[copy] <= '0;
+      end else begin
+        last_valid_q[copy]  <= op_valid && op_ready[copy];
+        last_domain_q[copy] <= op.domain;
+      end
+    end
     assign mig_op = setup_q ? setup_op_i : b_mig_op_i[copy];
     assign binv_avail = a_stage_q[4] ? a_binv_avail_i : b_binv_avail_i[copy];
     assign wbb_free = wbb_free_i[copy];

@@ -106,7 +106,7 @@ module rl_fv_repl_ni
         .init_done_o    (init_done[copy]),
         .rd_valid_i     (p2[copy].valid),
         .rd_set_i       (p2[copy].set),
-        .pick_domain_i  (domain_id_t'(!p4_q[copy].is_a)),
+        .rd_domain_i    (domain_id_t'(!p2[copy].is_a)),
         .pick_eligible_i(p4_q[copy].valid ? p4_q[copy].eligible : '0),
         .pick_free_i    (p4_q[copy].valid ? p4_q[copy].free : '0),
         .victim_ok_o    (victim_ok[copy]),

@@ -92,6 +92,8 @@ module tb_tag_pipe;
   err_event_t                      err_tag;
   err_event_t                      err_sf;
   err_event_t                      err_data;
+  logic       [Cfg.NumTrackers-1:0] tracker_active = '0;
+  line_addr_t [Cfg.NumTrackers-1:0] tracker_addr = '0;
 
   rl_tag_pipe #(
       .Cfg(Cfg)
@@ -136,8 +138,8 @@ module tb_tag_pipe;
       .binv_push_o        (binv_push),
       .binv_avail_i       (1'b1),
       .binv_push_id_i     ('0),
-      .tracker_active_i   ('0),
-      .tracker_addr_i     ('0),
+      .tracker_active_i   (tracker_active),
+      .tracker_addr_i     (tracker_addr),
       .prof_event_o       (prof_event),
       .err_tag_o          (err_tag),
       .err_sf_o           (err_sf),
@@ -438,15 +440,36 @@ module tb_tag_pipe;
     return result_op;
   endfunction
 
+  // Pass issued in the last cycle, for the home's rule that a pass never follows one of its own
+  // domain in the next cycle
+  int unsigned last_issue_cycle = 0;
+  domain_id_t  last_issue_domain;
+  int unsigned issues_held = 0;
+
+  function automatic bit held_back(pipe_op_t issued);
+    return last_issue_cycle != 0 && last_issue_cycle + 1 == cycle
+        && last_issue_domain == issued.domain;
+  endfunction
+
   // Offer an operation in this cycle, which must be a request slot. A pass that can place a line
-  // waits for buffer room as the home would make it.
+  // waits for buffer room, and a pass of the last cycle's domain waits a cycle, as the home would
+  // make them.
   task automatic issue_now(input pipe_op_t issued, output int unsigned issue_cycle);
-    while (issued.books_room && !(room && op_ready)) @(negedge clk);
+    bit waited;
+    waited = 1'b0;
+    while (held_back(issued) || (issued.books_room && !(room && op_ready))
+           || (waited && !op_ready)) begin
+      if (held_back(issued)) issues_held++;
+      waited = 1'b1;
+      @(negedge clk);
+    end
     check(op_ready, $sformatf("op_ready low at frame count %0d", frame_count));
     op = issued;
     op_valid = 1'b1;
     issue_cycle = cycle;
     issue_cycles[issued.id] = cycle;
+    last_issue_cycle = cycle;
+    last_issue_domain = issued.domain;
     results.delete(issued.id);
     wq_done_seen.delete(issued.id);
     @(negedge clk);
@@ -615,8 +638,8 @@ module tb_tag_pipe;
     check((model_lookup(domain, addr) >= 0) == expect_hit, $sformatf(
           "model hit %0b, test expects %0b", model_lookup(domain, addr) >= 0, expect_hit));
     wait_count(0);
-    expect_read(issued, cycle);
     issue_now(issued, issue_cycle);
+    expect_read(issued, issue_cycle);
     check_read(issued, issue_cycle, expect_hit, status);
   endtask
 
@@ -631,6 +654,32 @@ module tb_tag_pipe;
     ) ^ flips;
   endtask
 
+  // Replacement rows of the LLC, one three-bit tree a column
+  typedef logic [2:0] plru_tree_t;
+  typedef plru_tree_t [Ways/ColumnWays-1:0] plru_row_t;
+
+  function automatic plru_row_t plru_row(int unsigned set);
+    return u_dut.u_llc.u_repl.u_plru_ram.g_behavioral.memory[set];
+  endfunction
+
+  // Point the root and the touched half's node away from the touched way of a four-way column
+  function automatic plru_tree_t plru_touched(plru_tree_t tree, int unsigned way);
+    plru_tree_t result;
+    result = tree;
+    result[0] = !way[1];
+    if (way[1]) result[2] = !way[0];
+    else result[1] = !way[0];
+    return result;
+  endfunction
+
+  function automatic bit tag_entry_valid(int unsigned set, int unsigned way);
+    return tag_code(set, way)[EntryWidth-1];
+  endfunction
+
+  function automatic bit tag_entry_dirty(int unsigned set, int unsigned way);
+    return tag_code(set, way)[EntryWidth-2];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -638,6 +687,14 @@ module tb_tag_pipe;
   int unsigned offset;
   int unsigned set_a;
   longint      tag_base;
+
+  // Direct writes that hit, of domain B at offset 7 for an odd index and of A at offset 8 for an
+  // even one, so that fillers one cycle apart are never held
+  function automatic pipe_op_t filler(int unsigned index);
+    line_addr_t addr;
+    addr = make_addr(tag_base + 2 * ((index / 2) % (2 * ColumnWays)), 0, (index % 2) ? 7 : 8);
+    return make_op(PopSnoopData, (index % 2) ? DomainB : DomainA, addr);
+  endfunction
 
   initial begin
     $display("tb_tag_pipe: %0d sets, %0d ways, %0d domains", Cfg.LlcSets, Ways, Cfg.NumDomains);
@@ -707,13 +764,15 @@ module tb_tag_pipe;
     read_line(DomainA, make_addr(tag_base, 0, offset), 1'b1, ResDataSent);
     read_line(DomainB, make_addr(tag_base, 0, offset), 1'b0, ResMiss);
 
-    // Same-set passes one, two and three cycles apart
+    // Same-set passes of one domain one, two and three cycles apart. The pass one cycle behind is
+    // held for a cycle at issue.
     $display("tb_tag_pipe: bypass between same-set passes");
     for (int unsigned gap = 1; gap <= 3; gap++) begin
       pipe_op_t fill_op;
       pipe_op_t read_op;
       int unsigned fill_cycle;
       int unsigned read_cycle;
+      int unsigned held_before;
       line_addr_t addr;
       addr = make_addr(tag_base + 2 * gap, 0, offset);
       fill_op = make_op(PopFill, DomainA, addr);
@@ -722,14 +781,73 @@ module tb_tag_pipe;
       wait_count(0);
       issue_now(fill_op, fill_cycle);
       repeat (gap - 1) @(negedge clk);
-      dout_expect[cycle+DataCycle] = read_op.id;
-      dout_data[cycle+DataCycle]   = lbuf[fill_op.id];
+      held_before = issues_held;
       issue_now(read_op, read_cycle);
+      check(read_cycle == fill_cycle + ((gap == 1) ? 2 : gap), $sformatf(
+            "read %0d cycles behind the fill, expected %0d", read_cycle - fill_cycle,
+            (gap == 1) ? 2 : gap));
+      check((issues_held != held_before) == (gap == 1), "hold of the pass one cycle behind");
+      dout_expect[read_cycle+DataCycle] = read_op.id;
+      dout_data[read_cycle+DataCycle]   = lbuf[fill_op.id];
       check_write(fill_op, 1'b0);
       check_read(read_op, read_cycle, 1'b1, ResDataSent);
     end
 
-    // Two fills of one set in adjacent slots take different ways
+    // Passes of two domains on one physical set in adjacent cycles: each lookup sees only its own
+    // ways, and the whole-row writes at P5 keep the other domain's line
+    $display("tb_tag_pipe: adjacent passes of two domains on one set");
+    begin
+      pipe_op_t fill_a;
+      pipe_op_t fill_b;
+      pipe_op_t read_a;
+      int unsigned cycle_a;
+      int unsigned cycle_b;
+      int unsigned set;
+      int unsigned way_a;
+      int unsigned way_b;
+      plru_row_t plru_before;
+      plru_row_t plru_after;
+      fill_a = make_op(PopFill, DomainA, make_addr(tag_base + 40, 0, offset));
+      fill_b = make_op(PopSnoopData, DomainB, make_addr(tag_base + 42, 0, offset));
+      lbuf[fill_a.id] = random_line();
+      lbuf[fill_b.id] = random_line();
+      set = model_set(DomainA, fill_a.addr);
+      check(set == model_set(DomainB, fill_b.addr), "the two lines fall in different sets");
+      plru_before = plru_row(set);
+      wait_count(0);
+      issue_now(fill_a, cycle_a);
+      issue_now(fill_b, cycle_b);
+      check(cycle_b == cycle_a + 1, "passes of two domains were not issued back to back");
+      check_write(fill_a, 1'b0);
+      check_write(fill_b, 1'b0);
+      check_victims();
+
+      // Both whole-row writes keep the other domain's tag and replacement state
+      way_a = int'(results[fill_a.id].lookup.llc_victim_way);
+      way_b = int'(results[fill_b.id].lookup.llc_victim_way);
+      check(tag_entry_valid(set, way_a) && !tag_entry_dirty(set, way_a), "A's clean fill in the row");
+      check(tag_entry_valid(set, way_b) && tag_entry_dirty(set, way_b), "B's dirty line in the row");
+      plru_after = plru_before;
+      plru_after[way_a/ColumnWays] = plru_touched(plru_before[way_a/ColumnWays], way_a % ColumnWays);
+      plru_after[way_b/ColumnWays] = plru_touched(plru_before[way_b/ColumnWays], way_b % ColumnWays);
+      check(plru_row(set) == plru_after, $sformatf(
+            "replacement row %h after both touches, expected %h", plru_row(set), plru_after));
+      fill_b = make_op(PopFill, DomainB, make_addr(tag_base + 44, 0, offset));
+      lbuf[fill_b.id] = random_line();
+      read_a = make_op(PopRead, DomainA, fill_a.addr);
+      wait_count(0);
+      issue_now(fill_b, cycle_b);
+      issue_now(read_a, cycle_a);
+      check(cycle_a == cycle_b + 1, "passes of two domains were not issued back to back");
+      expect_read(read_a, cycle_a);
+      check_write(fill_b, 1'b0);
+      check_read(read_a, cycle_a, 1'b1, ResDataSent);
+      read_line(DomainB, make_addr(tag_base + 42, 0, offset), 1'b1, ResDataSent);
+      read_line(DomainB, fill_b.addr, 1'b1, ResDataSent);
+      read_line(DomainA, fill_b.addr, 1'b0, ResMiss);
+    end
+
+    // Two fills of one set and domain, held apart at issue, take different ways
     begin
       pipe_op_t first_op;
       pipe_op_t second_op;
@@ -771,22 +889,35 @@ module tb_tag_pipe;
                 ) >= 0 ? ResDataSent : ResMiss);
     end
 
-    // Write queue: a read right behind a queued write takes the queued line
+    // Lines of A at a second offset, so that direct writes of A and B can fill P5 in every cycle
+    for (int unsigned line = 0; line < 2 * ColumnWays; line++) begin
+      write_line(PopSnoopData, DomainA, filler(2 * line).addr, 1'b0);
+    end
+
+    // Write queue: a read right behind a queued write takes the queued line. A direct write of
+    // another domain between them keeps the queue from draining.
     $display("tb_tag_pipe: write-queue forward and cancel");
     begin
       pipe_op_t write_op;
+      pipe_op_t filler_op;
       pipe_op_t read_op;
       int unsigned write_cycle;
+      int unsigned filler_cycle;
       int unsigned read_cycle;
       write_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 300, 0, offset));
       lbuf[write_op.id] = random_line();
+      filler_op = filler(1);
+      lbuf[filler_op.id] = random_line();
       read_op = make_op(PopRead, DomainA, write_op.addr);
       wait_count(0);
       issue_now(write_op, write_cycle);
-      dout_expect[cycle+DataCycle] = read_op.id;
-      dout_data[cycle+DataCycle]   = lbuf[write_op.id];
+      issue_now(filler_op, filler_cycle);
       issue_now(read_op, read_cycle);
+      check(read_cycle == write_cycle + 2, "read not two cycles behind the queued write");
+      dout_expect[read_cycle+DataCycle] = read_op.id;
+      dout_data[read_cycle+DataCycle]   = lbuf[write_op.id];
       check_write(write_op, 1'b0);
+      check_write(filler_op, 1'b1);
       check(results[write_op.id].action.victim_wb, "allocation in a full set wrote back no victim");
       check_read(read_op, read_cycle, 1'b1, ResDataSent);
       check_victims();
@@ -799,14 +930,21 @@ module tb_tag_pipe;
       pipe_op_t second_op;
       int unsigned first_cycle;
       int unsigned second_cycle;
+      pipe_op_t filler_op;
+      int unsigned filler_cycle;
       first_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 302, 0, offset));
       second_op = make_op(PopSnoopData, DomainA, first_op.addr);
+      filler_op = filler(1);
       lbuf[first_op.id] = random_line();
       lbuf[second_op.id] = random_line();
+      lbuf[filler_op.id] = random_line();
       wait_count(0);
       issue_now(first_op, first_cycle);
+      issue_now(filler_op, filler_cycle);
       issue_now(second_op, second_cycle);
+      check(second_cycle == first_cycle + 2, "second write not two cycles behind the first");
       check_write(first_op, 1'b0);
+      check_write(filler_op, 1'b1);
       check_write(second_op, 1'b1);
       check(results[first_op.id].action.victim_wb, "cancel case queued no write");
       repeat (12) @(negedge clk);
@@ -947,7 +1085,7 @@ module tb_tag_pipe;
 
       // Keep every P5 busy with direct writes until the move read
       for (int unsigned slot = 1; slot < 7; slot++) begin
-        filler_op = make_op(PopSnoopData, DomainB, make_addr(tag_base + 2 * (slot % 2), 0, 7));
+        filler_op = filler(slot);
         lbuf[filler_op.id] = random_line();
         if (slot == 6) begin
           mig = '0;
@@ -977,9 +1115,9 @@ module tb_tag_pipe;
     end
 
     // Ways just allocated or waiting in the write queue are victims like any other. With dirty
-    // victims the first allocations wait in the write queue while two direct writes keep every P5
-    // busy, so the last pass of the burst reads its victim from the queue. Clean victims leave
-    // only the pipeline.
+    // victims the first allocations wait in the write queue while direct writes of another domain
+    // between them and a move write in the migration slot keep every P5 busy, so the last pass of
+    // the burst reads its victim from the queue. Clean victims leave only the pipeline.
     $display("tb_tag_pipe: victims of busy ways");
     for (int unsigned variant = 0; variant < 2; variant++) begin
       int unsigned forwards_before;
@@ -997,10 +1135,9 @@ module tb_tag_pipe;
       for (int unsigned line = 0; line < ColumnWays; line++) begin
         burst.push_back(make_op(PopSnoopData, DomainA, make_addr(tag_base + 1100 + 2 * line, 1, offset)
                         ));
-      end
-      if (variant == 0) begin
-        burst.push_back(make_op(PopSnoopData, DomainB, make_addr(tag_base, 0, 7)));
-        burst.push_back(make_op(PopSnoopData, DomainB, make_addr(tag_base + 2, 0, 7)));
+        if (variant == 0 && line + 1 < ColumnWays) begin
+          burst.push_back(filler(2 * line + 1));
+        end
       end
       last_op = make_op(PopSnoopData, DomainA, make_addr(tag_base + 1200, 1, offset));
       burst.push_back(last_op);
@@ -1010,6 +1147,19 @@ module tb_tag_pipe;
       wait_count(0);
       foreach (burst[index]) begin
         issue_now(burst[index], burst_cycle);
+
+        // A move write into a block nobody owns keeps the migration slot's P5 busy as well
+        if (variant == 0 && index == 0) begin
+          mig_op_t mig;
+          mig = '0;
+          mig.valid = 1'b1;
+          mig.kind = MigMoveWrite;
+          mig.set = set_idx_t'(ChunkSingle * Cfg.BlockSets + 13);
+          mig.way = way_idx_t'(2 * ColumnWays);
+          mig.entry.valid = 1'b1;
+          mig.entry.tag = tag_t'(tag_base + 1300);
+          mig_queue.push_back(mig);
+        end
       end
       foreach (burst[index]) begin
         check_write(burst[index], burst[index].domain == domain_id_t'(DomainB));
@@ -1054,8 +1204,7 @@ module tb_tag_pipe;
           write_op.id
       ) && filler_count < 8 * Cfg.WqAgeLimit) begin
         if (op_ready) begin
-          filler_op =
-              make_op(PopSnoopData, DomainB, make_addr(tag_base + 2 * (filler_count % 8), 0, offset));
+          filler_op = filler(filler_count + 1);
           lbuf[filler_op.id] = random_line();
           issue_now(filler_op, filler_cycle);
           fillers.push_back(filler_op);
@@ -1076,6 +1225,57 @@ module tb_tag_pipe;
       while (mig_queue.size() != 0) @(negedge clk);
       repeat (8) @(negedge clk);
       read_line(DomainA, write_op.addr, 1'b1, ResDataSent);
+      check_victims();
+    end
+
+    // An owner write-back removes its filter entry. A first pass to another line of the set two
+    // cycles behind it takes the emptied way as its victim, although the write-back's tracker is
+    // still active, and pushes nothing.
+    $display("tb_tag_pipe: filter entry removed two cycles ahead of a lookup");
+    begin
+      pipe_op_t writeback_op;
+      pipe_op_t filler_op;
+      pipe_op_t read_op;
+      int unsigned writeback_cycle;
+      int unsigned filler_cycle;
+      int unsigned read_cycle;
+      offset = 10;
+      for (int unsigned line = 0; line < 2 * ColumnWays; line++) begin
+        pipe_op_t miss_op;
+        int unsigned miss_cycle;
+        miss_op = make_op(PopRead, DomainA, make_addr(tag_base + 1500 + 2 * line, 0, offset));
+        wait_count(0);
+        issue_now(miss_op, miss_cycle);
+        check_read(miss_op, miss_cycle, 1'b0, ResMiss);
+        check(results[miss_op.id].lookup.sf_victim_ok && !results[miss_op.id].lookup.sf_victim_valid,
+              "filter entry of a read miss not placed in a free way");
+      end
+      writeback_op = make_op(PopWriteback, DomainA, make_addr(tag_base + 1500, 0, offset));
+      writeback_op.dirty = 1'b1;
+      lbuf[writeback_op.id] = random_line();
+      filler_op = filler(1);
+      lbuf[filler_op.id] = random_line();
+      read_op = make_op(PopRead, DomainA, make_addr(tag_base + 1600, 0, offset));
+      tracker_active[0] = 1'b1;
+      tracker_addr[0] = writeback_op.addr;
+      wait_count(0);
+      issue_now(writeback_op, writeback_cycle);
+      issue_now(filler_op, filler_cycle);
+      issue_now(read_op, read_cycle);
+      check(read_cycle == writeback_cycle + 2, "read not two cycles behind the write-back");
+      check_write(writeback_op, 1'b0);
+      check_write(filler_op, 1'b1);
+      check_read(read_op, read_cycle, 1'b0, ResMiss);
+      check(results[writeback_op.id].lookup.sf_hit && !results[writeback_op.id].action.sf_new_valid,
+            "owner write-back kept its filter entry");
+      check(results[read_op.id].lookup.sf_victim_ok && !results[read_op.id].lookup.sf_victim_valid
+            && results[read_op.id].lookup.sf_victim_way == results[writeback_op.id].lookup.sf_hit_way,
+            $sformatf("read took filter way %0d (valid %0b), the emptied way is %0d",
+                      results[read_op.id].lookup.sf_victim_way,
+                      results[read_op.id].lookup.sf_victim_valid,
+                      results[writeback_op.id].lookup.sf_hit_way));
+      check(!results[read_op.id].binv_pushed, "read behind the write-back pushed a victim");
+      tracker_active[0] = 1'b0;
       check_victims();
     end
 
