@@ -9,8 +9,10 @@ the amended plan, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
 held at the close, rows F1 to F10 from the change that keeps fills
-whatever other domains do, and rows T1 to T3 from a review of the timing
-fixes after their RTL was written. The interface specification states the
+whatever other domains do, rows T1 to T3 from a review of the timing
+fixes after their RTL was written, and rows H1 to H6 from a review of the
+issue hold that takes the tag pipeline's P5-to-P4 forward off the lookup,
+made before its RTL was written. The interface specification states the
 visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
@@ -597,3 +599,99 @@ run of ``rl_home_resv`` alone.
      - target missed
      - Listed among the known issues with the best figures.
      - ``make synth``
+
+Issue hold
+----------
+
+The lookup at P4 took the tag, filter and replacement writes of the pass at
+P5, which its own decode had chosen a cycle before, so the action decode
+closed a loop on itself through the compare. The change holds a domain's pass
+at issue for one cycle after a pass of the same domain, so that the lookup at
+P4 never needs a write of the pass at P5. The proposal held only passes of the
+same domain and chunk offset. It was reviewed before its RTL was written, by
+working same-set cases through the documents and the proposal, and the rows
+below are the reviewer's cases. The domain-only rule and the fixes below are
+the design that was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - With a hold on the domain and chunk offset, domain A's two
+       write-backs at one offset are issued two cycles apart and at
+       different offsets one cycle apart. A write-back of domain B that
+       waits beside them issues a cycle earlier or later accordingly, so B
+       sees four set-index bits of A's lines in its own completion times.
+     - timing channel
+     - The hold compares the domain alone, so no address takes part in the
+       issue order. Issue slots are shared round robin, as before, and the
+       interface specification lists them, with the hold, among the limits
+       of isolation. A domain alone issues at most 4 passes a frame.
+     - ``all_hit_mix`` (four domains, 0.875 kept), ``miss_rate``. Tag
+       pipeline assertion that no two passes of one domain are at P4 and P5,
+       and the home's assertion on issue.
+   * - H2
+     - A tracker that the hold leaves out loses its round-robin turn. When
+       a tracker of the same domain just ahead of it gets a new pass each
+       time the pointer comes round, it is held every time, so the flush
+       bound, by which each grant waits behind at most one grant of each
+       other tracker, fails.
+     - bound missed, starvation
+     - A held pass keeps its turn. The arbiter finds the first pass in
+       round-robin order among the allowed and the held passes beside the
+       grant, and when that is a held pass, the pointer stops at it instead
+       of moving past the grant.
+     - Home assertion that compares the turn with a serial reference.
+       ``flush_request_storm``. A unit test that replays the reviewer's
+       sequence is not written.
+   * - H3
+     - The LFSR step and the back-invalidation push of the pass at P5 still
+       fed the victim pick and the decode, so the loop from ``p5_action``
+       stayed.
+     - target missed
+     - With the domain hold, the pass at P5 is never of the pick's domain,
+       so the LFSR is read at P3, with the step of the pass then at P5, and
+       registered. A valid filter victim is decoded with and without a free
+       back-invalidation entry, and ``binv_avail`` selects between them at
+       the very end.
+     - ``make synth`` (see Synthesis). Repl assertions on the LFSR read and
+       on steps at P5.
+   * - H4
+     - The proposal compared 4 address bits, but the proof build's chunk
+       offset has one bit. Two lines of one domain in one physical set
+       passed the hold there and took the same way.
+     - data loss (proof build)
+     - No address is compared any more.
+     - ``lookup_ni.sby``, ``dv/unit/lookup_ni`` with the hold in the harness
+   * - H5
+     - The proposed P3 tracker check compared the row without the entry
+       writes of the pass at P5. A way that an owner write-back empties two
+       cycles ahead of a read miss was still seen with the write-back's line
+       and its active tracker, so the emptied way was busy and the read
+       took a valid victim or was turned back.
+     - minor
+     - The P3 check was dropped. The filter compares its P4 lookup row,
+       which takes the P3 and P6 forwards and the migration row write from
+       registers, with every active tracker beside the victim pick, and an
+       emptied way is invalid there.
+     - Tag pipeline unit testbench (filter entry removed two cycles ahead
+       of a lookup). The filter's assertion that its busy bits equal a full
+       compare of the forwarded row.
+   * - H6
+     - The one same-set case that the rule allows, two domains in adjacent
+       cycles, depends on the LLC tag row and the PLRU row carried to P5
+       with the write of the pass at P5, and no model or test checked it.
+     - minor (verification gap)
+     - The carried rows keep the full forward. The unit test checks the
+       other domain's dirty bit and PLRU row after both whole-row writes.
+       Two copies of the RTL, one without the carried forward of the LLC tag
+       row and one without that of the PLRU row, both fail that case.
+     - Tag pipeline unit testbench (adjacent passes of two domains on one
+       set), run in the simulator on both copies by hand, which are not rows
+       of the drawn mutant table. The pipeline model is updated separately.
