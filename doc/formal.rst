@@ -165,7 +165,9 @@ A run has two phases:
 * The traffic. In each slot either a pass of A enters both copies, the same
   in each, or each copy takes its own free pass of a domain other than A, or
   nothing enters. A pass of A enters only in a slot where both copies are
-  ready. Each copy's migration slot takes its own free operation of B.
+  ready. As in the home, no pass enters a copy in the cycle after a pass of
+  its own domain entered it. Each copy's migration slot takes its own free
+  operation of B.
 
 A pass that can place a line in the LLC (``books_room`` set) enters a copy
 only while that copy's tag pipeline asserts ``room_o``, as the home issues it.
@@ -556,8 +558,12 @@ Non-interference of victim picks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness holds two copies of ``rl_repl`` of the proof build and a model
-of the pipeline stages that drive it (row read at P2, pick at P4, touch and
-LFSR step at P5). Each cycle either an operation of domain 0 enters both
+of the pipeline stages that drive it (row read and domain at P2, pick at P4,
+touch and LFSR step at P5). The harness does not hold a domain's operations
+apart, so a pick of domain 0 may miss the touch and LFSR step of domain 0's
+operation one cycle ahead, alike in both copies. The tag pipeline never meets
+that case, because the home never issues two passes of one domain in adjacent
+cycles. Each cycle either an operation of domain 0 enters both
 copies, the same in each, or each copy takes its own free operation of
 domain 1, or nothing. Column owners are free but fixed for the run, and
 every operation's eligible ways, free ways and touched way lie in its own

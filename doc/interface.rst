@@ -1247,7 +1247,9 @@ domains' cores take to answer their BACK_INV snoops. Requests that arrive after
 the close can only compete with the noted trackers for shared resources. The issue slots, the outbound completion link, the memory read
 requests and the write-back buffer are granted round-robin among the
 trackers, so each grant that a noted tracker needs waits behind at most one
-grant of each other tracker, however many requests the domain sends.
+grant of each other tracker, however many requests the domain sends. A pass
+that is held for a cycle because a pass of its domain issued in the cycle
+before keeps its turn.
 
 Profile counts
 --------------
@@ -1531,6 +1533,9 @@ own state and operations. When an operation enters the pipeline can still
 depend on other domains, because they share these resources:
 
 * the request queue and its credits,
+* the tag pipeline's issue slots, granted round robin among the waiting passes
+  of every domain. A pass is never issued in the cycle right after a pass of
+  its own domain, and that cycle goes to a pass of another domain,
 * the shared pool of trackers beyond each domain's reservation,
 * the write-back buffer and the data array's write queue,
 * the 16 shared back-invalidation entries, which a read hit needs for a
@@ -1583,7 +1588,9 @@ Performance targets
 
 The all-hit traffic is an equal mix of reads (RD_SHARED or RD_UNIQUE of lines
 that no other core holds) and WRITEBACKs of lines that the requester holds
-modified, all hitting in the LLC. Read hits alone cannot pass 0.5 lookups a
+modified, all hitting in the LLC, from several domains. The block never issues
+two passes of one domain in adjacent cycles, so the traffic of one domain
+alone gets at most 4 lookups in 8 cycles. Read hits alone cannot pass 0.5 lookups a
 cycle, because each returns two beats on one data-out link, and the
 read-only figure is reported beside the target.
 

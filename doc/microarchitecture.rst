@@ -108,11 +108,11 @@ and in the cycle after the data array asks for a write-queue bubble.
        PLRU RAM reads issued
    * - P3
      - RAM rows out, SECDED correction, bypass from the writes of older
-       operations, active-tracker compare of the filter ways, ``xlate_res_t``
-       registered
+       operations, the domain's LFSRs and uncorrectable marks read,
+       ``xlate_res_t`` registered
    * - P4
-     - owner-masked compare, victim pick, rest of the active-tracker check
-       of the filter ways, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
+     - owner-masked compare, victim pick, active-tracker compare of the
+       filter ways, ``pipe_lookup_t`` formed, ``rl_pipe_decode`` gives
        ``pipe_action_t``; booking released if no data; line-buffer read for a
        data write issued
    * - P5
@@ -129,10 +129,29 @@ and in the cycle after the data array asks for a write-queue bubble.
    * - P9, P10
      - the two beats on the data-out link
 
-The bypass covers the three older operations whose writes (P5) have not yet
-reached the RAM output of a younger read (P2 to P4). The PLRU rows and the
-LFSR step are bypassed in the same way, so the victim pick sees every older
-update whatever the spacing of the passes.
+The bypass covers the older operations whose writes (P5) have not yet reached
+the RAM output of a younger read (P2 to P4). The writes at P5 and P6 reach the
+row at P3, and the PLRU rows are bypassed in the same way. The domain's LFSR
+is read at P3 with the step of the pass then at P5. The victim pick therefore
+sees every older update of its own domain whatever the spacing of the passes.
+
+The lookup at P4 takes no write of the pass at P5, because the home never
+issues two passes of one domain in adjacent cycles (see Home and pipeline). A
+pass of another domain writes only its own hit, victim and corrected ways, and
+touches only its own column, and owners change only in slot 7, so two passes
+issued in adjacent cycles own disjoint ways of a set. The only write at P5
+that a lookup at P4 needs is that of a slot-7 operation, whose fields are
+known from P1 and depend on no decode. The LLC takes it beside the compare,
+selected by registered flags, and the filter takes its masked row write at P3,
+because the window unit holds that row from P4 to P5. The lookup and the
+action decode are therefore off every path from the action at P5.
+
+The LLC tag row and the PLRU rows are written back whole at P5, so the row
+that a pass carries from P4 to P5 still takes the write at P5 of any pass,
+and so do the rows that a row read gives to the migration engine, because a
+flush sweeps open blocks beside the domain's own write-backs. Assertions
+check that the pass at P5 writes no way that the lookup at P4 owns, and that
+the lookup row equals the carried row in every owned way.
 
 The victim pick does not look at the write queue or at allocations still in
 the pipeline. When the victim's data write is still queued, the victim read
@@ -141,12 +160,7 @@ has), and the pass's own write of the same way cancels the queued entry and
 reports it done to its tracker. A tracker that has read a line holds no LLC
 way.
 
-The write at P5 reaches the P4 lookup of the next operation in the same
-cycle, so it is arranged to come last. Whether the two operations share a set
-is registered at P3. The stored entries and each entry that the write can
-carry are compared with the lookup's tag side by side, and the write only
-selects among the results. The written ways, the victim and the hit are
-carried as one-hot masks.
+The written ways, the victim and the hit are carried as one-hot masks.
 
 Home and pipeline
 -----------------
@@ -186,9 +200,11 @@ Home and pipeline
 ``rl_pipe_decode`` is a combinational module inside P4 with inputs
 ``pipe_op_t`` and ``pipe_lookup_t`` and output ``pipe_action_t``. Its
 policy is the MESI table of the interface specification. The pipeline holds
-three copies, one for each outcome of the filter victim (none, a free way, a
-valid way), and selects the action by the victim's ``sf_victim_ok`` and
-``sf_victim_valid`` bits, which settle last. The pipeline carries out
+four copies, one for each outcome of the filter victim (none, a free way, a
+valid way with a free back-invalidation entry and one without), and selects
+the action by the victim's ``sf_victim_ok`` and ``sf_victim_valid`` bits,
+which settle last, and by ``binv_avail``, which counts the push of the pass
+at P5. The pipeline carries out
 whatever the action says and enforces two mechanism rules of its own: at most
 one data RAM access at P5 (a write that meets a read or victim read goes to
 the write queue), and no write at all for a pass whose status is
@@ -208,6 +224,21 @@ in such a cycle, because giving it to them delays the misses (the clean-miss
 rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The back-invalidation buffer
 alternates with the trackers as before. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
+
+The home never issues two passes of one domain in adjacent cycles. A pass of
+the domain whose pass issued in the last cycle, from a tracker or from the
+back-invalidation buffer, is held for that cycle and is left out of the
+arbitration and of the counts of waiting reads and write-backs, so no cycle is
+kept for a booking pass that is held. The issued pass's domain is kept in a
+register of its own, which each waiting pass compares with its domain. A held
+pass keeps its round-robin turn: the arbiter finds the first pass in round-robin order among
+the allowed and the held passes beside the grant, and if that pass is held,
+the pointer stops at it instead of moving past the grant. It is then first in
+the next cycle, in which its domain is no longer held. A held
+back-invalidation pass keeps its turn through the alternation flag. One
+domain alone therefore issues at most four passes a frame (slots 0, 2, 4 and
+6), and the all-hit mix of several domains keeps seven passes in eight
+cycles.
 
 Room bookings
 -------------
@@ -317,22 +348,15 @@ entry whose line has an active tracker, and the lookup is turned back with
 back-invalidation push of its own line. The home gives the pipeline every
 tracker's ``tracker_active`` bit and line (``tracker_addr``).
 
-The filter compares every way of the row with the active trackers at P3 and
-registers, for each way, whether a tracker holds its line and which one. A
-line has one tracker at most. At P4 a way counts as busy in these cases:
-
-* it matched at P3 and that tracker is still active,
-* a tracker that started after P3 holds its line (one tracker starts in a
-  cycle at most, and it is compared at P4 with every way),
-* the pass at P5 writes a new entry for its own line into it, and a tracker
-  holds that line.
-
-A corrected entry written at P5 keeps the line that P3 compared. A migration
-row write at P5 replaces the ways of its mask, so P3 compares those ways with
-the row that the window unit holds for that write. The victim pick only
-selects the busy bit of its way. In simulation an assertion checks every
-lookup's busy ways against a full compare of the P4 row with every active
-tracker.
+At P4 the filter compares every way of its lookup row with the line of every
+active tracker. A line has one tracker at most. The lookup row already holds
+every write that the lookup needs (the writes of the passes two and three
+ahead through the P3 bypass, and a migration row write at P5, taken at P3), so
+the compare starts from registers and runs beside the victim pick, which only
+selects the busy bit of its way. An entry that the pass two cycles ahead
+removed is invalid in that row and is never busy. In simulation an assertion
+checks every lookup's busy ways against a full compare of the fully forwarded
+P4 row with every active tracker.
 
 .. list-table:: Pass kinds (``pipe_kind_e``) issued by a tracker
    :header-rows: 1
