@@ -1,9 +1,15 @@
+[tasks]
+bounded default
+induction
+
 [options]
-mode bmc
-depth 10
+bounded: mode bmc
+bounded: depth 15
+induction: mode prove
+induction: depth 6
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top rl_fv_own rl_pkg.sv rl_xlate.sv rl_migrate.sv rl_migrate_check.sv rl_migrate_evict.sv rl_migrate_window.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_fifo.sv rl_check_own.sv rl_fv_engine.sv rl_fv_own.sv

@@ -1,12 +1,13 @@
 [options]
 mode cover
-depth 72
+depth 15
+vcd off
 
 [engines]
-btor btormc
+smtbmc bitwuzla
 
 [script]
-read_slang -D OWN_COVER -D FORMAL -D SYNTHESIS --top rl_fv_own rl_pkg.sv rl_xlate.sv rl_migrate.sv rl_migrate_check.sv rl_migrate_evict.sv rl_migrate_window.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_fifo.sv rl_check_own.sv rl_fv_engine.sv rl_fv_own.sv
+read_slang -D FORMAL -D SYNTHESIS --top rl_fv_own rl_pkg.sv rl_xlate.sv rl_migrate.sv rl_migrate_check.sv rl_migrate_evict.sv rl_migrate_window.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_fifo.sv rl_check_own.sv rl_fv_engine.sv rl_fv_own.sv
 prep -top rl_fv_own
 
 [files]

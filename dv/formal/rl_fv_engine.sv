@@ -4,9 +4,10 @@ module rl_fv_engine
   import rl_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgProof,
-    // Skip frame counts 3 to 6, which the engine does not use, so that a window takes half the
-    // steps
-    parameter bit ShortFrame = 1'b0
+    // Skip frame counts 4 to 6, which the engine does not use, so that a window takes fewer steps
+    parameter bit ShortFrame = 1'b0,
+    // Never reset, so that the harness can start the engine from any state it constrains
+    parameter bit FreeStart = 1'b0
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -46,10 +47,14 @@ module rl_fv_engine
     input line_addr_t                       evb_query_addr_i
 );
 
-  // Hold reset in the first cycle only
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  always_comb assume (rst_ni == !init_q);
+  // Hold reset in the first cycle only, or never
+  if (FreeStart) begin : g_free_start
+    always_comb assume (rst_ni);
+  end else begin : g_reset_start
+    logic init_q = 1'b1;
+    always_ff @(posedge clk_i) init_q <= 1'b0;
+    always_comb assume (rst_ni == !init_q);
+  end
 
   // Count the slot frame as the tag pipeline does
   logic [2:0] frame_q;
@@ -57,7 +62,7 @@ module rl_fv_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q <= '0;
-    end else if (ShortFrame && (frame_q == 3'd2)) begin
+    end else if (ShortFrame && (frame_q == 3'd3)) begin
       frame_q <= 3'(MigrationSlot);
     end else begin
       frame_q <= frame_q + 3'd1;

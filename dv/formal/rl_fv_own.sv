@@ -3,9 +3,7 @@
 module rl_fv_own
   import rl_pkg::*;
 #(
-    parameter rl_cfg_t Cfg = RlCfgProof,
-    // Keep a tag model of both arrays, or take rows and occupancy sets as free inputs
-    parameter bit WithLines = 1'b1
+    parameter rl_cfg_t Cfg = RlCfgProof
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,9 +28,6 @@ module rl_fv_own
     input set_idx_t evict_set_i,
     input way_idx_t evict_way_i,
     input mig_row_t row_flags_i,
-    input logic     row_valid_i,
-    input logic     line_valid_i,
-    input occ_set_t occ_free_i[2],
 
     input logic       [ Cfg.NumDomains-1:0] domain_busy_i,
     input logic       [Cfg.NumTrackers-1:0] tracker_active_i,
@@ -49,12 +44,22 @@ module rl_fv_own
   localparam int unsigned Columns = llc_columns(Cfg);
   localparam int unsigned Sets = Cfg.LlcSets;
   localparam int unsigned Ways = Cfg.LlcWays;
+  localparam int unsigned Offsets = Cfg.BlockSets;
+  localparam int unsigned ColumnWays = Cfg.ColumnWays;
   localparam int unsigned Slots = Cfg.NumSlots;
   localparam int unsigned OffsetWidth = offset_width(Cfg);
   localparam int unsigned ChunkWidth = llc_chunk_width(Cfg);
   localparam int unsigned DomainWidth = domain_width(Cfg);
   localparam int unsigned ColumnWayWidth = $clog2(Cfg.ColumnWays);
-  localparam int unsigned MapIndexWidth = $clog2(Slots * Chunks);
+  localparam int unsigned MapWords = Slots * Chunks;
+  localparam int unsigned MapWordWidth = 1 + $bits(group_t) + ChunkWidth;
+  localparam int unsigned LlcLastStep = 1 + 2 * ColumnWays;
+  localparam int unsigned SfLastStep = 3;
+
+  // Frame counts: the engine checks commands at 2, the harness starts at 3 and the slot is 7
+  localparam logic [2:0] FrameCheck = 3'd2;
+  localparam logic [2:0] FrameStart = 3'd3;
+  localparam logic [2:0] FrameSlot = 3'(MigrationSlot);
 
   typedef logic [DomainWidth-1:0] line_domain_t;
 
@@ -66,7 +71,45 @@ module rl_fv_own
     line_domain_t          domain;
   } line_t;
 
-  // Reset the engine in the first cycle only, and never the tables
+  // The engine's own encodings, which hierarchical names cannot reach. They must follow the order
+  // of the enumerations in rl_migrate and rl_migrate_window.
+  typedef enum logic [4:0] {
+    SeqIdle,
+    SeqWaitBuffers,
+    SeqCheckSource,
+    SeqCheckDestination,
+    SeqMapRead,
+    SeqWindow,
+    SeqFlushClose,
+    SeqFlushSettle,
+    SeqFlushWait,
+    SeqScanLoad,
+    SeqScanNext,
+    SeqSweepWait,
+    SeqSweep,
+    SeqFree,
+    SeqFlushDrain,
+    SeqFlushClear,
+    SeqOwnerClose,
+    SeqOwnerWrite,
+    SeqDone
+  } seq_e;
+
+  typedef enum logic [1:0] {
+    FlushSfSweep,
+    FlushLlcSweep,
+    FlushSfFree,
+    FlushLlcFree
+  } flush_e;
+
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseClose,
+    PhaseBody,
+    PhaseCommit
+  } phase_e;
+
+  // Nothing is reset: every register starts from a state that meets the invariants below
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
@@ -95,7 +138,8 @@ module rl_fv_own
 
   rl_fv_engine #(
       .Cfg       (Cfg),
-      .ShortFrame(1'b1)
+      .ShortFrame(1'b1),
+      .FreeStart (1'b1)
   ) u_engine (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -109,9 +153,9 @@ module rl_fv_own
       .tbl_req_i          (tbl_req_i),
       .mig_op_o           (mig_op),
       .mig_wrow_o         (mig_wrow),
-      .mig_row_valid_i    (WithLines ? row_valid_q : row_valid_i),
-      .mig_row_i          (WithLines ? row_q : row_flags_i),
-      .mig_line_valid_i   (WithLines ? line_valid_q : line_valid_i),
+      .mig_row_valid_i    (row_valid_q),
+      .mig_row_i          (row_q),
+      .mig_line_valid_i   (line_valid_q),
       .mig_line_i         ('0),
       .tbl_rsp_i          (xlate_tbl_rsp),
       .owner_query_chunk_o(owner_query_chunk),
@@ -127,17 +171,11 @@ module rl_fv_own
       .evb_query_addr_i   (evb_query_addr_i)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_mig_q   <= '0;
-      p1_valid_q <= 1'b0;
-    end else begin
-      p1_mig_q   <= ((frame == 3'(MigrationSlot)) && init_done) ? mig_op : '0;
-      p1_valid_q <= home_valid_i && init_done && (frame != 3'(MigrationSlot));
-    end
-  end
-
+  // Send the slot operation to P1 at count 0, and home passes to P1 at counts 2, 3 and 7, so that
+  // their allocations at P5 never meet a slot operation at P1
   always_ff @(posedge clk_i) begin
+    p1_mig_q        <= (frame == FrameSlot) ? mig_op : '0;
+    p1_valid_q      <= home_valid_i && (frame != FrameSlot) && (frame != 3'd0);
     p1_domain_q     <= home_domain_i;
     p1_llc_lchunk_q <= home_llc_lchunk_i;
     p1_sf_lchunk_q  <= home_sf_lchunk_i;
@@ -145,12 +183,15 @@ module rl_fv_own
 
   // Owner writes name a domain of the build, because neither the register file nor the tables
   // refuse one outside it
-  owner_entry_t tbl_owner;
-  assign tbl_owner = owner_entry_t'(tbl_req_i.wdata[$bits(owner_entry_t)-1:0]);
-  always_comb
-    assume (!(tbl_req_i.valid && tbl_req_i.write &&
-              ((tbl_req_i.sel == TblLlcOwner) || (tbl_req_i.sel == TblSfOwner))) ||
-            tbl_owner.free || (int'(tbl_owner.domain) < Cfg.NumDomains));
+  function automatic logic owner_write_in_range(tbl_req_t request);
+    owner_entry_t written;
+    written = owner_entry_t'(request.wdata[$bits(owner_entry_t)-1:0]);
+    return !(request.valid && request.write &&
+             ((request.sel == TblLlcOwner) || (request.sel == TblSfOwner))) ||
+           written.free || (int'(written.domain) < Cfg.NumDomains);
+  endfunction
+
+  always_comb assume (owner_write_in_range(tbl_req_i));
 
   chunk_idx_t p2_llc_pchunk;
   chunk_idx_t p2_sf_pchunk;
@@ -158,12 +199,11 @@ module rl_fv_own
   logic       llc_blocks_closed;
   logic       sf_blocks_closed;
 
-  // The tables start from any state that meets the invariants, so they take no reset
   rl_xlate #(
       .Cfg(Cfg)
   ) u_xlate (
       .clk_i              (clk_i),
-      .rst_ni             (1'b1),
+      .rst_ni             (rst_ni),
       .init_done_o        (init_done),
       .p1_valid_i         (p1_valid_q),
       .p1_domain_i        (p1_domain_q),
@@ -174,8 +214,8 @@ module rl_fv_own
       .p3_res_o           (p3_res),
       .p1_mig_op_i        (p1_mig_q),
       .tbl_rsp_o          (xlate_tbl_rsp),
-      .llc_occ_set_i      (WithLines ? occ_set[0] : occ_free_i[0]),
-      .sf_occ_set_i       (WithLines ? occ_set[1] : occ_free_i[1]),
+      .llc_occ_set_i      (occ_set[0]),
+      .sf_occ_set_i       (occ_set[1]),
       .owner_query_sf_i   (owner_query_sf),
       .owner_query_chunk_i(owner_query_chunk),
       .owner_query_row_o  (owner_query_row),
@@ -188,21 +228,25 @@ module rl_fv_own
   // Table state
   // ---------------------------------------------------------------------------
 
-  owner_entry_t [Columns-1:0] owner    [NumArrays][Chunks];
-  logic         [Columns-1:0] closed   [NumArrays][Chunks];
-  logic         [Columns-1:0] occupied [NumArrays][Chunks];
-  map_entry_t                 map      [NumArrays][Slots][Chunks];
-  cam_entry_t   [  Slots-1:0] cam;
-  logic    [Cfg.NumDomains-1:0] closing;
+  owner_entry_t [       Columns-1:0] owner    [NumArrays][Chunks];
+  logic         [       Columns-1:0] closed   [NumArrays][Chunks];
+  logic         [       Columns-1:0] occupied [NumArrays][Chunks];
+  map_entry_t                        map      [NumArrays][Slots][Chunks];
+  logic         [  MapWordWidth-1:0] map_word [NumArrays][MapWords];
+  logic         [  MapWordWidth-1:0] map_rdata[NumArrays];
+  cam_entry_t   [         Slots-1:0] cam;
+  logic         [Cfg.NumDomains-1:0] closing;
 
   // Map RAM words hold the valid bit, the group and the physical chunk bits of the array
-  function automatic map_entry_t stored_map(logic [$bits(group_t)+ChunkWidth:0] word);
+  function automatic map_entry_t stored_map(logic [MapWordWidth-1:0] word);
     return '{valid: word[$bits(group_t)+ChunkWidth], group: word[ChunkWidth+:$bits(group_t)],
              pchunk: chunk_idx_t'(word[ChunkWidth-1:0])};
   endfunction
 
-  assign cam     = u_xlate.cam_q;
-  assign closing = u_xlate.closing_q;
+  assign cam          = u_xlate.cam_q;
+  assign closing      = u_xlate.closing_q;
+  assign map_rdata[0] = u_xlate.g_array[0].u_map_ram.g_behavioral.rdata;
+  assign map_rdata[1] = u_xlate.g_array[1].u_map_ram.g_behavioral.rdata;
 
   for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_tables
     assign owner[0][chunk]    = u_xlate.g_array[0].owner_q[chunk];
@@ -213,12 +257,15 @@ module rl_fv_own
     assign occupied[1][chunk] = u_xlate.g_array[1].occupied_q[chunk];
     for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
       localparam int unsigned Index = slot * Chunks + chunk;
-      assign map[0][slot][chunk] = stored_map(u_xlate.g_array[0].u_map_ram.g_behavioral.memory[Index]);
-      assign map[1][slot][chunk] = stored_map(u_xlate.g_array[1].u_map_ram.g_behavioral.memory[Index]);
+      assign map_word[0][Index] = u_xlate.g_array[0].u_map_ram.g_behavioral.memory[Index];
+      assign map_word[1][Index] = u_xlate.g_array[1].u_map_ram.g_behavioral.memory[Index];
+      assign map[0][slot][chunk] = stored_map(map_word[0][Index]);
+      assign map[1][slot][chunk] = stored_map(map_word[1][Index]);
     end
   end
 
-  // Whether a domain owns a column of a chunk, now or after this cycle's owner changes
+  // Whether a domain owns a column of a chunk, now or after this cycle's owner changes. The
+  // tables take the low bits of a block's chunk and column, as an owner write names them.
   function automatic logic owns(owner_entry_t [Columns-1:0] row, line_domain_t domain);
     logic found;
     found = 1'b0;
@@ -241,20 +288,33 @@ module rl_fv_own
         for (int unsigned column = 0; column < Columns; column++) begin
           owner_next[array][chunk][column] = owner[array][chunk][column];
           if (commit && (p1_mig_q.block_a.sf == array[0]) &&
-              (int'(p1_mig_q.block_a.pchunk) == chunk) &&
-              (int'(p1_mig_q.block_a.column) == column)) begin
+              (int'(p1_mig_q.block_a.pchunk[ChunkWidth-1:0]) == chunk) &&
+              (int'(p1_mig_q.block_a.column[0]) == column)) begin
             owner_next[array][chunk][column] = p1_mig_q.owner_a;
           end
           if (commit && p1_mig_q.block_b_valid && (p1_mig_q.block_b.sf == array[0]) &&
-              (int'(p1_mig_q.block_b.pchunk) == chunk) &&
-              (int'(p1_mig_q.block_b.column) == column)) begin
+              (int'(p1_mig_q.block_b.pchunk[ChunkWidth-1:0]) == chunk) &&
+              (int'(p1_mig_q.block_b.column[0]) == column)) begin
             owner_next[array][chunk][column] = p1_mig_q.owner_b;
           end
-          if (owner_write_ok[array] && (int'(p1_mig_q.block_a.pchunk) == chunk) &&
-              (int'(p1_mig_q.block_a.column) == column)) begin
+          if (owner_write_ok[array] && (int'(p1_mig_q.block_a.pchunk[ChunkWidth-1:0]) == chunk) &&
+              (int'(p1_mig_q.block_a.column[0]) == column)) begin
             owner_next[array][chunk][column] = p1_mig_q.owner_a;
           end
         end
+      end
+    end
+  end
+
+  // The CAM holds distinct domains of the build, and the sweep has ended
+  logic tables_ok;
+  always_comb begin
+    tables_ok = init_done;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      tables_ok &= !cam[slot].valid || (int'(cam[slot].domain) < Cfg.NumDomains);
+      for (int unsigned other = slot + 1; other < Slots; other++) begin
+        tables_ok &= !(cam[slot].valid && cam[other].valid &&
+                       (cam[slot].domain == cam[other].domain));
       end
     end
   end
@@ -264,7 +324,8 @@ module rl_fv_own
   // ---------------------------------------------------------------------------
 
   // Note which domain each map entry was restored or committed for. A slot that leaves residency
-  // unbinds its entries, so that its old map needs no care until it is restored again.
+  // unbinds its entries, so that its old map needs no care until it is restored again. The end of
+  // a flush unbinds every entry noted for the flushed domain, in any slot.
   logic         bound_q [NumArrays][Slots][Chunks];
   line_domain_t bind_q  [NumArrays][Slots][Chunks];
 
@@ -290,20 +351,28 @@ module rl_fv_own
     for (int unsigned array = 0; array < NumArrays; array++) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
-          if (map_restore[array] && (int'(p1_tbl.slot) == slot) && (int'(p1_tbl.index) == chunk)) begin
-            bound_q[array][slot][chunk] <= 1'b1;
-            bind_q[array][slot][chunk]  <= restore_domain;
+          logic         bound;
+          line_domain_t domain;
+          bound  = bound_q[array][slot][chunk];
+          domain = bind_q[array][slot][chunk];
+          if (map_restore[array] && (int'(p1_tbl.slot) == slot) &&
+              (int'(p1_tbl.index) == chunk)) begin
+            bound  = 1'b1;
+            domain = restore_domain;
           end
           if (map_commit && (p1_mig_q.block_a.sf == array[0]) &&
               (int'(p1_mig_q.map_slot) == slot) && (int'(p1_mig_q.map_lchunk) == chunk)) begin
-            bound_q[array][slot][chunk] <= 1'b1;
-            bind_q[array][slot][chunk]  <= line_domain_t'(p1_mig_q.domain);
+            bound  = 1'b1;
+            domain = line_domain_t'(p1_mig_q.domain);
           end
           if ((tbl_cam_write && (int'(p1_tbl.slot) == slot) && cam[slot].valid &&
                (tbl_cam_entry != cam[slot])) ||
-              (domain_clear && (cam[slot].domain == p1_mig_q.domain))) begin
-            bound_q[array][slot][chunk] <= 1'b0;
+              (domain_clear && cam[slot].valid && (cam[slot].domain == p1_mig_q.domain)) ||
+              (domain_clear && (domain == line_domain_t'(p1_mig_q.domain)))) begin
+            bound = 1'b0;
           end
+          bound_q[array][slot][chunk] <= bound;
+          bind_q[array][slot][chunk]  <= domain;
         end
       end
     end
@@ -353,16 +422,34 @@ module rl_fv_own
               !closing[bind_q[array][slot][chunk]] &&
               !(map_commit && (p1_mig_q.block_a.sf == array[0]) &&
                 (int'(p1_mig_q.map_slot) == slot) && (int'(p1_mig_q.map_lchunk) == chunk))) begin
-            rule_last_column &= owns(
-                owner_next[array][map[array][slot][chunk].pchunk[ChunkWidth-1:0]],
-                bind_q[array][slot][chunk]);
+            rule_last_column &=
+                !owns(owner[array][map[array][slot][chunk].pchunk[ChunkWidth-1:0]],
+                      bind_q[array][slot][chunk]) ||
+                owns(owner_next[array][map[array][slot][chunk].pchunk[ChunkWidth-1:0]],
+                     bind_q[array][slot][chunk]);
           end
         end
       end
     end
   end
 
+  // Keep the rule for an entry restored in the slot of a commit, whose check reads the owners
+  // before that commit changes them
+  logic rule_restore;
+  always_comb begin
+    map_entry_t restored;
+    restored     = map_entry_t'(p1_tbl.wdata[$bits(map_entry_t)-1:0]);
+    rule_restore = 1'b1;
+    for (int unsigned array = 0; array < NumArrays; array++) begin
+      if (map_restore[array] && restored.valid && !closing[restore_domain]) begin
+        rule_restore &= !owns(owner[array][restored.pchunk[ChunkWidth-1:0]], restore_domain) ||
+                        owns(owner_next[array][restored.pchunk[ChunkWidth-1:0]], restore_domain);
+      end
+    end
+  end
+
   always_comb assume (rule_cam);
+  always_comb assume (rule_restore);
   always_comb assume (rule_last_column);
 
   // ---------------------------------------------------------------------------
@@ -377,19 +464,10 @@ module rl_fv_own
   chunk_idx_t p2_lchunk_q[2], p3_lchunk_q[2], p4_lchunk_q[2];
   xlate_res_t p4_res_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-    end else begin
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
+    p2_valid_q     <= p1_valid_q;
+    p3_valid_q     <= p2_valid_q;
+    p4_valid_q     <= p3_valid_q;
     p2_domain_q    <= p1_domain_q;
     p3_domain_q    <= p2_domain_q;
     p4_domain_q    <= p3_domain_q;
@@ -416,25 +494,15 @@ module rl_fv_own
                            (p4_res_q.sf_columns != '0) && (p4_res_q.llc_closed == '0) &&
                            (p4_res_q.sf_closed == '0) && !p4_res_q.domain_closed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p5_alloc_q[0] <= 1'b0;
-      p5_alloc_q[1] <= 1'b0;
-    end else begin
-      for (int unsigned array = 0; array < NumArrays; array++) begin
-        p5_alloc_q[array] <= p4_may_allocate && alloc_i[array] &&
-                             p4_columns[array][alloc_column_i[array]];
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    p5_set_q[0]  <= set_idx_t'({p4_res_q.llc_pchunk[ChunkWidth-1:0], alloc_offset_i[0]});
-    p5_set_q[1]  <= set_idx_t'({p4_res_q.sf_pchunk[ChunkWidth-1:0], alloc_offset_i[1]});
+    p5_set_q[0] <= set_idx_t'({p4_res_q.llc_pchunk[ChunkWidth-1:0], alloc_offset_i[0]});
+    p5_set_q[1] <= set_idx_t'({p4_res_q.sf_pchunk[ChunkWidth-1:0], alloc_offset_i[1]});
     for (int unsigned array = 0; array < NumArrays; array++) begin
-      p5_way_q[array]  <= way_idx_t'({alloc_column_i[array][0], alloc_way_i[array]});
-      p5_line_q[array] <= '{valid: 1'b1, lchunk: p4_lchunk_q[array][ChunkWidth-1:0],
-                            domain: line_domain_t'(p4_domain_q)};
+      p5_alloc_q[array] <= p4_may_allocate && alloc_i[array] &&
+                           p4_columns[array][alloc_column_i[array]];
+      p5_way_q[array]   <= way_idx_t'({alloc_column_i[array][0], alloc_way_i[array]});
+      p5_line_q[array]  <= '{valid: 1'b1, lchunk: p4_lchunk_q[array][ChunkWidth-1:0],
+                             domain: line_domain_t'(p4_domain_q)};
     end
   end
 
@@ -482,18 +550,10 @@ module rl_fv_own
   end
 
   // Return rows and lines one cycle after P1, with the fields that are not stored left free
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_valid_q  <= 1'b0;
-      line_valid_q <= 1'b0;
-    end else begin
-      row_valid_q  <= mig_row_read;
-      line_valid_q <= mig_move_read;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    row_q <= '0;
+    row_valid_q  <= mig_row_read;
+    line_valid_q <= mig_move_read;
+    row_q        <= '0;
     for (int unsigned way = 0; way < Ways; way++) begin
       line_t stored;
       stored = lines_q[p1_mig_q.sf][p1_mig_q.set[OffsetWidth+ChunkWidth-1:0]][way];
@@ -507,8 +567,7 @@ module rl_fv_own
     end
   end
 
-  // Set occupancy where a line is placed. Allocations reach P5 in the first three cycles of the
-  // frame and slot operations reach P1 in the fourth, so the two never meet.
+  // Set occupancy where a line is placed
   logic [Columns-1:0] wrow_ways;
   always_comb begin
     wrow_ways = '0;
@@ -547,7 +606,7 @@ module rl_fv_own
     for (int unsigned array = 0; array < NumArrays; array++) begin
       for (int unsigned set = 0; set < Sets; set++) begin
         for (int unsigned way = 0; way < Ways; way++) begin
-          if (WithLines && lines_q[array][set][way].valid) begin
+          if (lines_q[array][set][way].valid) begin
             lines_ok &= !owner[array][set>>OffsetWidth][way>>ColumnWayWidth].free &&
                         (owner[array][set>>OffsetWidth][way>>ColumnWayWidth].domain ==
                          domain_id_t'(lines_q[array][set][way].domain)) &&
@@ -558,31 +617,345 @@ module rl_fv_own
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Start state
-  // ---------------------------------------------------------------------------
+  // Blocks that hold no line, and blocks of the command's domain
+  mig_cmd_t     cmd;
+  line_domain_t cmd_domain;
+  logic         block_empty [NumArrays][Chunks][Columns];
+  logic         cmd_owns    [NumArrays][Chunks][Columns];
+  assign cmd        = u_engine.u_migrate.cmd_q;
+  assign cmd_domain = line_domain_t'(cmd.domain);
 
-  // Start with the engine idle: the sweep done, no block closed, no domain closing and no table
-  // response in flight. The CAM holds distinct domains of the build.
-  logic start_ok;
   always_comb begin
-    start_ok = init_done && (closing == '0) && !u_xlate.p2_rsp_valid_q && !u_xlate.p3_rsp_q.valid;
     for (int unsigned array = 0; array < NumArrays; array++) begin
       for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
-        start_ok &= (closed[array][chunk] == '0);
-      end
-    end
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      start_ok &= !cam[slot].valid || (int'(cam[slot].domain) < Cfg.NumDomains);
-      for (int unsigned other = slot + 1; other < Slots; other++) begin
-        start_ok &= !(cam[slot].valid && cam[other].valid && (cam[slot].domain == cam[other].domain));
+        for (int unsigned column = 0; column < Columns; column++) begin
+          block_empty[array][chunk][column] = 1'b1;
+          for (int unsigned offset = 0; offset < Offsets; offset++) begin
+            for (int unsigned way = 0; way < ColumnWays; way++) begin
+              block_empty[array][chunk][column] &=
+                  !lines_q[array][chunk*Offsets+offset][column*ColumnWays+way].valid;
+            end
+          end
+          cmd_owns[array][chunk][column] = !owner[array][chunk][column].free &&
+                                           (owner[array][chunk][column].domain == cmd.domain);
+        end
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants of the engine
+  // ---------------------------------------------------------------------------
+
+  seq_e         state;
+  flush_e       flush;
+  phase_e       phase;
+  logic [3:0]   step;
+  logic         offset;
+  logic         window_sf;
+  logic         window_sweep;
+  logic         window_release;
+  chunk_idx_t   window_chunk;
+  column_idx_t  window_column;
+  chunk_idx_t   scan_chunk;
+  column_mask_t scan_columns;
+  column_idx_t  scan_column;
+  logic         scan_sf;
+  logic         scan_free;
+  tbl_req_t     hold;
+
+  assign state          = seq_e'(u_engine.u_migrate.state_q);
+  assign flush          = flush_e'(u_engine.u_migrate.flush_q);
+  assign phase          = phase_e'(u_engine.u_migrate.u_window.phase_q);
+  assign step           = u_engine.u_migrate.u_window.step_q;
+  assign offset         = u_engine.u_migrate.u_window.offset_q;
+  assign window_sf      = u_engine.u_migrate.window_sf_q;
+  assign window_sweep   = u_engine.u_migrate.window_sweep_q;
+  assign window_release = u_engine.u_migrate.window_release_q;
+  assign window_chunk   = u_engine.u_migrate.window_src_chunk_q;
+  assign window_column  = u_engine.u_migrate.window_src_column_q;
+  assign scan_chunk     = u_engine.u_migrate.scan_chunk_q;
+  assign scan_columns   = u_engine.u_migrate.scan_columns_q;
+  assign scan_column    = u_engine.u_migrate.scan_column_q;
+  assign scan_sf        = (flush == FlushSfSweep) || (flush == FlushSfFree);
+  assign scan_free      = (flush == FlushSfFree) || (flush == FlushLlcFree);
+  assign hold           = u_engine.u_migrate.hold_q;
+
+  // Expected checks, close and commit of the command on the present tables
+  owner_entry_t [MaxColumns-1:0] expect_src_row;
+  owner_entry_t [MaxColumns-1:0] expect_dst_row;
+  logic                          expect_resident;
+  slot_id_t                      expect_home_slot;
+  cmd_status_e                   expect_status;
+  mig_op_t                       expect_close;
+  mig_op_t                       expect_commit;
+
+  always_comb begin
+    expect_src_row = {MaxColumns{owner_entry_t'('{free: 1'b1, domain: '0})}};
+    expect_dst_row = {MaxColumns{owner_entry_t'('{free: 1'b1, domain: '0})}};
+    for (int unsigned column = 0; column < Columns; column++) begin
+      expect_src_row[column] = owner[cmd.sf][cmd.src_chunk[ChunkWidth-1:0]][column];
+      expect_dst_row[column] = owner[cmd.sf][cmd.dst_chunk[ChunkWidth-1:0]][column];
+    end
+  end
+
+  rl_migrate_check #(
+      .Cfg(Cfg)
+  ) u_expect (
+      .cmd_i        (cmd),
+      .src_owners_i (expect_src_row),
+      .dst_owners_i (expect_dst_row),
+      .cam_entries_i(cam),
+      .resident_o   (expect_resident),
+      .home_slot_o  (expect_home_slot),
+      .is_flush_o   (),
+      .is_release_o (),
+      .status_o     (expect_status),
+      .close_op_o   (expect_close),
+      .commit_op_o  (expect_commit)
+  );
+
+  // Registers between the slot and the tables are empty at count 3, and a home pass may be at P2
+  // or P5. The one at P2 read the CAM and maps that the tables hold now. The one at P5 translated
+  // before the last slot operation, so it may place a line in a block that operation closed.
+  logic pipe_ok;
+  always_comb begin
+    logic p2_hit;
+    pipe_ok = (p1_mig_q == '0) && !row_valid_q && !line_valid_q && !p3_valid_q && !p4_valid_q &&
+              !u_xlate.p2_rsp_valid_q && !u_xlate.p3_rsp_q.valid &&
+              !u_engine.u_migrate.rsp_to_port_q && !u_check_own.done_q &&
+              (u_check_own.cmd_q == cmd) && (u_xlate.p2_valid_q == p2_valid_q) &&
+              (u_xlate.p2_domain_q == p2_domain_q);
+    p2_hit = 1'b0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      p2_hit |= cam[slot].valid && (cam[slot].domain == p2_domain_q);
+    end
+    pipe_ok &= (u_xlate.p2_slot_hit_q == (p2_valid_q && p2_hit));
+    if (u_xlate.p2_slot_hit_q) begin
+      pipe_ok &= cam[u_xlate.p2_slot_q[0]].valid &&
+                 (cam[u_xlate.p2_slot_q[0]].domain == p2_domain_q) &&
+                 (u_xlate.p2_slot_q == slot_id_t'(u_xlate.p2_slot_q[0]));
+      for (int unsigned array = 0; array < NumArrays; array++) begin
+        pipe_ok &= map_rdata[array] ==
+                   map_word[array][{u_xlate.p2_slot_q[0], p2_lchunk_q[array][ChunkWidth-1:0]}];
+      end
+    end
+    for (int unsigned array = 0; array < NumArrays; array++) begin
+      logic [ChunkWidth-1:0] chunk;
+      logic                  column;
+      logic                  just_closed;
+      chunk  = p5_set_q[array][OffsetWidth+:ChunkWidth];
+      column = p5_way_q[array][ColumnWayWidth];
+      just_closed = ((phase == PhaseBody) && !window_sweep && (step == '0) && !offset &&
+                     (window_sf == array[0]) &&
+                     (((window_chunk[ChunkWidth-1:0] == chunk) && (window_column[0] == column)) ||
+                      ((u_engine.u_migrate.window_dst_chunk_q[ChunkWidth-1:0] == chunk) &&
+                       (u_engine.u_migrate.window_dst_column_q[0] == column)))) ||
+                    ((state == SeqOwnerWrite) && ((hold.sel == TblSfOwner) == array[0]) &&
+                     (hold.index[ChunkWidth-1:0] == chunk) && (hold.column[0] == column));
+      if (p5_alloc_q[array]) begin
+        pipe_ok &= !owner[array][chunk][column].free &&
+                   (owner[array][chunk][column].domain == domain_id_t'(p5_line_q[array].domain)) &&
+                   (!closed[array][chunk][column] || just_closed) &&
+                   (!closing[p5_line_q[array].domain] || (state == SeqFlushSettle));
+      end
+    end
+  end
+
+  // The sequencer, its command and the window agree with the tables
+  logic engine_ok;
+  always_comb begin
+    logic migrating;
+    logic flushing;
+    logic scanning;
+    migrating = (state == SeqMapRead) || (state == SeqWindow);
+    flushing  = (state >= SeqFlushClose) && (state <= SeqFlushClear);
+    scanning  = (state >= SeqScanLoad) && (state <= SeqFree);
+    engine_ok = (state <= SeqDone) && (state != SeqCheckDestination) &&
+                ((state != SeqDone) || (u_engine.u_migrate.status_q != CmdOk)) &&
+                owner_write_in_range(hold);
+
+    // Owner write in progress
+    if ((state == SeqOwnerClose) || (state == SeqOwnerWrite)) begin
+      engine_ok &= hold.valid && hold.write &&
+                   ((hold.sel == TblLlcOwner) || (hold.sel == TblSfOwner)) &&
+                   !u_engine.u_migrate.owner_sent_q;
+    end
+
+    // Migration checked and not yet committed
+    if (migrating) begin
+      engine_ok &= (cmd.kind != CmdFlushDomain) && (expect_status == CmdOk) &&
+                   (u_engine.u_migrate.status_q == CmdOk) &&
+                   (u_engine.u_migrate.resident_q == expect_resident) &&
+                   (u_engine.u_migrate.home_slot_q == expect_home_slot) &&
+                   (u_engine.u_migrate.close_op_q == expect_close) &&
+                   (u_engine.u_migrate.commit_op_q == expect_commit) &&
+                   (window_sf == cmd.sf) && !window_sweep &&
+                   (window_release == (cmd.kind == CmdMigrateRelease)) &&
+                   (window_chunk == cmd.src_chunk) && (window_column == cmd.src_column) &&
+                   (u_engine.u_migrate.window_dst_chunk_q == cmd.dst_chunk) &&
+                   (u_engine.u_migrate.window_dst_column_q == cmd.dst_column);
+    end
+
+    // Flush of a domain of the build, closed after its first slot, and no other domain closed
+    if (flushing) begin
+      logic resident;
+      resident = 1'b0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        resident |= cam[slot].valid && (cam[slot].domain == cmd.domain);
+      end
+      engine_ok &= (cmd.kind == CmdFlushDomain) && (int'(cmd.domain) < Cfg.NumDomains) && resident;
+    end
+    for (int unsigned domain = 0; domain < Cfg.NumDomains; domain++) begin
+      engine_ok &= closing[domain] ==
+                   (flushing && (state != SeqFlushClose) && (cmd_domain == domain));
+    end
+
+    // Blocks closed only by a window between its close and commit, or by an owner write
+    for (int unsigned array = 0; array < NumArrays; array++) begin
+      for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+        for (int unsigned column = 0; column < Columns; column++) begin
+          logic window_block;
+          logic owner_block;
+          window_block = migrating && ((phase == PhaseBody) || (phase == PhaseCommit)) &&
+                         (cmd.sf == array[0]) &&
+                         (((cmd.src_chunk[ChunkWidth-1:0] == chunk) &&
+                           (cmd.src_column[0] == column)) ||
+                          ((cmd.dst_chunk[ChunkWidth-1:0] == chunk) &&
+                           (cmd.dst_column[0] == column)));
+          owner_block = (state == SeqOwnerWrite) && ((hold.sel == TblSfOwner) == array[0]) &&
+                        (hold.index[ChunkWidth-1:0] == chunk) && (hold.column[0] == column);
+          engine_ok &= closed[array][chunk][column] == (window_block || owner_block);
+        end
+      end
+    end
+    if (state == SeqFlushDrain) begin
+      engine_ok &= (flush == FlushSfSweep) && (scan_chunk == '0);
+    end
+    if (scanning) begin
+      engine_ok &= (int'(scan_chunk) < Chunks);
+    end
+    if (scanning && (state != SeqScanLoad)) begin
+      for (int unsigned column = 0; column < MaxColumns; column++) begin
+        if (scan_columns[column]) begin
+          engine_ok &= (column < Columns) &&
+                       cmd_owns[scan_sf][scan_chunk[ChunkWidth-1:0]][column % Columns];
+        end
+      end
+    end
+    if ((state == SeqSweepWait) || (state == SeqSweep) || (state == SeqFree)) begin
+      engine_ok &= (int'(scan_column) < Columns) && !scan_columns[scan_column] &&
+                   cmd_owns[scan_sf][scan_chunk[ChunkWidth-1:0]][scan_column[0]] &&
+                   ((state == SeqFree) == scan_free);
+    end
+
+    // Window running only in its own states, on the command's or the scan's block
+    if (phase != PhaseIdle) begin
+      engine_ok &= (state == SeqWindow) || (state == SeqSweep);
+    end
+    if (state == SeqMapRead) begin
+      engine_ok &= (phase == PhaseIdle);
+    end
+    if (state == SeqSweep) begin
+      engine_ok &= (phase != PhaseIdle) && window_sweep && (window_sf == scan_sf) &&
+                   (window_chunk == scan_chunk) && (window_column == scan_column);
+    end
+    if (phase == PhaseClose) begin
+      engine_ok &= (step == '0) && !offset;
+    end
+    if (phase == PhaseBody) begin
+      engine_ok &= (step <= (window_sf ? 4'(SfLastStep) : 4'(LlcLastStep))) &&
+                   (u_engine.u_migrate.u_window.plan_move_q ==
+                    u_engine.u_migrate.u_window.plan_move) &&
+                   (u_engine.u_migrate.u_window.plan_remove_q ==
+                    u_engine.u_migrate.u_window.plan_remove) &&
+                   (u_engine.u_migrate.u_window.plan_dst_way_q ==
+                    u_engine.u_migrate.u_window.plan_dst_way) &&
+                   (u_engine.u_migrate.u_window.dst_fill_mask_q ==
+                    u_engine.u_migrate.u_window.dst_fill_mask);
+      if (step != '0) begin
+        for (int unsigned way = 0; way < ColumnWays; way++) begin
+          if (u_engine.u_migrate.u_window.src_row_q[way].valid) begin
+            engine_ok &= (line_domain_t'(u_engine.u_migrate.u_window.src_row_q[way].tag) ==
+                          cmd_domain);
+          end
+        end
+      end
+    end
+  end
+
+  // Blocks that a release or a sweep empties, and the flush's progress through both arrays
+  logic place_ok;
+  always_comb begin
+    logic [ChunkWidth-1:0] chunk;
+    logic                  column;
+    logic                  emptying;
+    logic                  scanning;
+    scanning = (state >= SeqScanLoad) && (state <= SeqFree);
+    chunk    = window_chunk[ChunkWidth-1:0];
+    column   = window_column[0];
+    emptying = window_sweep || window_release;
+    place_ok = 1'b1;
+
+    // Window: offsets done are empty, and the source row knows every line of the current one
+    if (emptying && ((phase == PhaseBody) || (phase == PhaseCommit))) begin
+      for (int unsigned done = 0; done < Offsets; done++) begin
+        for (int unsigned way = 0; way < ColumnWays; way++) begin
+          if ((phase == PhaseCommit) || (done < int'(offset))) begin
+            place_ok &= !lines_q[window_sf][chunk*Offsets+done][column*ColumnWays+way].valid;
+          end
+        end
+      end
+      for (int unsigned way = 0; way < ColumnWays; way++) begin
+        if ((phase == PhaseBody) && (step != '0) &&
+            lines_q[window_sf][chunk*Offsets+int'(offset)][column*ColumnWays+way].valid) begin
+          place_ok &= u_engine.u_migrate.u_window.src_row_q[way].valid &&
+                      (window_sf || (int'(step) <= 2 + 2 * way));
+        end
+      end
+    end
+
+    // Flush: swept blocks are empty, and freed blocks belong to nobody
+    for (int unsigned array = 0; array < NumArrays; array++) begin
+      for (int unsigned chunk_index = 0; chunk_index < Chunks; chunk_index++) begin
+        for (int unsigned column_index = 0; column_index < Columns; column_index++) begin
+          logic here;
+          logic done;
+          logic current;
+          logic swept;
+          logic freed;
+          here = ((array == 1) == scan_sf);
+          done = (chunk_index < int'(scan_chunk)) ||
+                 ((chunk_index == int'(scan_chunk)) && (state != SeqScanLoad) &&
+                  !scan_columns[column_index]);
+          current = (chunk_index == int'(scan_chunk)) && (column_index == int'(scan_column)) &&
+                    ((state == SeqSweepWait) || (state == SeqSweep) || (state == SeqFree));
+          swept = (state == SeqFlushClear) || ((state == SeqFlushDrain) && (array == 1)) ||
+                  (scanning && (scan_free || ((flush == FlushLlcSweep) && (array == 1)) ||
+                                (here && done && !current)));
+          freed = (state == SeqFlushClear) ||
+                  (scanning && (((flush == FlushLlcFree) && (array == 1)) ||
+                                (scan_free && here && done && !current)));
+          if (swept && cmd_owns[array][chunk_index][column_index]) begin
+            place_ok &= block_empty[array][chunk_index][column_index];
+          end
+          if (freed) begin
+            place_ok &= !cmd_owns[array][chunk_index][column_index];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start state
+  // ---------------------------------------------------------------------------
+
+  // Start at frame count 3 from any state that meets every invariant
   always_comb
-    if (init_q) assume (start_ok && map_bound_ok && map_resident_ok && lines_ok &&
-                        u_check_own.owners_in_range);
+    if (init_q) assume ((frame == FrameStart) && tables_ok && u_check_own.owners_in_range &&
+                        map_bound_ok && map_resident_ok && lines_ok && pipe_ok && engine_ok &&
+                        place_ok);
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -625,46 +998,47 @@ module rl_fv_own
 
   assert property (@(posedge clk_i) init_q || map_owned);
   assert property (@(posedge clk_i) init_q || lines_ok);
-  assert property (@(posedge clk_i) init_q || (map_bound_ok && map_resident_ok));
+  assert property (@(posedge clk_i) init_q || map_bound_ok);
+  assert property (@(posedge clk_i) init_q || map_resident_ok);
+  assert property (@(posedge clk_i) init_q || tables_ok);
 
-  // Reach a migration commit and the end of a flush. The cover job quiets the other inputs, so
-  // that the search follows one command.
-`ifdef OWN_COVER
-  // Start with domain 0 resident in slot 0, owning both columns of chunk 0 in each array with its
-  // logical chunk 0 mapped there and one line in each array, and domain 1 resident in slot 1 with
-  // no block. Send a MIGRATE of domain 0 inside chunk 0 or a FLUSH_DOMAIN of domain 1.
-  always_comb begin
-    assume (!tbl_req_i.valid && !home_valid_i && !evict_valid_i);
-    assume (reserve_free_i && wr_ready_i && (tracker_active_i == '0));
-    assume (((cmd_i.kind == CmdFlushDomain) && (cmd_i.domain == domain_id_t'(1))) ||
-            ((cmd_i.kind == CmdMigrate) && !cmd_i.sf && (cmd_i.domain == '0) &&
-             (cmd_i.lchunk == '0) && (cmd_i.src_chunk == '0) && (cmd_i.dst_chunk == '0) &&
-             (cmd_i.src_column == '0) && (cmd_i.dst_column == column_idx_t'(1))));
-    if (init_q) begin
-      assume (cam[0] == cam_entry_t'('{valid: 1'b1, domain: '0}));
-      assume (cam[1] == cam_entry_t'('{valid: 1'b1, domain: domain_id_t'(1)}));
-      for (int unsigned array = 0; array < NumArrays; array++) begin
-        for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
-          assume (owner[array][chunk] == {Columns{owner_entry_t'(
-                  '{free: (chunk != 0), domain: '0})}});
-          assume (map[array][0][chunk].valid == (chunk == 0));
-          assume (map[array][0][chunk].pchunk == '0);
-          assume (!map[array][1][chunk].valid);
-        end
-        // One line of domain 0 in the source block, every other way empty
-        for (int unsigned set = 0; set < Sets; set++) begin
-          for (int unsigned way = 0; way < Ways; way++) begin
-            assume (lines_q[array][set][way].valid == ((set == 0) && (way == 0)));
-          end
-        end
-      end
+  // Check the engine invariants again at every count 3, which comes every five cycles
+  assert property (@(posedge clk_i) (frame <= 3'd3) || (frame == FrameSlot));
+  assert property (@(posedge clk_i) init_q || (frame != FrameStart) || pipe_ok);
+  assert property (@(posedge clk_i) init_q || (frame != FrameStart) || engine_ok);
+  assert property (@(posedge clk_i) init_q || (frame != FrameStart) || place_ok);
+
+  // ---------------------------------------------------------------------------
+  // Covers
+  // ---------------------------------------------------------------------------
+
+  // Note a line moved and a block freed inside the bound
+  logic [NumArrays-1:0] moved_q;
+  logic freed_q;
+  always_ff @(posedge clk_i) begin
+    if (mig_move_write && p1_mig_q.entry.valid) begin
+      moved_q[0] <= 1'b1;
+    end
+    if (mig_row_write && (wrow_ways != '0)) begin
+      moved_q[1] <= 1'b1;
+    end
+    if (p1_mig_q.valid && (p1_mig_q.kind == MigCommit) && p1_mig_q.owner_a.free) begin
+      freed_q <= 1'b1;
     end
   end
-`endif
 
-  cover property (@(posedge clk_i) !init_q && u_check_own.done_q &&
-                  (u_check_own.cmd_q.kind != CmdFlushDomain));
-  cover property (@(posedge clk_i) !init_q && u_check_own.done_q &&
-                  (u_check_own.cmd_q.kind == CmdFlushDomain));
+  always_comb if (init_q) assume ((moved_q == '0) && !freed_q);
+
+  logic       done;
+  mig_cmd_t   done_cmd;
+  assign done     = !init_q && u_check_own.done_q;
+  assign done_cmd = u_check_own.cmd_q;
+
+  cover property (@(posedge clk_i) done && (done_cmd.kind == CmdMigrate) && !done_cmd.sf &&
+                  moved_q[0]);
+  cover property (@(posedge clk_i) done && (done_cmd.kind == CmdMigrate) && done_cmd.sf &&
+                  moved_q[1]);
+  cover property (@(posedge clk_i) done && (done_cmd.kind == CmdMigrateRelease) && freed_q);
+  cover property (@(posedge clk_i) done && (done_cmd.kind == CmdFlushDomain) && freed_q);
 
 endmodule
