@@ -193,8 +193,10 @@ Findings
        write of the allocating pass.
      - ``owner_write_race`` (owner writes placed in every cycle around a
        fill into the block: each is refused or leaves the block empty),
-       passes. Formal ownership proof (``own.sby``), bounded to 80 steps,
-       which no complete migration reaches.
+       passes. Formal ownership proof (``own.sby``), which starts from any
+       state that meets its invariants, an owner write between its two slots
+       included, is bounded to 15 steps and proved unbounded by its
+       induction task.
    * - 13
      - A migration moves the lines of a block that holds an uncorrectable tag,
        and the mark kept in that way is lost with the way. A later read of the

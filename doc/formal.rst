@@ -23,9 +23,9 @@ The last lines give the count of passed and failed jobs and each job's
 result.
 
 The harnesses of the window and ownership proofs share ``rl_fv_engine``,
-which holds reset for the first cycle, counts the slot frame, keeps a
-register-port request stable until it is taken and drives ``rl_migrate`` with
-the free inputs of its harness.
+which holds reset for the first cycle (the ownership harness never resets
+it), counts the slot frame, keeps a register-port request stable until it is
+taken and drives ``rl_migrate`` with the free inputs of its harness.
 
 Every checker is written twice. The proof form, under ``FORMAL``, is one
 clocked expression per property, because the proof tool reads no sequences or
@@ -34,7 +34,7 @@ testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
 binds them into ``rl_migrate`` and ``rl_llc_top`` of the large and small
 builds. The lookup-path checker compares two copies, so its simulation form
 runs in a unit testbench of its own instead. The ownership harness also
-asserts the map and line invariants itself, in the proof only.
+asserts its map, line and engine invariants itself, in the proof only.
 
 Proofs
 ------
@@ -63,15 +63,17 @@ Proofs
    * - ``own.sby``
      - block ownership, map entries and lines
      - ``rl_fv_own``, ``rl_check_own``
-     - abc bmc3
-     - bounded to 10 steps from any state that meets the invariants
-     - 3 min 39 s
+     - smtbmc (bitwuzla)
+     - bounded to 15 steps from any state that meets the invariants, and
+       proved unbounded by a task outside ``make formal``
+     - 3 min 52 s
    * - ``own_cover.sby``
-     - a migration commit and a flush are reached
+     - LLC and filter migration commits, a release and a flush end are
+       reached
      - ``rl_fv_own``
-     - btormc
-     - both reached, at steps 71 and 55
-     - 3 min 41 s
+     - smtbmc (bitwuzla)
+     - all reached, at steps 4 to 14
+     - 1 min 57 s
    * - ``regs_owner.sby``
      - owner writes of the register file
      - ``rl_fv_regs``
@@ -100,41 +102,32 @@ Proofs
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
 to 50, with the limit raised to 2,700 seconds so that every job could end.
-The run took 24 minutes 13 seconds. The ownership cover still ran
-smtbmc (yices) then, which had not passed step 55 after 20 minutes, so it
-was stopped and the job was moved to btormc. Its time is from a run of that
-job alone. The constant-window proof took 2 minutes 54 seconds in an earlier
+The run took 24 minutes 13 seconds. The two ownership rows are from a later
+run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_SBY`` naming them, at a load average of 30 to 35. The
+constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
 own figures. A step is one clock cycle from reset, or from the start state in
 the ownership jobs.
 
-The ownership and conservation proofs use the bit-level bounded engine of
-abc. Two attempts were made at an unbounded form of each. For the ownership
-proof, abc pdr had not converged after 20 minutes of wall-clock time (10
-minutes 38 seconds of engine time, at frame 13), and k-induction with smtbmc
-(yices) at depth 4 passed its base case but failed its induction step on the
-line invariant, from an engine state outside the sequencer's state encoding.
-Induction would need invariants of the whole engine. For the conservation proof, abc pdr had
+The ownership proof is also proved unbounded by its ``induction`` task, as
+described in `Block ownership`_, but ``make formal`` runs its bounded task,
+which is faster. The conservation proof uses the bit-level bounded
+engine of abc. Two attempts were made at an unbounded form of it. abc pdr had
 not converged after 15 minutes of wall-clock time (4 minutes 51 seconds of
 engine time, at frame 10), and k-induction with smtbmc (yices) at depth 30
 passed its base case but failed its induction step at a commit reached from a
 window that had been in its body for all 30 steps with no start, so the
-checker's counts were free. Both proofs therefore stay bounded.
+checker's counts were free. The conservation proof therefore stays bounded.
 
-The window cover uses smtbmc (yices). The ownership cover uses btormc,
-because smtbmc had not passed step 55 after 20 minutes, where btormc reached
-both covers in 3 minutes 41 seconds.
-
-A step of the ownership proof costs far more than a step from reset, because
-every step must show the invariants again over any table contents. In the
-runs made while the bound was chosen, at a load average of 50 to 65, abc
-bmc3 and smtbmc (yices) both took about a minute a step from step 4 on, so a
-migration (71 steps from the start state in the cover, 56 of them in
-the window) does not fit a bound that CI can run. The cover job shows that
-the start states reach both a migration commit and the end of a flush, and
-the owners after each command are checked in simulation by every top-level
-test.
+The window cover uses smtbmc (yices). The ownership jobs use smtbmc with
+bitwuzla. On an earlier version of the harness, the map invariants alone
+passed 5 steps in 55 seconds with bitwuzla and had not finished after 6
+minutes with yices, and abc bmc3 had not passed step 4 of the whole proof
+after 28 minutes. The ownership cover writes no waveform (``vcd off``),
+because writing the four traces took three quarters of its run. Run the job
+by hand without that option when you need them.
 
 The lookup-path proof uses the SMT bounded engine. The attempts to prove it
 unbounded are described in `Non-interference of the lookup path`_.
@@ -389,10 +382,13 @@ Block ownership
 The harness connects ``rl_xlate`` to ``rl_migrate`` as the tag pipeline does:
 the migration operation reaches P1 of the translation unit one cycle after
 the migration slot, and table responses, owner rows and CAM entries go back
-to the engine. The frame count runs 0, 1, 2, 7, skipping the counts that the
-engine does not use, so that a window takes half the steps. A table write in
-the slot still reaches the tables before the engine's check at count 2, and a
-table response still returns before the next slot. Commands, register-port
+to the engine. The frame count runs 0, 1, 2, 3, 7, skipping the counts that
+the engine does not use. Count 3 is kept because the engine forms each slot
+operation in the cycle before the slot. A row returned at count 1 then
+reaches the window's plan registers two cycles before the next slot, as in
+the eight-cycle frame, and the slot after a command's check at count 2 is
+formed while the command holds the register port off the migrating domain's
+tables. Home passes reach P1 at counts 2, 3 and 7. Commands, register-port
 requests and home passes are free.
 
 The harness also holds a tag model of both arrays. Each stored line has a
@@ -410,19 +406,14 @@ entry. The model is changed by these events:
   move write or a filter row write stores the entries that the engine sends
   and sets the occupancy bit of a block that receives a line.
 
-Allocations reach P5 in the first three cycles of a frame and slot
-operations reach P1 in the fourth, so the two never meet in one cycle.
-
-The tables, the map RAMs, the CAM, the occupancy bits and the tag model take
-no reset. They start from any state in which the invariants below hold, with
-no block closed, no domain closing, no table response in flight and distinct
-domains of the build in the CAM. The engine starts from reset, so a command
-can start on tables that already hold owned blocks, mapped chunks and lines.
+Allocations reach P5 at counts 1, 2 and 3 and slot operations reach P1 at
+count 0, so the two never meet in one cycle.
 
 The harness notes, for each map entry, the domain that it was last restored
 or committed for. A slot that leaves residency (its CAM entry is cleared or
-changed, or its domain's flush ends) drops these notes. The checker and the
-harness assert:
+changed, or its domain's flush ends) drops these notes, and the end of a
+flush also drops every note of the flushed domain in the other slots. The
+checker and the harness assert:
 
 * every block of both owner tables is free or held by one domain below
   ``NumDomains``,
@@ -440,15 +431,100 @@ harness assert:
   domain, and every noted valid entry points to a chunk in which its domain
   owns a column, unless the domain is being flushed.
 
-The proof assumes the two software rules that the block does not check (see
+Start state
+^^^^^^^^^^^
+
+Nothing in the harness is reset. The proof starts at count 3 from any state
+that meets the invariants in the table below. The migration engine can be at
+any point of its schedule: idle, checking a command, anywhere in the close,
+body or commit of a migration window, in any phase of a flush (closing,
+settling, sweeping either array, freeing blocks of either array, clearing
+the domain) or between the close and the write of an owner write. At count 3
+no slot operation, row, line or table response is in flight, and a home
+pass can be at P2 or P5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Holds at
+   * - The CAM holds distinct domains of the build, the initialization sweep
+       has ended, and the frame count is 0, 1, 2, 3 or 7.
+     - every step
+   * - The map lemmas, the line invariant and the owner range above.
+     - every step
+   * - Nothing is in flight between the slot and the tables. A home pass at
+       P2 carries the slot and map words that the tables hold. A line placed
+       at P5 goes to a block of its own domain that is open or was closed by
+       the last slot, and belongs to a closing domain only while that
+       domain's flush settles. The checker holds the engine's command, and
+       no command end is pending.
+     - count 3
+   * - A migration that is reading its map or in its window meets every rule
+       of the command check on the present tables, and its close, commit,
+       home slot and window blocks are those that the check forms. A flush
+       names a resident domain of the build. An owner write holds its
+       register request and has not yet been sent.
+     - count 3
+   * - A block is closed exactly while it is one of the two blocks of a
+       migration window between its close and its commit, or the block of an
+       owner write between its two slots. A domain is closing exactly while
+       its flush is past the close.
+     - count 3
+   * - The window runs only in the sequencer states that start it, on the
+       command's blocks or the scanned block. Its step is within the
+       schedule, its plan registers hold the plan of its present rows, and
+       every valid entry of its source row belongs to the command's domain.
+     - count 3
+   * - In a release or a sweep window, the source block's sets before the
+       current offset are empty, every line of the current offset is in the
+       source row and has not passed its move read, and at the commit the
+       whole block is empty.
+     - count 3
+   * - The flush scan's chunk is in range, its column mask and column name
+       blocks of the domain, and it frees only in a free phase. The domain's
+       blocks already swept are empty, those already freed belong to nobody,
+       and at the domain clear the domain holds no block.
+     - count 3
+
+The invariants hold on every state reached from reset. After reset and the
+initialization sweep, every owner is free, no CAM entry, map entry or line is
+valid, no block is closed or occupied, no domain is closing and the engine
+has not passed a command's check, so every invariant holds at the first
+count 3. The bounded task asserts them again at the next count 3, from any
+state that meets them, so by induction over frames they hold at every
+count 3. Every state lies at most four steps after a count 3, and the
+properties are checked at each of those steps. This base case is argued here
+and is not checked by a tool.
+
+The harness writes the engine's state encodings again, because the proof
+tool cannot reach an enumeration constant through a hierarchical name. If
+you change the order of the states in ``rl_migrate`` or ``rl_migrate_window``,
+change it in ``rl_fv_own`` too.
+
+Assumptions
+^^^^^^^^^^^
+
+The proof assumes the software rules that the block does not check (see
 Software rules in the interface specification):
 
 * A CAM write that makes a slot resident for a domain finds every valid entry
   of the slot's maps noted for that domain, that is, restored with that
-  domain since the slot last held another one.
+  domain since the slot last held another one and since the domain's last
+  flush.
 * No commit or owner write takes away a domain's last column of a chunk that
   a noted valid entry of the domain points to, unless the domain is being
-  flushed. The entry that the same commit rewrites is exempt.
+  flushed. The entry that the same commit rewrites is exempt, and an entry
+  restored in the slot of the commit counts as noted, because the block
+  checks the restore against the owners before that commit changes them.
+
+The rules restrict the owner changes and CAM writes that software makes, not
+the state, so a fault that breaks a map entry in any other way fails the
+proof. The clause "since the domain's last flush" goes beyond the interface
+specification. Without it, a map restored for a domain in another slot
+before or during its flush can be made resident after the flush and point to
+chunks that the domain no longer owns, and its requests then complete with
+ERROR.
 
 The block's own checks carry the rest: a restore is refused for a resident
 slot and for a domain that owns no column of the chunk, a commit writes the
@@ -460,36 +536,100 @@ owner write names a domain of the build or FREE. The register file refuses
 any other owner write with PSLVERR and never sends it to the tables, and
 ``regs_owner.sby`` proves that of ``rl_regs`` (see `Owner writes of the
 register file`_). Without the assumption the proof finds an owner write that
-gives a block to domain 8 of a two-domain build.
+gives a block to domain 8 of a two-domain build. The register file does not
+check the chunk and column of an owner write, and the tables take their low
+bits, so on a build with fewer chunks or columns than the fields can name,
+an owner write past the last chunk or column writes another block. The proof models
+this as the tables do.
 
-The bound is 10 steps from the start state. Within it an owner write can
-complete, because its close and its write take two slots and a slot comes
-every four cycles. Register writes of the CAM and the maps reach the tables,
-home passes allocate, lines are evicted, and a command is taken and checked.
-A window's close comes after the bound, so no migration and no flush
-completes inside it.
+Results
+^^^^^^^
 
-The cover job ``own_cover.sby`` starts from one state that meets the
-invariants: domain 0 is resident with both columns of chunk 0 in each array,
-its logical chunk 0 mapped there and one line in set 0, way 0 of each array,
-and domain 1 is resident with no block. It keeps the register port, home
-passes and evictions quiet and sends one MIGRATE of domain 0 inside chunk 0
-or one FLUSH_DOMAIN of domain 1. It reaches the migration's ``CmdOk`` at
-step 71 and the flush's at step 55. The flushed domain holds no block, so
-that cover has no sweep window.
+``own.sby`` has two tasks. ``make formal`` runs ``bounded``, and you run the
+other by name::
+
+   sby -f -d build/formal/own_induction dv/formal/own.sby induction
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``bounded`` (default)
+     - bounded, 15 steps
+     - passed
+     - 3 min 52 s
+   * - ``induction``
+     - k-induction, depth 6
+     - passed, so the properties and invariants hold on every state
+       reached from a start state
+     - 5 min 36 s
+
+Both were run at a load average of 30 to 35. The bound of 15 steps takes in
+two more counts 3 after the start (steps 5 and 10), so every invariant is
+checked to hold again twice. ``make formal`` does not run the induction task
+because of its time.
+
+The cover job ``own_cover.sby`` starts from the same states and reaches these
+statements, each one cycle after a command ends with ``CmdOk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover statement
+     - Reached at step
+   * - MIGRATE_RELEASE after its commit freed the source block
+     - 4
+   * - LLC MIGRATE after a move write of a line inside the bound
+     - 9
+   * - FLUSH_DOMAIN after a free commit inside the bound
+     - 9
+   * - filter MIGRATE after a row write that moved an entry inside the bound
+     - 14
+
+A commit and the end of a flush therefore fall inside the bound, after the
+moves and the frees that lead to them.
+
+Planted faults, each applied by hand to a copy of the RTL and run through the
+bounded task at 7 steps, were caught as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - a commit maps the logical chunk to the source chunk
+     - map property and lemma, step 4
+   * - a sweep removes no line
+     - emptying invariant, step 6
+   * - a release gives the destination to ``src_new_owner``
+     - owners after the command and line property, step 4
+   * - a flush skips the LLC free phase
+     - flush progress invariant, step 6
+   * - the register port can change the migrating domain's CAM entry
+     - map property and lemma, step 4
+   * - the translation unit takes a restore without the owner check
+     - map lemma, step 4
+   * - the flush never sends its domain close
+     - closing-domain invariant, step 6
+
+Weaknesses
+^^^^^^^^^^
 
 The harness decides allocations by the decoder's rules written out again, not
 by ``rl_pipe_decode``, and it applies slot operations to the tag model at P1,
 where the tag pipeline applies them at P2 to P5. The compressed frame moves
 the stages relative to each other, so an ordering fault that needs the real
-stage distances can be missed.
+stage distances can be missed. The proof runs on the proof build only.
 
 In simulation, ``rl_check_own`` is bound into ``rl_llc_top``. It checks the
 owner range, the owners after each command and the owned column of every
 home pass with a valid map entry. The map RAMs and the lines' domains are not
-visible there, so the map and line invariants are checked in the proof only.
-``rl_tag_pipe_llc`` asserts in simulation that an allocation takes a way of
-an owned column.
+visible there, so the map and line invariants are checked in the proof only,
+and so are the invariants of the start state. ``rl_tag_pipe_llc`` asserts in
+simulation that an allocation takes a way of an owned column.
 
 Line conservation
 ~~~~~~~~~~~~~~~~~
