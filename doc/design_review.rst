@@ -605,12 +605,13 @@ Issue hold
 
 The lookup at P4 took the tag, filter and replacement writes of the pass at
 P5, which its own decode had chosen a cycle before, so the action decode
-closed a loop on itself through the compare. The change holds a pass at issue
-for one cycle after a pass of the same domain and chunk offset, so that the
-lookup at P4 never needs a write of the pass at P5. It was reviewed before its
-RTL was written, by working same-set cases through the documents and the
-proposal, and the rows below are the reviewer's cases, with the fixes that
-were built.
+closed a loop on itself through the compare. The change holds a domain's pass
+at issue for one cycle after a pass of the same domain, so that the lookup at
+P4 never needs a write of the pass at P5. The proposal held only passes of the
+same domain and chunk offset. It was reviewed before its RTL was written, by
+working same-set cases through the documents and the proposal, and the rows
+below are the reviewer's cases. The domain-only rule and the fixes below are
+the design that was built.
 
 .. list-table::
    :header-rows: 1
@@ -628,16 +629,13 @@ were built.
        waits beside them issues a cycle earlier or later accordingly, so B
        sees four set-index bits of A's lines in its own completion times.
      - timing channel
-     - Not removed. A hold on the domain alone was built first, but it left
-       a request slot empty whenever only the domain's own write-backs
-       waited after its read, and ``all_hit_mix`` on the small build fell to
-       3,498 lookups in 4,000 cycles. The hold on the domain and chunk offset
-       was kept, and the interface specification lists the issue slots and
-       this dependence on a domain's chunk offsets among the limits of
-       isolation.
-     - ``all_hit_mix``, ``miss_rate``. Tag pipeline assertion that no two
-       passes of one domain and offset are at P4 and P5, and the home's
-       assertion on issue.
+     - The hold compares the domain alone, so no address takes part in the
+       issue order. Issue slots are shared round robin, as before, and the
+       interface specification lists them, with the hold, among the limits
+       of isolation. A domain alone issues at most 4 passes a frame.
+     - ``all_hit_mix`` (four domains, 0.875 kept), ``miss_rate``. Tag
+       pipeline assertion that no two passes of one domain are at P4 and P5,
+       and the home's assertion on issue.
    * - H2
      - A tracker that the hold leaves out loses its round-robin turn. When
        a tracker of the same domain just ahead of it gets a new pass each
@@ -649,32 +647,27 @@ were built.
        round-robin order among the allowed and the held passes beside the
        grant, and when that is a held pass, the pointer stops at it instead
        of moving past the grant.
-     - Home assertion that compares the pointer with a serial reference.
-       Home unit testbench (two write-backs of one domain and offset issue
-       two cycles apart, with another domain's pass between them).
+     - Home assertion that compares the turn with a serial reference.
        ``flush_request_storm``. A unit test that replays the reviewer's
-       sequence of new passes is not written.
+       sequence is not written.
    * - H3
      - The LFSR step and the back-invalidation push of the pass at P5 still
        fed the victim pick and the decode, so the loop from ``p5_action``
        stayed.
      - target missed
-     - The LFSR is read at P3, with the step of the pass then at P5, and
-       registered with a flag that tells whether the pass at P5 in the next
-       cycle has the pick's domain, so the step at P4 only selects between
-       two registered values. A valid filter victim is decoded with and
-       without a free back-invalidation entry, and ``binv_avail`` selects
-       between them at the very end. No compare or decode lies on a path
-       from the action at P5.
-     - ``make synth`` (see Synthesis). Repl assertion on the LFSR read.
+     - With the domain hold, the pass at P5 is never of the pick's domain,
+       so the LFSR is read at P3, with the step of the pass then at P5, and
+       registered. A valid filter victim is decoded with and without a free
+       back-invalidation entry, and ``binv_avail`` selects between them at
+       the very end.
+     - ``make synth`` (see Synthesis). Repl assertions on the LFSR read and
+       on steps at P5.
    * - H4
      - The proposal compared 4 address bits, but the proof build's chunk
        offset has one bit. Two lines of one domain in one physical set
        passed the hold there and took the same way.
      - data loss (proof build)
-     - The compared offset has the configuration's chunk-offset width
-       (``offset_width``), 4 bits in the large and small builds and 1 in the
-       proof build, in the home, the harness and the assertions.
+     - No address is compared any more.
      - ``lookup_ni.sby``, ``dv/unit/lookup_ni`` with the hold in the harness
    * - H5
      - The proposed P3 tracker check compared the row without the entry

@@ -166,7 +166,7 @@ A run has two phases:
   in each, or each copy takes its own free pass of a domain other than A, or
   nothing enters. A pass of A enters only in a slot where both copies are
   ready. As in the home, no pass enters a copy in the cycle after a pass of
-  its own domain and chunk offset entered it. Each copy's migration slot takes its own free
+  its own domain entered it. Each copy's migration slot takes its own free
   operation of B.
 
 A pass that can place a line in the LLC (``books_room`` set) enters a copy
@@ -560,10 +560,10 @@ Non-interference of victim picks
 The harness holds two copies of ``rl_repl`` of the proof build and a model
 of the pipeline stages that drive it (row read and domain at P2, pick at P4,
 touch and LFSR step at P5). The harness does not hold a domain's operations
-apart, so a pick of domain 0 may miss the touch of domain 0's operation one
-cycle ahead in the same set, alike in both copies. The tag pipeline never
-meets that case, because the home never issues two passes of one domain and
-chunk offset in adjacent cycles. Each cycle either an operation of domain 0 enters both
+apart, so a pick of domain 0 may miss the touch and LFSR step of domain 0's
+operation one cycle ahead, alike in both copies. The tag pipeline never meets
+that case, because the home never issues two passes of one domain in adjacent
+cycles. Each cycle either an operation of domain 0 enters both
 copies, the same in each, or each copy takes its own free operation of
 domain 1, or nothing. Column owners are free but fixed for the run, and
 every operation's eligible ways, free ways and touched way lie in its own

@@ -1248,8 +1248,8 @@ the close can only compete with the noted trackers for shared resources. The iss
 requests and the write-back buffer are granted round-robin among the
 trackers, so each grant that a noted tracker needs waits behind at most one
 grant of each other tracker, however many requests the domain sends. A pass
-that is held for a cycle because a pass of its domain and chunk offset issued
-in the cycle before keeps its turn.
+that is held for a cycle because a pass of its domain issued in the cycle
+before keeps its turn.
 
 Profile counts
 --------------
@@ -1535,10 +1535,7 @@ depend on other domains, because they share these resources:
 * the request queue and its credits,
 * the tag pipeline's issue slots, granted round robin among the waiting passes
   of every domain. A pass is never issued in the cycle right after a pass of
-  its own domain with the same chunk offset (PA[9:6] in the large and small
-  builds, PA[6] in the proof build), and that cycle can go to a pass of
-  another domain. Another domain's issue times can therefore depend on
-  whether a domain's consecutive passes share a chunk offset,
+  its own domain, and that cycle goes to a pass of another domain,
 * the shared pool of trackers beyond each domain's reservation,
 * the write-back buffer and the data array's write queue,
 * the 16 shared back-invalidation entries, which a read hit needs for a
@@ -1591,9 +1588,9 @@ Performance targets
 
 The all-hit traffic is an equal mix of reads (RD_SHARED or RD_UNIQUE of lines
 that no other core holds) and WRITEBACKs of lines that the requester holds
-modified, all hitting in the LLC. The block never issues two passes of one
-domain and chunk offset in adjacent cycles, so traffic of one domain to a
-single chunk offset gets at most 4 lookups in 8 cycles. Read hits alone cannot pass 0.5 lookups a
+modified, all hitting in the LLC, from several domains. The block never issues
+two passes of one domain in adjacent cycles, so the traffic of one domain
+alone gets at most 4 lookups in 8 cycles. Read hits alone cannot pass 0.5 lookups a
 cycle, because each returns two beats on one data-out link, and the
 read-only figure is reported beside the target.
 

@@ -132,18 +132,14 @@ and in the cycle after the data array asks for a write-queue bubble.
 The bypass covers the older operations whose writes (P5) have not yet reached
 the RAM output of a younger read (P2 to P4). The writes at P5 and P6 reach the
 row at P3, and the PLRU rows are bypassed in the same way. The domain's LFSR
-is read at P3 with the step of the pass then at P5, and the step of the pass at
-P5 is taken at P4, selected by a flag registered a stage early that tells
-whether that pass has the pick's domain. The victim pick therefore sees every
-older update of its own domain whatever the spacing of the passes.
+is read at P3 with the step of the pass then at P5. The victim pick therefore
+sees every older update of its own domain whatever the spacing of the passes.
 
 The lookup at P4 takes no write of the pass at P5, because the home never
-issues two passes of one domain and chunk offset in adjacent cycles (see Home
-and pipeline), and both arrays form the physical set from the chunk offset. A
-pass of the same domain at P5 is therefore in another set. A pass of another
-domain writes only its own hit, victim and corrected ways, and touches only
-its own column, and owners change only in slot 7, so two passes issued in
-adjacent cycles own disjoint ways of a set. The only write at P5
+issues two passes of one domain in adjacent cycles (see Home and pipeline). A
+pass of another domain writes only its own hit, victim and corrected ways, and
+touches only its own column, and owners change only in slot 7, so two passes
+issued in adjacent cycles own disjoint ways of a set. The only write at P5
 that a lookup at P4 needs is that of a slot-7 operation, whose fields are
 known from P1 and depend on no decode. The LLC takes it beside the compare,
 selected by registered flags, and the filter takes its masked row write at P3,
@@ -229,26 +225,20 @@ rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The b
 alternates with the trackers as before. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
 
-The home never issues two passes of one domain and chunk offset (the line
-address bits below the logical chunk, ``offset_width`` of the configuration)
-in adjacent cycles. A pass of the domain and offset of the pass issued in the
-last cycle, from a tracker or from the back-invalidation buffer, is held for
-that cycle. It is left out of the arbitration and of the counts of waiting
-reads and write-backs, so no cycle is kept for a booking pass that is held.
-The issued pass's domain and offset are kept in registers of their own, which
-each waiting pass compares with its own. A held pass keeps its round-robin
-turn: the arbiter finds the first held pass in round-robin order and the
-passes ahead of it from early signals, and when no allowed pass is among them,
-the pointer stops at the held pass instead of moving past the grant. It is
-then first in the next cycle, in which it is no longer held. Both candidate
-pointers are registered with the choice between them, which is made in the
-next cycle, off the grant. A held back-invalidation pass keeps its turn
-through the alternation flag.
-
-A hold on the domain alone, which depends on no address, was tried first. It
-left a request slot empty whenever the only passes waiting after a domain's
-read were that domain's write-backs, and ``all_hit_mix`` on the small build
-then gave 3,498 lookups in 4,000 cycles, below the target.
+The home never issues two passes of one domain in adjacent cycles. A pass of
+the domain whose pass issued in the last cycle, from a tracker or from the
+back-invalidation buffer, is held for that cycle and is left out of the
+arbitration and of the counts of waiting reads and write-backs, so no cycle is
+kept for a booking pass that is held. The issued pass's domain is kept in a
+register of its own, which each waiting pass compares with its domain. A held
+pass keeps its round-robin turn: the arbiter finds the first pass in round-robin order among
+the allowed and the held passes beside the grant, and if that pass is held,
+the pointer stops at it instead of moving past the grant. It is then first in
+the next cycle, in which its domain is no longer held. A held
+back-invalidation pass keeps its turn through the alternation flag. One
+domain alone therefore issues at most four passes a frame (slots 0, 2, 4 and
+6), and the all-hit mix of several domains keeps seven passes in eight
+cycles.
 
 Room bookings
 -------------

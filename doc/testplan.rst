@@ -469,12 +469,11 @@ write every two cycles or one write-queue drain in each free P5, which fits in
 the 4 cycles a tracker that the pass-issue term allows, so the terms are
 unchanged.
 
-A pass is also held for a cycle after a pass of its own domain and chunk
-offset, and it keeps its round-robin turn (Microarchitecture, Home and
-pipeline). Even when every pass ahead of a noted tracker shares its domain
-and offset, they issue one every two cycles, so one tracker pass and one
-back-invalidation pass take at most 4 cycles, which the pass-issue term
-already allows.
+A pass is also held for a cycle after a pass of its own domain, and it keeps
+its round-robin turn (Microarchitecture, Home and pipeline). When the passes
+ahead of a noted tracker all belong to the flushed domain, that domain issues
+one pass every two cycles, so one tracker pass and one back-invalidation pass
+take at most 4 cycles, which the pass-issue term already allows.
 
 A tracker's chain is the sum of two issues, the snoop round, the memory read,
 the write-back buffer entry and the completion. For ``flush_under_traffic``
