@@ -393,40 +393,32 @@ module rl_home
   logic                      read_turn;
   logic                      booking_open;
 
-  // Hold every pass of the domain and chunk offset of the pass issued in the last cycle. The tag
-  // pipeline's lookup at P4 then never needs the write of a pass of its own domain and set at P5.
-  // Both arrays form the set from the same chunk offset. The domain and offset are kept in
-  // registers of their own, loaded only at issue, so that the compares do not load the issue path.
-  localparam int unsigned OffsetBits = offset_width(Cfg);
-
-  logic                        held_valid;
-  domain_id_t                  held_domain;
-  logic       [OffsetBits-1:0] held_offset;
-  logic       [  Trackers-1:0] issue_held;
-  logic       [  Trackers-1:0] issue_open;
-  logic                        binv_open;
+  // Hold every pass of the domain whose pass issued in the last cycle. The tag pipeline's lookup
+  // at P4 then never needs the write of a pass of its own domain at P5. The domain is kept in a
+  // register of its own, loaded only at issue, so that the compares do not load the issue path.
+  logic                      held_valid;
+  domain_id_t                held_domain;
+  logic       [Trackers-1:0] issue_held;
+  logic       [Trackers-1:0] issue_open;
+  logic                      binv_open;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_held[t] = issue_req[t] && held_valid && (issue_op[t].domain == held_domain)
-          && (issue_op[t].addr[OffsetBits-1:0] == held_offset);
+      issue_held[t] = issue_req[t] && held_valid && (issue_op[t].domain == held_domain);
     end
   end
 
   assign issue_open = issue_req & ~issue_held;
-  assign binv_open = binv_op_valid_i && !(held_valid && (binv_op_i.domain == held_domain)
-      && (binv_op_i.addr[OffsetBits-1:0] == held_offset));
+  assign binv_open  = binv_op_valid_i && !(held_valid && (binv_op_i.domain == held_domain));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid  <= 1'b0;
       held_domain <= '0;
-      held_offset <= '0;
     end else begin
       held_valid <= op_valid_o && op_ready_i;
       if (op_valid_o && op_ready_i) begin
         held_domain <= op_o.domain;
-        held_offset <= op_o.addr[OffsetBits-1:0];
       end
     end
   end
@@ -460,7 +452,7 @@ module rl_home
     end
   end
 
-  // Grant round robin. A held pass keeps its turn: when the first held pass in
+  // Grant round robin. A pass held for its domain keeps its turn: when the first held pass in
   // round-robin order comes before the grant, the pointer stops at it instead of moving past the
   // grant. Otherwise a pass of the domain just ahead of it could hold it back at every turn. The
   // first held pass and the passes ahead of it are found from early signals, so the late grant
@@ -863,12 +855,10 @@ module rl_home
                    op_valid_o && op_ready_i && op_o.books_room |-> room_i)
   else $error("rl_home: pass that can place a line issued without buffer room");
 
-  // Never issue two passes of one domain and chunk offset in adjacent cycles
+  // Never issue two passes of one domain in adjacent cycles
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   op_valid_o && op_ready_i |-> !(held_valid && (op_o.domain == held_domain)
-                   && (op_o.addr[OffsetBits-1:0] == held_offset)))
-  else $error("rl_home: two passes of domain %0d and offset %0d issued in adjacent cycles",
-              op_o.domain, op_o.addr[OffsetBits-1:0]);
+                   op_valid_o && op_ready_i |-> !(held_valid && (op_o.domain == held_domain)))
+  else $error("rl_home: two passes of domain %0d issued in adjacent cycles", op_o.domain);
 
   // Stop the pointer at the first held pass between the pointer and the grant, if there is one
   logic [Trackers-1:0] passed_reference;

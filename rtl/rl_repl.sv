@@ -228,14 +228,12 @@ module rl_repl
     end
   end
 
-  // Read the domain's LFSR at P3 with the step of the miss then at P5, and take the step of the
-  // miss at P5 in the next cycle at P4. Whether that miss has the pick's domain is registered
-  // beside the LFSR, so the step only selects between two registered values.
+  // Read the domain's LFSR at P3 with the step of the miss then at P5. The miss at P5 in the
+  // next cycle is of another domain, because the home never issues two passes of one domain in
+  // adjacent cycles, so the pick needs no later step.
   logic  [DomainWidth-1:0] p3_domain;
   logic  [DomainWidth-1:0] p4_domain;
   lfsr_t                   read_lfsr;
-  lfsr_t                   p4_lfsr;
-  logic                    p5_same_domain;
 
   always_comb begin
     read_lfsr = lfsr_q[p3_domain];
@@ -245,20 +243,17 @@ module rl_repl
   end
 
   always_ff @(posedge clk_i) begin
-    p3_domain      <= rd_domain_i[DomainWidth-1:0];
-    p4_domain      <= p3_domain;
-    p4_lfsr        <= read_lfsr;
-    p5_same_domain <= p4_domain == p3_domain;
+    p3_domain <= rd_domain_i[DomainWidth-1:0];
+    p4_domain <= p3_domain;
+    pick_lfsr <= read_lfsr;
   end
-
-  assign pick_lfsr = (step_valid_i && p5_same_domain) ? lfsr_next(p4_lfsr) : p4_lfsr;
 
   // The row carried to P5 takes the touch at P5, because the whole row is written back
   assign bypass = touch_valid_i && p5_bypass_ok;
 
   // Offer one way a column. The pick reads the stored trees alone: a touch at P5 of this set
   // belongs to another domain's column, because the home never issues two passes of one domain
-  // and chunk offset in adjacent cycles.
+  // in adjacent cycles.
   logic         [Columns-1:0] offer_valid;
   column_ways_t [Columns-1:0] offer_ways;
   column_ways_t [Columns-1:0] column_eligible;
@@ -331,19 +326,13 @@ module rl_repl
       victim_ok_o |-> pick_eligible_i[victim_way_o])
   else $error("rl_repl: victim outside the eligible mask");
 
-  // The pick reads the domain's LFSR with every older step
-  lfsr_t lfsr_reference;
-
-  always_comb begin
-    lfsr_reference = lfsr_q[p4_domain];
-    if (step_valid_i && step_domain_i[DomainWidth-1:0] == p4_domain) begin
-      lfsr_reference = lfsr_next(lfsr_reference);
-    end
-  end
-
+  // The pick reads the domain's LFSR with every older step, and no step at P5 is of its domain
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p4_valid && !init_active |-> pick_lfsr == lfsr_reference)
+      p4_valid && !init_active |-> pick_lfsr == lfsr_q[p4_domain])
   else $error("rl_repl: LFSR read at P3 differs from the domain's LFSR at P4");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p4_valid && step_valid_i |-> step_domain_i[DomainWidth-1:0] != p4_domain)
+  else $error("rl_repl: step at P5 of the domain of the pick at P4");
 
   // The early bypass flag matches the late compare
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -314,9 +314,9 @@ module rl_snoop_filter
     p4_bad_q    <= (p3_bad & ~p3_mig_ways) | (p3_mig_ways & p3_mig_bad);
   end
 
-  // The lookup takes no write of the pass now at P5, which is of another domain or set and writes
-  // none of the ways that the lookup owns, because the home never issues two passes of one domain
-  // and chunk offset in adjacent cycles. The migration row write now at P5 is already in the registered row, and a
+  // The lookup takes no write of the pass now at P5, which is of another domain and writes none
+  // of the ways that the lookup owns, because the home never issues two passes of one domain in
+  // adjacent cycles. The migration row write now at P5 is already in the registered row, and a
   // pass and a row write never meet at P5.
   row_t                    p4_lookup_row;
   ways_t                   p4_lookup_bad;

@@ -618,13 +618,11 @@ module rl_tag_pipe
       frame_count == 3'(MigrationSlot) |-> !op_ready_o)
   else $error("rl_tag_pipe: home pass offered in the migration slot");
 
-  // Two passes of one domain and chunk offset never enter in adjacent cycles, so the lookup at
-  // P4 needs no write of the pass at P5
+  // Two passes of one domain never enter in adjacent cycles, so the lookup at P4 needs no write
+  // of the pass at P5
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p4_op.valid && p5_op.valid |-> p4_op.domain != p5_op.domain
-      || p4_op.addr[OffsetWidth-1:0] != p5_op.addr[OffsetWidth-1:0])
-  else $error("rl_tag_pipe: passes of domain %0d and offset %0d at P4 and P5", p4_op.domain,
-              p4_op.addr[OffsetWidth-1:0]);
+      p4_op.valid && p5_op.valid |-> p4_op.domain != p5_op.domain)
+  else $error("rl_tag_pipe: two passes of domain %0d at P4 and P5", p4_op.domain);
 
   // A home pass and a migration operation never share a stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(p1_op.valid && p1_mig.valid))

@@ -219,7 +219,7 @@ module rl_tag_pipe_llc
 
   // The lookup takes only the migration operation's write at P5. A pass at P5 on this set is of
   // another domain and writes none of the ways that the lookup owns, because the home never
-  // issues two passes of one domain and chunk offset in adjacent cycles.
+  // issues two passes of one domain in adjacent cycles.
   ways_t      mig_new_ways;
   ways_t      mig_cleared;
   ways_t      mig_scrub;

@@ -90,19 +90,17 @@ module rl_fv_lookup_ni
   logic [8:1] a_stage_q;
 
   // Pass that each copy took in the last cycle. As in the home, a pass never enters in the cycle
-  // after a pass of its own domain and chunk offset. A's pass of the last cycle entered both
-  // copies, and B's passes are of other domains.
-  logic       [Copies-1:0]                  last_valid_q;
-  domain_id_t [Copies-1:0]                  last_domain_q;
-  logic       [Copies-1:0][OffsetWidth-1:0] last_offset_q;
-  logic       [Copies-1:0]                  b_held;
-  logic                                     a_held;
+  // after a pass of its own domain. A's pass of the last cycle entered both copies, and B's
+  // passes are of other domains.
+  logic       [Copies-1:0] last_valid_q;
+  domain_id_t [Copies-1:0] last_domain_q;
+  logic       [Copies-1:0] b_held;
+  logic                    a_held;
 
-  assign a_held = a_stage_q[1] && (last_offset_q[0] == a_op_i.addr[OffsetWidth-1:0]);
+  assign a_held = a_stage_q[1];
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_held
-    assign b_held[copy] = last_valid_q[copy] && (last_domain_q[copy] == b_op_i[copy].domain)
-        && (last_offset_q[copy] == b_op_i[copy].addr[OffsetWidth-1:0]);
+    assign b_held[copy] = last_valid_q[copy] && (last_domain_q[copy] == b_op_i[copy].domain);
   end
 
   // Give A's pass to both copies in one slot, or nothing. A pass that can place a line enters
@@ -150,11 +148,9 @@ module rl_fv_lookup_ni
       if (!rst_ni) begin
         last_valid_q[copy]  <= 1'b0;
         last_domain_q[copy] <= '0;
-        last_offset_q[copy] <= '0;
       end else begin
         last_valid_q[copy]  <= op_valid && op_ready[copy];
         last_domain_q[copy] <= op.domain;
-        last_offset_q[copy] <= op.addr[OffsetWidth-1:0];
       end
     end
     assign mig_op = setup_q ? setup_op_i : b_mig_op_i[copy];

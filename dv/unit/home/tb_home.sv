@@ -515,6 +515,7 @@ module tb_home;
   // Issue order with both backlogs, from the arbiter rule
   bit last_issue_read;
   bit backlog_check;
+  bit backlog_one_domain;
   int backlog_cycle;
   int backlog_passes;
   int backlog_reads;
@@ -537,6 +538,12 @@ module tb_home;
         if (issued) begin
           backlog_mismatches++;
           $display("Error: pass issued in the migration slot at cycle %0d", cycle);
+        end
+      end else if (backlog_one_domain && frame[0]) begin
+        if (issued) begin
+          backlog_mismatches++;
+          $display("Error: pass issued at cycle %0d (slot %0d) right after its domain's pass",
+                   cycle, frame);
         end
       end else if (!issued) begin
         backlog_mismatches++;
@@ -917,15 +924,119 @@ module tb_home;
     end
   endtask
 
+  // Read and write-back backlogs, released in slot 0 and watched for 16 cycles. Reads and
+  // write-backs of two domains alternate in every request slot, and one domain's passes take every
+  // other cycle, because no two passes of one domain issue in adjacent cycles.
+  task automatic run_backlog(input bit one_domain);
+    txn_id_t backlog_read      [BacklogDepth];
+    txn_id_t backlog_writeback [BacklogDepth];
+    int      issued_reads;
+    int      issued_writebacks;
+    int      count;
+    int      expect_each;
+
+    expect_each = one_domain ? 4 : 7;
+    if (one_domain) begin
+      $display("[%0d] Read and write-back backlogs of one domain: 8 passes in 16 cycles", cycle);
+    end else begin
+      $display("[%0d] Read and write-back backlogs of two domains: 14 passes in 16 cycles, in turn",
+               cycle);
+    end
+    reservation = '0;
+    for (int k = 0; k < BacklogDepth; k++) begin
+      int read_line;
+      int writeback_line;
+      int owner;
+
+      // Give each read an LLC hit with no other holder, so that its one pass finishes it
+      read_line = ReadBase + k;
+      llc_valid[read_line] = 1'b1;
+      llc_dirty[read_line] = 1'b0;
+      llc_data[read_line] = golden[read_line];
+
+      // Make each write-back come from the exclusive owner with new data
+      writeback_line = WritebackBase + k;
+      owner = k % Cores;
+      golden[writeback_line] = {16{32'hB0B0_0000 | writeback_line}};
+      sf_valid[writeback_line] = 1'b1;
+      sf_excl[writeback_line] = 1'b1;
+      sf_sharers[writeback_line] = sharers_t'(1) << owner;
+      core_wb[owner][writeback_line] = 1'b1;
+      core_wb_data[owner][writeback_line] = golden[writeback_line];
+    end
+
+    // Hold the issue port until every write-back has been pulled
+    hold_issue = 1'b1;
+    credit_open = 1'b1;
+    issued_reads = issues_of_kind[PopRead];
+    issued_writebacks = issues_of_kind[PopWriteback];
+    for (int k = 0; k < BacklogDepth; k++) begin
+      send_request((k + 1) % Cores, ReqRdShared, ReadBase + k, 1, backlog_read[k]);
+      send_request(k % Cores, ReqWriteback, WritebackBase + k, one_domain ? 1 : 2,
+                   backlog_writeback[k]);
+    end
+    count = 0;
+    while (count < BacklogDepth && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      count = 0;
+      for (int k = 0; k < BacklogDepth; k++) begin
+        if (txn_pulled[k%Cores][backlog_writeback[k]]) count++;
+      end
+    end
+    check(count == BacklogDepth, $sformatf("backlog: %0d write-backs pulled", count));
+    while (din_queue.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(
+        issues_of_kind[PopRead] == issued_reads && issues_of_kind[PopWriteback] == issued_writebacks,
+        "backlog: pass issued while the port was held");
+
+    // Release the port before slot 0 and watch one 16-cycle window
+    backlog_cycle = -1;
+    backlog_passes = 0;
+    backlog_reads = 0;
+    backlog_writebacks = 0;
+    backlog_mismatches = 0;
+    backlog_order = "";
+    backlog_one_domain = one_domain;
+    @(negedge clk);
+    while (frame != 3'd7) @(negedge clk);
+    hold_issue = 1'b0;
+    backlog_check = 1'b1;
+    while (backlog_cycle < 16) @(posedge clk);
+    backlog_check = 1'b0;
+    credit_open   = 1'b0;
+    $display("[%0d] backlog window %s: %0d passes, %0d reads, %0d write-backs", cycle,
+             backlog_order, backlog_passes, backlog_reads, backlog_writebacks);
+    check(backlog_passes == 2 * expect_each && backlog_reads == expect_each
+          && backlog_writebacks == expect_each, $sformatf(
+          "backlog: %0d passes (%0d reads, %0d write-backs) in 16 cycles, expected %0d of each",
+          backlog_passes,
+          backlog_reads,
+          backlog_writebacks,
+          expect_each
+          ));
+    check(backlog_mismatches == 0, $sformatf(
+          "backlog: %0d cycles differ from the arbiter rule", backlog_mismatches));
+
+    // Check that every request of the backlog completed with the right data
+    for (int k = 0; k < BacklogDepth; k++) begin
+      wait_done((k + 1) % Cores, backlog_read[k], "backlog read");
+      check(txn_state[(k+1)%Cores][backlog_read[k]] == MesiE, "backlog read: grant is not E");
+      wait_done(k % Cores, backlog_writeback[k], "backlog writeback");
+      check(!txn_error[k%Cores][backlog_writeback[k]], "backlog writeback: error completion");
+      check(
+          llc_valid[WritebackBase+k] && llc_dirty[WritebackBase+k] &&
+            llc_data[WritebackBase+k] == golden[WritebackBase+k],
+          "backlog writeback: data not in the LLC");
+      expect_filter(WritebackBase + k, 0, 0, '0, "backlog writeback");
+    end
+  endtask
+
   initial begin
     txn_id_t txn;
     txn_id_t second;
     txn_id_t late;
     txn_id_t held              [          12];
-    txn_id_t backlog_read      [BacklogDepth];
-    txn_id_t backlog_writeback [BacklogDepth];
-    int      issued_reads;
-    int      issued_writebacks;
     int      count;
     int      issued;
 
@@ -1302,142 +1413,8 @@ module tb_home;
     repeat (20) @(posedge clk);
     check(domain_busy == '0, "pool: a domain still busy at the end");
 
-    $display("[%0d] Read and write-back backlogs: 14 passes in 16 cycles, in turn", cycle);
-    reservation = '0;
-    for (int k = 0; k < BacklogDepth; k++) begin
-      int read_line;
-      int writeback_line;
-      int owner;
-
-      // Give each read an LLC hit with no other holder, so that its one pass finishes it
-      read_line = ReadBase + k;
-      llc_valid[read_line] = 1'b1;
-      llc_dirty[read_line] = 1'b0;
-      llc_data[read_line] = golden[read_line];
-
-      // Make each write-back come from the exclusive owner with new data
-      writeback_line = WritebackBase + k;
-      owner = k % Cores;
-      golden[writeback_line] = {16{32'hB0B0_0000 | writeback_line}};
-      sf_valid[writeback_line] = 1'b1;
-      sf_excl[writeback_line] = 1'b1;
-      sf_sharers[writeback_line] = sharers_t'(1) << owner;
-      core_wb[owner][writeback_line] = 1'b1;
-      core_wb_data[owner][writeback_line] = golden[writeback_line];
-    end
-
-    // Hold the issue port until every write-back has been pulled
-    hold_issue = 1'b1;
-    credit_open = 1'b1;
-    issued_reads = issues_of_kind[PopRead];
-    issued_writebacks = issues_of_kind[PopWriteback];
-    for (int k = 0; k < BacklogDepth; k++) begin
-      send_request((k + 1) % Cores, ReqRdShared, ReadBase + k, 1, backlog_read[k]);
-      send_request(k % Cores, ReqWriteback, WritebackBase + k, 1, backlog_writeback[k]);
-    end
-    count = 0;
-    while (count < BacklogDepth && cycle < WatchdogCycles) begin
-      @(posedge clk);
-      count = 0;
-      for (int k = 0; k < BacklogDepth; k++) begin
-        if (txn_pulled[k%Cores][backlog_writeback[k]]) count++;
-      end
-    end
-    check(count == BacklogDepth, $sformatf("backlog: %0d write-backs pulled", count));
-    while (din_queue.size() != 0) @(posedge clk);
-    repeat (20) @(posedge clk);
-    check(
-        issues_of_kind[PopRead] == issued_reads && issues_of_kind[PopWriteback] == issued_writebacks,
-        "backlog: pass issued while the port was held");
-
-    // Release the port before slot 0 and watch one 16-cycle window
-    backlog_cycle = -1;
-    backlog_passes = 0;
-    backlog_reads = 0;
-    backlog_writebacks = 0;
-    backlog_mismatches = 0;
-    backlog_order = "";
-    @(negedge clk);
-    while (frame != 3'd7) @(negedge clk);
-    hold_issue = 1'b0;
-    backlog_check = 1'b1;
-    while (backlog_cycle < 16) @(posedge clk);
-    backlog_check = 1'b0;
-    credit_open   = 1'b0;
-    $display("[%0d] backlog window %s: %0d passes, %0d reads, %0d write-backs", cycle,
-             backlog_order, backlog_passes, backlog_reads, backlog_writebacks);
-    check(backlog_passes == 14 && backlog_reads == 7 && backlog_writebacks == 7, $sformatf(
-          "backlog: %0d passes (%0d reads, %0d write-backs) in 16 cycles, expected 14 (7 and 7)",
-          backlog_passes,
-          backlog_reads,
-          backlog_writebacks
-          ));
-    check(backlog_mismatches == 0, $sformatf(
-          "backlog: %0d cycles differ from the arbiter rule", backlog_mismatches));
-
-    // Check that every request of the backlog completed with the right data
-    for (int k = 0; k < BacklogDepth; k++) begin
-      wait_done((k + 1) % Cores, backlog_read[k], "backlog read");
-      check(txn_state[(k+1)%Cores][backlog_read[k]] == MesiE, "backlog read: grant is not E");
-      wait_done(k % Cores, backlog_writeback[k], "backlog writeback");
-      check(!txn_error[k%Cores][backlog_writeback[k]], "backlog writeback: error completion");
-      check(
-          llc_valid[WritebackBase+k] && llc_dirty[WritebackBase+k] &&
-            llc_data[WritebackBase+k] == golden[WritebackBase+k],
-          "backlog writeback: data not in the LLC");
-      expect_filter(WritebackBase + k, 0, 0, '0, "backlog writeback");
-    end
-
-    // Two write-backs of one domain to lines of one chunk offset issue two cycles apart, because
-    // the second is held for a cycle, and a write-back of another domain may take that cycle
-    $display("[%0d] Passes of one domain and offset held apart at issue", cycle);
-    begin
-      int      hold_lines [3];
-      int      hold_domains [3];
-      txn_id_t hold_txn [3];
-      int      first_gap;
-
-      hold_lines   = '{15, 31, 32};
-      hold_domains = '{1, 1, 2};
-      for (int k = 0; k < 3; k++) begin
-        golden[hold_lines[k]] = {16{32'hC0C0_0000 | hold_lines[k]}};
-        sf_valid[hold_lines[k]] = 1'b1;
-        sf_excl[hold_lines[k]] = 1'b1;
-        sf_sharers[hold_lines[k]] = sharers_t'(1) << k;
-        core_wb[k][hold_lines[k]] = 1'b1;
-        core_wb_data[k][hold_lines[k]] = golden[hold_lines[k]];
-      end
-      hold_issue = 1'b1;
-      for (int k = 0; k < 3; k++) begin
-        send_request(k, ReqWriteback, hold_lines[k], hold_domains[k], hold_txn[k]);
-      end
-      count = 0;
-      while (count < 3 && cycle < WatchdogCycles) begin
-        @(posedge clk);
-        count = 0;
-        for (int k = 0; k < 3; k++) begin
-          if (txn_pulled[k][hold_txn[k]]) count++;
-        end
-      end
-      check(count == 3, $sformatf("hold: %0d write-backs pulled", count));
-      while (din_queue.size() != 0) @(posedge clk);
-      repeat (4) @(posedge clk);
-      @(negedge clk);
-      while (frame != 3'd7) @(negedge clk);
-      hold_issue = 1'b0;
-      for (int k = 0; k < 3; k++) begin
-        wait_done(k, hold_txn[k], "hold write-back");
-        check(!txn_error[k][hold_txn[k]], "hold write-back: error completion");
-        check(llc_valid[hold_lines[k]] && llc_data[hold_lines[k]] == golden[hold_lines[k]],
-              "hold write-back: data not in the LLC");
-      end
-      first_gap = txn_issue[1][hold_txn[1]] - txn_issue[0][hold_txn[0]];
-      $display("[%0d] issue cycles %0d, %0d (same domain and offset) and %0d", cycle,
-               txn_issue[0][hold_txn[0]], txn_issue[1][hold_txn[1]], txn_issue[2][hold_txn[2]]);
-      check(first_gap == 2 || first_gap == -2, $sformatf(
-            "hold: write-backs of one domain and offset issued %0d cycles apart, expected 2",
-            first_gap));
-    end
+    run_backlog(1'b0);
+    run_backlog(1'b1);
 
     issued = 0;
     for (int kind = 0; kind < 16; kind++) begin

@@ -441,20 +441,19 @@ module tb_tag_pipe;
   endfunction
 
   // Pass issued in the last cycle, for the home's rule that a pass never follows one of its own
-  // domain and chunk offset in the next cycle
+  // domain in the next cycle
   int unsigned last_issue_cycle = 0;
   domain_id_t  last_issue_domain;
-  int unsigned last_issue_offset;
   int unsigned issues_held = 0;
 
   function automatic bit held_back(pipe_op_t issued);
     return last_issue_cycle != 0 && last_issue_cycle + 1 == cycle
-        && last_issue_domain == issued.domain && last_issue_offset == addr_offset(issued.addr);
+        && last_issue_domain == issued.domain;
   endfunction
 
   // Offer an operation in this cycle, which must be a request slot. A pass that can place a line
-  // waits for buffer room, and a pass of the last cycle's domain and offset waits a cycle, as the
-  // home would make them.
+  // waits for buffer room, and a pass of the last cycle's domain waits a cycle, as the home would
+  // make them.
   task automatic issue_now(input pipe_op_t issued, output int unsigned issue_cycle);
     bit waited;
     waited = 1'b0;
@@ -471,7 +470,6 @@ module tb_tag_pipe;
     issue_cycles[issued.id] = cycle;
     last_issue_cycle = cycle;
     last_issue_domain = issued.domain;
-    last_issue_offset = addr_offset(issued.addr);
     results.delete(issued.id);
     wq_done_seen.delete(issued.id);
     @(negedge clk);
