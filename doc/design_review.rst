@@ -633,9 +633,10 @@ the design that was built.
        issue order. Issue slots are shared round robin, as before, and the
        interface specification lists them, with the hold, among the limits
        of isolation. A domain alone issues at most 4 passes a frame.
-     - ``all_hit_mix`` (four domains, 0.875 kept), ``miss_rate``. Tag
-       pipeline assertion that no two passes of one domain are at P4 and P5,
-       and the home's assertion on issue.
+     - ``all_hit_mix`` (3,500 lookups in 4,000 cycles on the large build,
+       3,498 on the small build, listed as a known failure), ``miss_rate``.
+       Tag pipeline assertion that no two passes of one domain are at P4 and
+       P5, and the home's assertion on issue.
    * - H2
      - A tracker that the hold leaves out loses its round-robin turn. When
        a tracker of the same domain just ahead of it gets a new pass each

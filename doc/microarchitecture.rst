@@ -237,8 +237,22 @@ the pointer stops at it instead of moving past the grant. It is then first in
 the next cycle, in which its domain is no longer held. A held
 back-invalidation pass keeps its turn through the alternation flag. One
 domain alone therefore issues at most four passes a frame (slots 0, 2, 4 and
-6), and the all-hit mix of several domains keeps seven passes in eight
-cycles.
+6).
+
+A request slot stays empty when every pass that could take it belongs to the
+domain of the pass issued just before. In the all-hit mix this happens after
+a domain's read when only that domain's write-backs are ready (the cycle
+after a read cannot book another read). With the four domains of two cores
+each of the small build, ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure
+3,498 lookups in 4,000 cycles (0.8745), below the target of 7 in 8, while the
+large build keeps 3,500. ``miss_rate`` measures 0.413 (large) and 0.410
+(small) clean misses a cycle, against 0.416 without the hold. A hold on the
+domain and the chunk offset of the previous pass, with the same keep-turn
+rule, was also built and measured in the simulator: 3,500 lookups in 4,000
+cycles on both builds in ``all_hit_mix`` and ``all_hit_mix_din_loop``, and
+0.416 in ``miss_rate`` on both. It was not kept, because another domain's
+issue times would then depend on whether a domain's consecutive passes share
+a chunk offset (design review, row H1).
 
 Room bookings
 -------------
