@@ -648,9 +648,11 @@ the design that was built.
        round-robin order among the allowed and the held passes beside the
        grant, and when that is a held pass, the pointer stops at it instead
        of moving past the grant.
-     - Home assertion that compares the turn with a serial reference.
-       ``flush_request_storm``. A unit test that replays the reviewer's
-       sequence is not written.
+     - Home assertion that compares the turn with a serial reference. Home
+       unit testbench (two write-backs of one domain issue two cycles apart,
+       with another domain's pass between them). ``flush_request_storm``. A
+       unit test that replays the reviewer's sequence of new passes is not
+       written.
    * - H3
      - The LFSR step and the back-invalidation push of the pass at P5 still
        fed the victim pick and the decode, so the loop from ``p5_action``

@@ -1416,6 +1416,56 @@ module tb_home;
     run_backlog(1'b0);
     run_backlog(1'b1);
 
+    // Two write-backs of one domain issue two cycles apart, because the second is held for a
+    // cycle, and a write-back of another domain may take that cycle
+    $display("[%0d] Passes of one domain held apart at issue", cycle);
+    begin
+      int      hold_lines   [3];
+      int      hold_domains [3];
+      txn_id_t hold_txn     [3];
+      int      first_gap;
+
+      hold_lines   = '{15, 31, 32};
+      hold_domains = '{1, 1, 2};
+      for (int k = 0; k < 3; k++) begin
+        golden[hold_lines[k]] = {16{32'hC0C0_0000 | hold_lines[k]}};
+        sf_valid[hold_lines[k]] = 1'b1;
+        sf_excl[hold_lines[k]] = 1'b1;
+        sf_sharers[hold_lines[k]] = sharers_t'(1) << k;
+        core_wb[k][hold_lines[k]] = 1'b1;
+        core_wb_data[k][hold_lines[k]] = golden[hold_lines[k]];
+      end
+      hold_issue = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        send_request(k, ReqWriteback, hold_lines[k], hold_domains[k], hold_txn[k]);
+      end
+      count = 0;
+      while (count < 3 && cycle < WatchdogCycles) begin
+        @(posedge clk);
+        count = 0;
+        for (int k = 0; k < 3; k++) begin
+          if (txn_pulled[k][hold_txn[k]]) count++;
+        end
+      end
+      check(count == 3, $sformatf("hold: %0d write-backs pulled", count));
+      while (din_queue.size() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      while (frame != 3'd7) @(negedge clk);
+      hold_issue = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        wait_done(k, hold_txn[k], "hold write-back");
+        check(!txn_error[k][hold_txn[k]], "hold write-back: error completion");
+        check(llc_valid[hold_lines[k]] && llc_data[hold_lines[k]] == golden[hold_lines[k]],
+              "hold write-back: data not in the LLC");
+      end
+      first_gap = txn_issue[1][hold_txn[1]] - txn_issue[0][hold_txn[0]];
+      $display("[%0d] issue cycles %0d, %0d (one domain) and %0d", cycle,
+               txn_issue[0][hold_txn[0]], txn_issue[1][hold_txn[1]], txn_issue[2][hold_txn[2]]);
+      check(first_gap == 2 || first_gap == -2, $sformatf(
+            "hold: write-backs of one domain issued %0d cycles apart, expected 2", first_gap));
+    end
+
     issued = 0;
     for (int kind = 0; kind < 16; kind++) begin
       issued += issues_of_kind[kind];
