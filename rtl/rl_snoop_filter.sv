@@ -792,8 +792,16 @@ module rl_snoop_filter
   ))
   else $error("rl_snoop_filter: hit write without a hit");
 
-  // At most one way hits
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(p4_match))
+  // At most one way hits. A filter window inside one chunk holds a moved entry in both blocks
+  // from its destination row write to its source row write, and a lookup that reads them then is
+  // turned back because its block is closed.
+  logic p4_closed_q;
+
+  always_ff @(posedge clk_i) begin
+    p4_closed_q <= p3_res_i.sf_closed != '0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_closed_q || $onehot0(p4_match))
   else $error("rl_snoop_filter: several ways hit in set %0d", p4_set_q);
 
   // A victim push carries sharers
