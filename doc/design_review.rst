@@ -707,9 +707,10 @@ the design that was built.
        issue order. Issue slots are shared round robin, as before, and the
        interface specification lists them, with the hold, among the limits
        of isolation. A domain alone issues at most 4 passes a frame.
-     - ``all_hit_mix`` (four domains, 0.875 kept), ``miss_rate``. Tag
-       pipeline assertion that no two passes of one domain are at P4 and P5,
-       and the home's assertion on issue.
+     - ``all_hit_mix`` (3,500 lookups in 4,000 cycles on the large build,
+       3,498 on the small build, listed as a known failure), ``miss_rate``.
+       Tag pipeline assertion that no two passes of one domain are at P4 and
+       P5, and the home's assertion on issue.
    * - H2
      - A tracker that the hold leaves out loses its round-robin turn. When
        a tracker of the same domain just ahead of it gets a new pass each
@@ -721,9 +722,11 @@ the design that was built.
        round-robin order among the allowed and the held passes beside the
        grant, and when that is a held pass, the pointer stops at it instead
        of moving past the grant.
-     - Home assertion that compares the turn with a serial reference.
-       ``flush_request_storm``. A unit test that replays the reviewer's
-       sequence is not written.
+     - Home assertion that compares the turn with a serial reference. Home
+       unit testbench (two write-backs of one domain issue two cycles apart,
+       with another domain's pass between them). ``flush_request_storm``. A
+       unit test that replays the reviewer's sequence of new passes is not
+       written.
    * - H3
      - The LFSR step and the back-invalidation push of the pass at P5 still
        fed the victim pick and the decode, so the loop from ``p5_action``
