@@ -71,17 +71,17 @@ picoseconds. Compare figures only between runs of the same tree.
 Results
 -------
 
-Both builds were synthesized whole, twice on the same tree, with ``make
-synth-small`` and ``make synth-large`` (the two targets of ``make synth``) at
-``SYNTH_THREADS=3``, the two builds side by side. The two runs gave the same
-netlists, byte for byte, and the same figures. Neither build meets the clock
-in the static report on the final tree.
+Both builds meet the clock in both figures on the tree of commit 033ddf7,
+which holds the issue hold of the tag pipeline and the shortened allocation
+path of the home engine (see below). They were synthesized once with ``make
+-k synth BUILD_DIR=build SYNTH_THREADS=3``, the two builds side by side. Every
+later change of the RTL files is an assertion (an unloaded register feeds
+one), so the netlists are those of the release tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Run
      - Cells
      - Registers
      - Area (um2)
@@ -90,55 +90,34 @@ in the static report on the final tree.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 1
-     - 337,986
-     - 57,087
-     - 305,618
+     - 334,161
+     - 56,912
+     - 304,844
      - 521
-     - 37
-     - -108
-     - 62
-   * - small
-     - 2
-     - 337,986
-     - 57,087
-     - 305,618
-     - 521
-     - 37
-     - -108
-     - 62
+     - 54
+     - 239.6
+     - 0
    * - large
-     - 1
-     - 446,329
-     - 73,265
-     - 1,038,112
+     - 446,206
+     - 73,005
+     - 1,037,686
      - 841
-     - 3
-     - -53
-     - 148
-   * - large
-     - 2
-     - 446,329
-     - 73,265
-     - 1,038,112
-     - 841
-     - 3
-     - -53
-     - 148
+     - 72
+     - 117.3
+     - 0
 
-Each build met the clock in both figures on an earlier revision of the
-changes listed below, but the two builds never did on the same revision. The
-large build gave +50 ps in the static report and +79 ps by the layout
-estimate on a revision without the last three changes (the full compare of
-the line written at P5, the profile adders, and the idle tracker load with
-the pool use from registers). The small build gave +96 ps and +10 ps on a
-revision without the last four (the migration plan copy as well). Each later
-change moved the failing paths to other units, as the note on determinism
-above explains. These are the best figures of the attempts made.
+The margin is short of the 150 ps that the unit layouts would want in the
+layout estimate, which times the netlist with a rough placement and clock
+tree, but neither figure is negative. Before these two changes the last tree
+measured failed by -108 ps (small) and -53 ps (large), and each build had met
+the clock only on a different revision. A run of the tree with the fill
+booking and without the two changes (``make -k synth`` at ``SYNTH_THREADS=3``)
+gave +32.2 ps (small) and -171.1 ps (large, the allocation path) in the
+static report.
 
 The area includes the macros, which take 256,234 um2 of the small build and
-972,552 um2 of the large one. Each build took six to twelve minutes and about
-1.6 GB of memory on a shared machine with 8 cores under heavy load.
+972,552 um2 of the large one. Each build took about eight minutes and at most
+1.7 GB of memory on a shared machine with 8 cores under heavy load.
 
 .. list-table:: Macros by kind
    :header-rows: 1
@@ -247,13 +226,27 @@ the false path from ``rst_ni``.
    * - register file domain select (``reg_domain``) to the APB response and
        the error log
      - the domain's reservation is read in the setup phase
+   * - tag and filter writes of the pass at P5 to the next pass's lookup
+       at P4 and its action decode
+     - the home never issues two passes of one domain in adjacent cycles,
+       so the lookup at P4 takes no write of the pass at P5 (which is of
+       another domain and writes none of its ways), the LFSRs and marks are
+       read at P3, the filter compares its P4 row with the trackers from
+       registers, and the back-invalidation count selects between two
+       decodes at the very end (see the design review, Issue hold)
+   * - ``rl_home_resv`` ``alloc_here_q`` through the pool use and the rule
+       select to the request pick and the trackers
+     - each queue entry selects its domain's rule terms from registers, the
+       last pick's pool use chooses between two registered margin flags,
+       the picked request is read through one-hot selects, and the next
+       idle tracker is searched for both outcomes of the pick
 
 Remaining paths
 ---------------
 
-The failing groups of the final tree are listed below. Every one is within
-110 ps of the clock. The same paths met the clock on some earlier revisions
-and failed on others.
+No endpoint fails. The latest paths of the static report start at the home
+engine's issue hold (the domain of the last pass issued) and end in the
+trackers, the round-robin pointer and the tag pipeline's P1 register.
 
 .. list-table::
    :header-rows: 1
@@ -262,53 +255,33 @@ and failed on others.
      - Start and end
      - Slack (ps)
    * - small
-     - ``p5_action`` to ``p5_action``, through the filter's P5 bypass, the
-       P4 compare and the action decode
-     - -108
+     - ``held_domain`` to a tracker's ``phase``
+     - 239.6
    * - small
-     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``pass_kind``,
-       through the allocation rule and the request pick
-     - -59
-   * - small
-     - ``p5_action`` to ``p5_allow``
-     - -27
+     - ``rl_binv_buf`` ``wr_valid_q`` to the memory interface's
+       ``wait_on``
+     - 269.0
    * - large
-     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``pass_kind``
-     - -53
+     - ``held_domain`` to itself and to the round-robin pointer
+     - 117.3
    * - large
-     - ``rl_home_resv`` ``alloc_here_q`` to itself
-     - -47
-   * - large
-     - ``rl_home_resv`` ``alloc_here_q`` to the home's ``alloc_index``
-     - -44
-   * - large
-     - ``p5_mig`` to ``p5_allow``
-     - -25
-   * - large
-     - ``rl_home_resv`` ``alloc_here_q`` to a tracker's ``request``
-     - -10
+     - ``held_domain`` to the tag pipeline's ``p1_op``
+     - 133.7
 
-The allocation paths run from the registered allocation through the pool
-use (an OR over the domains), the rule select, the request queue's age pick
-and the request select to every idle tracker. Registering the pick before
-the trackers would take them off, at the cost of a cycle before a request
-gets its tracker. The tag pipeline paths close the loop from the write at P5
-to the lookup at P4, which the bypass needs in one cycle.
+By the layout estimate the latest path of the small build runs from the
+home's ``read_pending`` to the data-out arbiter's priority mask (54 ps to
+spare), and that of the large build from ``held_domain`` to ``p1_op`` (72
+ps).
 
-The filter's tracker check no longer sits on the P4 to P5 path, but it is
-not smaller. It still compares 16 ways with 48 trackers, now at P3. The
-large build grew from 429,056 cells (``make synth-large`` on the tree before
-these changes) to 446,329 over all of them. The latest path of the layout
-estimate runs from ``row_write`` through the filter's P3 bypass into
-``p4_busy_q`` in the small build (37 ps to spare), and from ``p4_op`` to
-``p5_action`` in the large build (3 ps).
-
-``make elab`` passes with one new warning: the P4 part of the filter's
-tracker check reads ``tracker_active_i`` by the registered tracker number,
-which the tool sees can pass the last of the 48 trackers. The number is the
-encoding of a match vector that an assertion keeps to one bit at most, so it
-never passes 47, but the read should be padded to 64 entries. The padding
-was left out of this tree because any RTL change draws the cells anew.
+The hold costs throughput. A domain alone issues at most one pass every other
+cycle, and after a domain's read the next cycle can take only a write-back,
+so a cycle stays empty when the only write-backs waiting are of the same
+domain. The small build's ``all_hit_mix`` (four domains of two cores)
+reaches 3,498 lookups in 4,000 cycles, short of 3,500 (see the known issues
+of the README). A hold on the domain and the chunk offset of the last pass
+reached 3,500 on both builds and 0.416 in ``miss_rate``, but it was not
+taken, because it makes another domain's issue times depend on whether a
+domain's consecutive lines share a chunk offset.
 
 Netlist simulation
 ------------------
@@ -320,47 +293,16 @@ netlist, are replaced by the macro models of ``dv/macros/``. Run ``make -k
 synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
-``smoke_mix``) and their results. Both checks passed on both builds. The runs are untimed,
-so they show the function and the reset of the netlist, not its timing.
-
-The netlists simulated came from one run of ``make synth BUILD_DIR=build
-SYNTH_THREADS=3`` on a later tree than the results above. Both builds failed
-that step on the static report.
-
-.. list-table:: Netlists simulated
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Macros
-     - Slack, layout estimate (ps)
-     - Worst slack, static report (ps)
-     - Worst failing path, static report
-   * - small
-     - 328,153
-     - 56,670
-     - 521
-     - 11
-     - -76.5
-     - ``p5_allow`` to ``p5_action`` in the tag pipeline
-   * - large
-     - 429,056
-     - 72,899
-     - 841
-     - 42
-     - -296.2
-     - tracker ``snoop_todo`` to ``snoop_wait``
+``smoke_mix``). Both checks passed on both builds, on the netlists of the
+results above (commit 033ddf7). The runs are untimed, so they show the
+function and the reset of the netlist, not its timing.
 
 What was run
 ------------
 
 Synthesis of both builds at the slow corner was run at the default effort,
-with ``make synth-small`` and ``make synth-large`` at ``SYNTH_THREADS=3``.
-The final tree was synthesized twice and the netlists and reports of the two
-runs compared. They were identical. Synthesis times setup at one corner
-only. Hold, the fast corner, the layout, and the equivalence check of the
-netlist against the RTL were not run. The layout
-settings are in ``syn/config.mk``, which reads the netlist from
-``build/synth/BUILD`` (``RL_BUILD``, small by default). Both slack figures
-are estimates before placement.
+with ``make -k synth`` at ``SYNTH_THREADS=3``, once on commit 033ddf7, and
+``make netlist`` on its netlists. Synthesis times setup at one corner only.
+Hold, the fast corner and the layout of the whole block were not run, and
+the netlist of the whole block was not proved equal to the RTL. The unit
+layouts and their equivalence proofs are described in the Layout guide.
