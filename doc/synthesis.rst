@@ -4,7 +4,7 @@ Synthesis
 Each build of the slice is synthesized flat for the ASAP7 platform at its slow
 corner (SS, 0.63 V, 100 C, RVT cells) against ``syn/rl_llc.sdc``. The
 constraints set one clock ``clk_i`` of 3.0 ns (333 MHz) with 60 ps of
-uncertainty, separate minimum and maximum delays on every port (100 ps and
+setup uncertainty and 20 ps of hold uncertainty, separate minimum and maximum delays on every port (100 ps and
 900 ps), and a false path from ``rst_ni``, which is released by a synchronizer
 outside the block. Every array of more than 4,096 bits is built from the
 platform's fakeram and fakeregfile macros, because the design is read with
