@@ -666,3 +666,28 @@ tell the two apart. An equivalence run of the snoop filter alone would need
 its RAM wrapper, SECDED decoder and replacement submodules, which the proof
 hook does not take, so the row is waived in ``dv/mutants/waivers.txt``. It is
 the second and last waiver that the rules allow, beside m22.
+
+Issue hold and allocation changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The issue hold of the tag pipeline, the filter's tracker compare at P4 and the
+home engine's changes to reservations and allocation rewrote parts of eight
+files: ``rl_home.sv``, ``rl_home_queue.sv``, ``rl_home_resv.sv``,
+``rl_migrate_window.sv``, ``rl_repl.sv``, ``rl_snoop_filter.sv``,
+``rl_tag_pipe.sv`` and ``rl_tag_pipe_llc.sv``. Fifteen live rows sit in these
+files (m02, m03, m04, m07, m08, m09, m10, m18, m20, m23, m24, m26, m29, m31
+and m35). ``rl_home_resv.sv`` holds none, because m12 is retired.
+
+``make mutants`` with ``JOBS=2`` found the old text of all thirty live rows,
+21 of them at a moved line, so no row was retired. ``dv/mutants/draw.py``, run
+on a copy of the table, added nothing. Every row kept its earlier result: 27
+killed, m22 and m35 waived, m19 equivalent, and the six retired rows skipped.
+Each kill was a failed check or assertion, as the test logs show. The run took
+8 min 52 s of wall-clock time on a shared machine.
+
+Both waiver reasons still hold for the changed code. The pseudo-LRU touch of
+m22 still feeds only the replacement update. For m35, ``fix_way`` is now picked from the lookup's correctable owned ways, while the
+corrected-entry error log still waits for the reported ways of the row. During
+a lookup the two sets are equal by an assertion of the filter, so the log
+still never reads the default of ``fix_way``. That assertion is checked in
+simulation only, and no proof covers it.
