@@ -685,6 +685,11 @@ killed, m22 and m35 waived, m19 equivalent, and the six retired rows skipped.
 Each kill was a failed check or assertion, as the test logs show. The run took
 8 min 52 s of wall-clock time on a shared machine.
 
+A later ``git merge main`` brought one more change of the tag pipeline's timing
+work. It changed only an assertion of ``rl_snoop_filter.sv`` and added a check
+of the issue hold to the home testbench. ``make mutants`` with ``JOBS=2`` then
+ran the thirty live rows again with the same results, in 5 min 14 s.
+
 Both waiver reasons still hold for the changed code. The pseudo-LRU touch of
 m22 still feeds only the replacement update. For m35, ``fix_way`` is now picked from the lookup's correctable owned ways, while the
 corrected-entry error log still waits for the reported ways of the row. During
