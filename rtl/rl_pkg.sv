@@ -26,7 +26,7 @@ package rl_pkg;
     int unsigned WqAgeLimit;
   } rl_cfg_t;
 
-  // Each build elaborates one of the three instances
+  // Each build, the proofs and the unit layouts elaborate one of these instances
   /* verilator lint_off UNUSEDPARAM */
   localparam rl_cfg_t RlCfgLarge = '{
       LlcSets: 2048,
