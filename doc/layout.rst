@@ -2,22 +2,118 @@ Layout
 ======
 
 The whole slice is far past 40,000 cells (about 293,000 cells in the small
-build and 396,000 in the large one, see `Synthesis <synthesis.rst>`_), so
-the release check lays it out unit by unit. Each unit
-is synthesized alone with the build's configuration (``rl_pkg::RlCfgSmall``
-or ``rl_pkg::RlCfgLarge``) and with ``RL_MACROS`` defined, so its RAM
-wrappers pick the same ASAP7 fakeram and fakeregfile macros as in the whole
-build. The netlist is then placed and routed by the stock
-OpenROAD-flow-scripts flow from one config (``syn/config.mk``) and one set of
-constraints (``syn/rl_llc.sdc``), and the routed netlist is proved equal to
-the unit's RTL.
+build and 396,000 in the large one, see `Synthesis <synthesis.rst>`_), so it
+is laid out unit by unit. Each unit is synthesized alone with a configuration
+of ``rl_pkg`` and with ``RL_MACROS`` defined, so its RAM wrappers pick
+ASAP7 fakeram and fakeregfile macros by the same rule as in the whole build.
+The netlist is then placed and routed by the stock OpenROAD-flow-scripts flow
+from one config (``syn/config.mk``) and one set of constraints
+(``syn/rl_llc.sdc``), and the routed netlist is proved equal to the unit's
+RTL with the same configuration.
 
-Every unit gets the constraints of the whole block. The clock ``clk_i`` has a
-period of 3.0 ns with 60 ps of uncertainty, and every input and output port
-of the unit has a minimum delay of 100 ps and a maximum delay of 900 ps. The
-only exception is the false path from ``rst_ni``. Setup and hold are timed at
-the slow corner (WC, SS cells) and the fast corner (BC, FF cells). The macros
-have a single typical corner, so their timing is the same at both.
+Every unit except the tag pipeline and its two array levels is laid out at
+its build's full size (``RlCfgSmall`` or ``RlCfgLarge``). The timing of the
+whole block at full size is the one that ``make synth`` reports.
+
+Layout configurations
+---------------------
+
+The tag pipeline (``rl_tag_pipe``) and its levels ``rl_snoop_filter`` and
+``rl_data_array`` are mostly array. At full size the small build's tag
+pipeline alone holds 462 macros, and its one earlier run did not get past
+macro placement in the time of a session. These three units are therefore
+laid out at a layout configuration of their build, ``RlCfgLayoutSmall`` or
+``RlCfgLayoutLarge``, which has 256 sets in the LLC and in the filter and
+every other field equal to the build's. The tag pipeline is laid out whole,
+with the address translation, replacement, decode and all its levels.
+
+.. list-table:: Tag pipeline sizes
+   :header-rows: 1
+
+   * - Configuration
+     - LLC sets
+     - Filter sets
+     - LLC, filter chunk bits
+     - Macros in synthesis
+   * - ``RlCfgSmall``
+     - 512
+     - 1,024
+     - 5, 6
+     - 288 ``fakeram_256x64``, 172 ``fakeregfile_128x64``, 2
+       ``fakeram7_256x32``
+   * - ``RlCfgLayoutSmall``
+     - 256
+     - 256
+     - 4, 4
+     - 144 ``fakeram_256x64``, 52 ``fakeregfile_128x64``
+   * - ``RlCfgLarge``
+     - 2,048
+     - 2,048
+     - 7, 7
+     - 242 ``fakeram7_2048x39`` and 544 ``fakeregfile_128x64`` by the
+       wrappers' rule (not synthesized as a unit)
+   * - ``RlCfgLayoutLarge``
+     - 256
+     - 256
+     - 4, 4
+     - 144 ``fakeram_256x64``, 64 ``fakeregfile_128x64`` by the wrappers'
+       rule
+
+A layout configuration keeps the 16 ways, the domains, the resident map
+slots, the cores and so the sharer vector, the trackers, the block of 16 sets
+by 4 ways and the window schedule of its build. The stored tag entry and the
+tag compare keep their width too, because a shorter set index moves its bits
+from the logical chunk into the tag. The following change with the set count:
+
+* The logical chunk field is 4 bits wide instead of 5 to 7, and the tag is
+  wider by as much, so the compare of tag and chunk is as wide as in the
+  build.
+* The chunk maps hold 16 chunks for each slot, so the map arrays of the
+  address translation are smaller.
+* The PLRU arrays (256 sets by 12 bits) and the chunk maps fall under the
+  RAM wrappers' 4,096-bit threshold and are built from registers, where the
+  full-size builds use macros for all but the small build's LLC map. At
+  ``RlCfgLayoutSmall`` these four arrays take 7,936 bits of registers, and
+  the tag pipeline has 190,619 cells in synthesis.
+* The large build's data banks take ``fakeram_256x64`` instead of
+  ``fakeram7_2048x39``. Every macro kind of the platform has the same timing
+  in its Liberty file (218 ps from clock to output, 50 ps of setup), so the
+  change moves only the wires around the macros.
+
+The data array uses no field that differs between the two layout
+configurations, so its RTL is the same in both and it is laid out once, on
+the small build's row.
+
+Constraints
+-----------
+
+Every unit gets the constraints of the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - clock ``clk_i``
+     - 3.0 ns
+   * - clock uncertainty, setup
+     - 60 ps
+   * - clock uncertainty, hold
+     - 20 ps
+   * - input and output delay, minimum and maximum, on every port
+     - 100 ps and 900 ps
+   * - false path
+     - from ``rst_ni``
+
+Hold has a smaller uncertainty than setup because period jitter does not
+apply to a hold check, which compares two paths on the same clock edge. Setup
+and hold are timed at the slow corner (WC, SS cells) and at the fast corner
+(BC, FF cells). The macros have a single typical corner, so their timing is
+the same at both.
+
+Note that every unit takes the block's port delays at its own ports. These
+are not budgets derived from the neighbouring units, so a path between units
+can still fail where each unit passes on its own.
 
 Running the layout
 ------------------
@@ -32,11 +128,13 @@ or a subset by a regular expression on the ``unit build`` pair::
 
 The units run one after another, each with ``PNR_CORES`` cores (3 by
 default). Separate ``make pnr`` calls with different ``PNR_ONLY`` patterns
-can run side by side, because each unit has its own folder. A row of
-``syn/pnr_units.txt`` names a unit's top module and the build whose
-configuration it takes, and its comment gives the unit's last result. The target prints its progress and a
-table of one line per unit, and appends the table to
-``build/pnr/summary.txt``.
+can run side by side, because each unit has its own folder.
+
+A row of ``syn/pnr_units.txt`` gives the unit's top module, its build, the
+core utilization in percent (40 if left out) and the ``rl_pkg``
+configuration (the build's own if left out). The comment after the row gives
+the unit's last result. The target prints its progress and a table of one
+line per unit, and appends the table to ``build/pnr/summary.txt``.
 
 For each unit the target runs these steps in ``build/pnr/BUILD/UNIT``:
 
@@ -111,8 +209,8 @@ To judge the reports of earlier runs again without running anything, use::
    make pnr-report BUILD_DIR=build
 
 To run only the equivalence proof of a unit that is already laid out, for
-example after a proof ran out of time, keep the unit's ``result.txt`` and
-use::
+example after a proof ran out of time or after a change of assertions only,
+keep the unit's ``result.txt`` and use::
 
    make pnr BUILD_DIR=build PNR_ONLY='^rl_home small$' PNR_WALL=3600 \
      PNR_ARGS=--prove-only
@@ -124,46 +222,82 @@ The flow settings
 and ``make pnr`` sets ``RL_UNIT``, ``RL_BUILD``, ``RL_SYNTH`` and
 ``RL_MACROS`` for each unit. A unit's macros are the ones that its
 synthesized netlist instantiates. A unit die is sized by
-``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure as a
-third column. Pins may take every track (``PLACE_PINS_ARGS``), because the
-256-bit channels give ``rl_mesh_port`` 2,306 pins, more than a die of its
-cell area has positions for at every second track.
+``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure. Pins
+may take every track (``PLACE_PINS_ARGS``), because the 256-bit channels give
+``rl_mesh_port`` 2,306 pins, more than a die of its cell area has positions
+for at every second track.
 
 Macros are placed by the flow's macro placer with a halo of 2 um
 (``MACRO_PLACE_HALO``). The platform's default power grid gives every macro
 a grid of its own, which connects the macro's M4 power pins to the M5 straps
-that cross it. After the placer, ``syn/pnr_macros.tcl``
-(``POST_MACRO_PLACE_TCL``) moves each macro sideways by less than one track,
-so that the edge that carries its M4 signal pins lies on an M3 track. Where
-that edge fell 9 nm to 18 nm past a track, the router ended the wires to
-nearly every pin of the macro a few nm short of it and left a same-net
-spacing fault at each, so that one fakeregfile gave some 300 violations.
+that cross it. The macro placer puts the pins of each macro on M4 tracks.
+After it, ``syn/pnr_macros.tcl`` (``POST_MACRO_PLACE_TCL``) moves each macro
+sideways by less than 0.15 um, so that the router can reach its pins (see
+`Pin access of the macros`_).
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 routed wires took up to 4 ps of hold slack back at the fast corner. The
 flow's hold repair after the clock tree stops when it has added buffers for
 20 % of the cells, which left hundreds of endpoints failing, so
 ``syn/pnr_hold.tcl`` runs it again after the clock tree with room for 60 %.
-Note that the 60 ps clock uncertainty of the constraints applies to hold as
-well as setup. Most hold buffers pad paths of under 75 ps between registers
-on one clock leaf at the fast corner, and they more than double the cell
-count of the larger units.
+Most hold buffers pad short paths between registers on one clock leaf at the
+fast corner.
+
+Pin access of the macros
+------------------------
+
+Every macro of the platform has its signal pins on M4 along one side edge.
+Each pin is 24 nm wide, and the macro's M4 power rails begin 24 nm inside the
+edge, which is exactly the M4 spacing. The router reaches a pin in one of two
+ways, and each needs the macro at a particular offset from the tracks:
+
+* An M4 wire from outside ends on an M3 track. If the outer edge of the pins
+  lies between two M3 tracks, the wire stops a few nm short of the pin. This
+  was the cause of some 300 violations at one ``fakeregfile_128x64`` in an
+  earlier layout of the small ``rl_binv_buf``.
+* A via from an M5 track lands on M4 23 nm to either side of the track, so
+  the landing is wider than the pin. Unless the M5 track lies 3 nm to 19 nm
+  outside the outer edge of the pins, the landing comes within spacing of the
+  power rails beside the pins. The router takes this way where the space in
+  front of the pins is crowded.
+
+The M3 pitch is 36 nm and the M5 pitch 48 nm, so for pins that face left only
+one position in 144 nm meets both conditions, and for pins that face right
+two do. ``syn/pnr_macros.tcl`` moves each macro to the nearest such position
+and fails if a macro has none within reach.
+
+The large ``rl_binv_buf`` had failed twice in earlier runs with 1,197 and
+more router violations, although its pin edges lay on M3 tracks. Its first
+run here (commit d28f082), with the M3 alignment only, left 319 violations,
+all at one of its eight ``fakeregfile_128x64`` macros. That macro faced
+left, between two other macros, with its pin edge 9 nm past an M5 track, and
+the router had placed M5 vias on nearly every one of its pins. The seven
+other macros lay at clean positions by chance and had no violation. The
+small ``rl_binv_buf`` on the same settings (commit d647d65) left 294
+violations in the same way, all at one left-facing macro whose edge was 9 nm
+past an M5 track. With both alignments (commit c080a99) both builds routed
+with no violation. The clock, the utilization, the halo and the macros'
+orientation were left as they were, and the RTL was not changed.
 
 Results
 -------
 
-The units below were laid out with ``make pnr BUILD_DIR=build``. Slack is in
-ps, area in um2 and run time in minutes for all steps of the unit. The cell
-counts are those of the synthesized netlist and of the routed design, which
-adds the clock tree, hold buffers and repair. Every net of these units is
-routed, and each routed netlist was proved equal to the unit's RTL, with the
-macros compared at their pins.
+The units below were laid out with ``make pnr BUILD_DIR=build PNR_CORES=2``,
+two units at a time, on a shared machine whose load average stood between
+10 and 30 on 8 cores, so the run times are longer than on a quiet machine.
+Slack is in ps, area in um2 and run time in minutes for all steps of the
+unit. The cell counts are those of the synthesized netlist and of the routed
+design, which adds the clock tree, hold buffers and repair. Every net of
+these units is routed, the router left no DRC violation, and each routed
+netlist was proved equal to the unit's RTL, with the macros compared at their
+pins.
 
 .. list-table:: Units that pass, measured by ``make pnr``
    :header-rows: 1
 
    * - Unit
      - Build
+     - Commit
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -172,234 +306,147 @@ macros compared at their pins.
      - Hold WC
      - Setup BC
      - Hold BC
-     - DRC
-     - Equivalence
      - Minutes
    * - ``rl_profile``
      - small
-     - 3,254
-     - 5,262
+     - d647d65
+     - 3,984
+     - 5,462
      - 14
-     - 2,026.7
-     - 733.6
-     - 87.3
-     - 945.3
-     - 15.9
-     - 0
-     - proved
-     - 1.2
+     - 2,071.9
+     - 974.3
+     - 63.6
+     - 1,074.2
+     - 20.5
+     - 3.6
    * - ``rl_mesh_port``
      - small
+     - d647d65
      - 4,458
-     - 10,514
+     - 8,049
      - 0
-     - 1,260.1
-     - 942.0
-     - 42.0
-     - 1,046.9
-     - 19.6
-     - 0
-     - proved
-     - 1.1
+     - 1,041.5
+     - 962.9
+     - 28.6
+     - 1,054.6
+     - 18.5
+     - 2.0
    * - ``rl_regs``
      - small
-     - 12,358
-     - 23,019
+     - d647d65
+     - 12,324
+     - 17,780
      - 0
-     - 2,959.2
-     - 921.5
-     - 44.0
-     - 1,035.8
-     - 16.7
-     - 0
-     - proved
-     - 1.8
+     - 2,518.8
+     - 1,023.0
+     - 29.0
+     - 1,084.5
+     - 17.6
+     - 6.0
    * - ``rl_mem_if``
      - small
-     - 18,629
-     - 44,832
+     - d647d65
+     - 18,587
+     - 32,239
      - 12
-     - 6,244.5
-     - 162.1
-     - 53.7
-     - 687.3
-     - 18.7
-     - 0
-     - proved
-     - 2.2
+     - 5,155.7
+     - 316.2
+     - 30.1
+     - 741.8
+     - 20.8
+     - 5.5
    * - ``rl_migrate``
      - small
-     - 24,643
-     - 60,435
+     - d647d65
+     - 24,666
+     - 42,983
      - 9
-     - 9,252.9
-     - 397.3
-     - 45.5
-     - 785.8
-     - 14.2
-     - 0
-     - proved
-     - 2.6
+     - 7,617.8
+     - 425.7
+     - 37.3
+     - 798.4
+     - 19.7
+     - 7.5
    * - ``rl_binv_buf``
      - small
-     - 35,863
-     - 66,443
+     - c080a99
+     - 35,835
+     - 49,800
      - 8
-     - 10,015.1
-     - 151.3
-     - 52.4
-     - 677.4
-     - 14.6
-     - 0
-     - proved
-     - 24.0
-   * - ``rl_home``
-     - small
-     - 68,536
-     - 127,436
-     - 16
-     - 18,361.0
-     - 87.1
-     - 26.0
-     - 614.4
-     - 17.1
-     - 0
-     - proved
-     - 60.0 and 8.5
+     - 8,533.6
+     - 222.5
+     - 30.8
+     - 707.5
+     - 19.9
+     - 15.4
    * - ``rl_profile``
      - large
-     - 3,729
-     - 6,076
+     - d647d65
+     - 4,509
+     - 5,845
      - 10
-     - 3,044.6
-     - 856.4
-     - 83.3
-     - 1,024.1
-     - 18.9
-     - 0
-     - proved
-     - 16.0
+     - 3,053.3
+     - 955.4
+     - 63.0
+     - 1,064.6
+     - 20.2
+     - 3.6
    * - ``rl_regs``
      - large
-     - 17,582
-     - 32,622
+     - d647d65
+     - 17,470
+     - 23,914
      - 0
-     - 4,123.2
-     - 870.8
-     - 93.0
-     - 1,018.1
-     - 17.3
-     - 0
-     - proved
-     - 10.7
+     - 3,420.2
+     - 1,014.6
+     - 41.0
+     - 1,076.0
+     - 20.6
+     - 4.7
    * - ``rl_migrate``
      - large
-     - 24,790
-     - 56,072
+     - d647d65
+     - 24,847
+     - 47,294
      - 9
-     - 8,772.3
-     - 425.1
-     - 31.9
-     - 798.4
-     - 18.1
-     - 0
-     - proved
-     - 8.9
-
-The first five rows come from earlier runs with 3 cores on a quiet shared
-machine, before the macro alignment of ``syn/pnr_macros.tcl`` was added, and they
-were not laid out again with the alignment. ``rl_binv_buf``, ``rl_home`` and the large ``rl_profile``,
-``rl_regs`` and ``rl_migrate`` were laid out on the RTL of commit 5438050 with 2 or 3 cores,
-on a machine whose load average stood between 25 and 85 on 8 cores, so their
-run times are several times those of a quiet machine. The first proof of ``rl_home`` ran out of its 1,800 s after 266 s of
-processor time, and a second proof with ``PNR_WALL=3600 PNR_ARGS=--prove-only``
-passed in 511 s. Its row gives the minutes of both calls.
-
-Earlier attempts that failed set the settings above. With the flow's single
-hold pass ``rl_regs`` ended at -8.4 ps of hold slack at BC. At 40 %
-utilization global routing of ``rl_migrate`` stopped on congestion after
-about 21,000 hold buffers had been added, so that row sets 25 %.
-
-``rl_binv_buf`` left 716 router DRC violations at 25 % utilization and 725
-at 20 %, nearly all same-net M4 spacing faults at the pins of two of its
-eight ``fakeregfile_128x64`` macros. Two runs of the flow on the same
-netlist, outside ``make pnr``, were stopped during routing: with those two
-macros turned from MY to R180 the router still had about 500 violations,
-and with a macro halo of 10 um about 900, so neither the orientation nor the
-space around the macros was the cause. Of the four macros whose pins face
-right, the two faulty ones had their pin edge 9 nm and 18 nm past an M3
-track and the two clean ones within 4 nm. With every pin edge moved onto a
-track the router finished with no violation. The RTL was not changed. Note
-that the alignment is not a complete cure, because the large build's
-``rl_binv_buf`` still fails at the pins of its macros (see below).
-
-Units not yet passing
----------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Result
-   * - ``rl_tag_pipe``
-     - small
-     - 176,691 cells and 462 macros in synthesis (288 ``fakeram_256x64``,
-       172 ``fakeregfile_128x64``, 2 ``fakeram7_256x32``) on a die of 834 um
-       by 834 um at 40 %. The macro placer took 1,487 s. The run then
-       stopped, because a hook script that it named was removed while it
-       ran, and there was no time to run it again. No layout figure was
-       measured.
-   * - ``rl_snoop_filter``
-     - small
-     - 61,945 cells and 120 ``fakeregfile_128x64`` macros in synthesis. The
-       macro placer took 498 s, and hold repair added some 45,000 buffers.
-       The run was still in its first detailed routing pass 55 minutes
-       after it started and did not finish in the time, so no layout figure
-       was measured.
-   * - ``rl_data_array``
-     - small
-     - not run
+     - 8,039.6
+     - 458.3
+     - 34.7
+     - 814.6
+     - 20.2
+     - 7.8
    * - ``rl_binv_buf``
      - large
-     - 53,312 cells and 8 ``fakeregfile_128x64`` macros in synthesis. The
-       router left 1,197 violations (602 metal spacing, 389 end-of-line, 121
-       corner spacing and 78 shorts), all on M4 to M6 at the pin edges of
-       three macros, although those edges lay on M3 tracks. The attempt
-       took about 10 minutes from its start to the end of routing. A second
-       attempt at 20 % utilization did not finish in the time.
-   * - ``rl_home``, ``rl_tag_pipe``
-     - large
-     - not run
+     - c080a99
+     - 53,090
+     - 73,404
+     - 8
+     - 11,765.7
+     - 231.5
+     - 45.6
+     - 720.2
+     - 20.4
+     - 12.9
 
-Note that ``rl_snoop_filter`` and ``rl_data_array`` are levels inside
-``rl_tag_pipe``, not units of ``rl_llc_top``. Their rows lay out the two
-largest macro groups of the tag pipeline on their own, with the block's port
-delays at their ports, so they do not replace a layout of ``rl_tag_pipe``.
+Commit d647d65 differs from e9ad95f only in the hold uncertainty of the
+constraints, and c080a99 adds the macro alignment, the layout configurations
+and the configuration column of ``syn/pnr_units.txt``. None of these changes
+the RTL of the units above.
+
+Units still to be laid out
+--------------------------
+
+``rl_home``, ``rl_tag_pipe``, ``rl_snoop_filter`` and ``rl_data_array`` of
+both builds wait for the timing fixes of the tag pipeline and the home
+engine, whose RTL they contain, and have no result on the final tree yet.
 
 What was not run
 ----------------
 
-The following parts of the release check were not run:
-
-* ``rl_tag_pipe`` of either build, and ``rl_data_array``, have not been
-  laid out, so ``make pnr`` over the whole list does not pass.
-* Of the large build, only the units listed above were started. The RTL of
-  ``rl_mesh_port`` takes only ``ReqQueueDepth`` from the configuration and
-  that of ``rl_mem_if`` only ``NumTrackers`` and ``WbEntries``, which both
-  builds share, so these two units are not listed for the large build.
-* The five units measured before the macro alignment were not laid out
-  again with it.
 * The glue logic of ``rl_llc_top`` between the units is not laid out.
-* Every row above is for the RTL before the fill booking and the timing
-  fixes, which later changed ``rl_home`` and its trackers, reservation and
-  queue modules, ``rl_snoop_filter``, ``rl_tag_pipe``, ``rl_data_array``,
-  ``rl_mem_if``, ``rl_regs``, ``rl_migrate_window`` and ``rl_profile``.
-  Only ``rl_mesh_port`` and ``rl_binv_buf`` (one line) are as they were laid
-  out, so every other row must be run again.
+* The RTL of ``rl_mesh_port`` takes only ``ReqQueueDepth`` from the
+  configuration and that of ``rl_mem_if`` only ``NumTrackers`` and
+  ``WbEntries``, which both builds share, so these two units are laid out for
+  the small build only.
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
-
-Note that every unit takes the block's port delays (100 ps and 900 ps) at
-its own ports. These are not budgets derived from the neighbouring units, so
-a path between units can still fail where each unit passes on its own.
