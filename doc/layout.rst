@@ -430,15 +430,65 @@ pins.
 
 Commit d647d65 differs from e9ad95f only in the hold uncertainty of the
 constraints, and c080a99 adds the macro alignment, the layout configurations
-and the configuration column of ``syn/pnr_units.txt``. None of these changes
-the RTL of the units above.
+and the configuration column of ``syn/pnr_units.txt``. The sources of these
+units on the final tree (88b48f9, with the timing fixes) differ from those of
+their runs only by the layout configurations added to ``rl_pkg``, which they
+do not use, and for ``rl_migrate`` by one assertion of
+``rl_migrate_window``. The routed netlists of ``rl_migrate`` are being proved
+again against the final RTL (see below).
 
-Units still to be laid out
---------------------------
+Units not laid out on the final tree
+------------------------------------
 
-``rl_home``, ``rl_tag_pipe``, ``rl_snoop_filter`` and ``rl_data_array`` of
-both builds wait for the timing fixes of the tag pipeline and the home
-engine, whose RTL they contain, and have no result on the final tree yet.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - State
+   * - ``rl_home``
+     - small, large
+     - started on 88b48f9 with 2 cores each, not finished when this was
+       written
+   * - ``rl_migrate``
+     - small, large
+     - the proof of the routed netlists of d647d65 against the RTL of
+       88b48f9 was started, not finished when this was written
+   * - ``rl_tag_pipe``
+     - small, large
+     - not run on the final tree (see the trial below)
+   * - ``rl_snoop_filter``
+     - small, large
+     - not run
+   * - ``rl_data_array``
+     - small
+     - not run
+
+Two units were tried on commit a55b726, whose RTL is that of e9ad95f,
+before the timing fixes. These runs set the settings and run times, and are
+not results of the final tree.
+
+* ``rl_home`` of the large build (84,743 cells in synthesis, 16
+  ``fakeregfile_64x64``) passed at 25 % utilization in 40.8 minutes, with
+  121,216 routed cells, setup slack 71.5 ps at WC and 605.6 ps at BC, hold
+  slack 48.9 ps at WC and 20.0 ps at BC, no DRC violation and the routed
+  netlist proved equal.
+* ``rl_tag_pipe`` of the small build at ``RlCfgLayoutSmall`` and 40 %
+  (190,619 cells in synthesis, 144 ``fakeram_256x64`` and 52
+  ``fakeregfile_128x64``, a die of 599 um by 599 um) was stopped in the
+  repair after global routing, 2 hours 20 minutes after its start. The clock
+  tree of its 32,444 sinks had a latency of 506 ps to 841 ps at WC, and about
+  490 ps at BC. Every input path therefore needed some 400 ps of padding to
+  meet hold against its 100 ps minimum input delay, and hold repair after the
+  clock tree added 102,363 buffers in its two passes before hold was met.
+  After the clock tree the worst setup slack was -142 ps, on an output, and
+  the repair after global routing had brought it to about 0 ps when the run
+  was stopped.
+
+Note that the port delays of the constraints are measured from the clock at
+``clk_i``, with no latency for the registers outside the unit, so every unit
+pays its own clock tree's latency on its input hold checks and its output
+setup checks. This is the main cost of the tag pipeline's large die.
 
 What was not run
 ----------------
