@@ -434,8 +434,9 @@ and the configuration column of ``syn/pnr_units.txt``. The sources of these
 units on the final tree (88b48f9, with the timing fixes) differ from those of
 their runs only by the layout configurations added to ``rl_pkg``, which they
 do not use, and for ``rl_migrate`` by one assertion of
-``rl_migrate_window``. The routed netlists of ``rl_migrate`` are being proved
-again against the final RTL (see below).
+``rl_migrate_window``. The routed netlists of ``rl_migrate`` of both builds
+were proved equal to the RTL of 88b48f9 again with ``PNR_ARGS=--prove-only``,
+and both proofs passed.
 
 Units not laid out on the final tree
 ------------------------------------
@@ -450,10 +451,6 @@ Units not laid out on the final tree
      - small, large
      - started on 88b48f9 with 2 cores each, not finished when this was
        written
-   * - ``rl_migrate``
-     - small, large
-     - the proof of the routed netlists of d647d65 against the RTL of
-       88b48f9 was started, not finished when this was written
    * - ``rl_tag_pipe``
      - small, large
      - not run on the final tree (see the trial below)
