@@ -2002,6 +2002,7 @@ task automatic run_test();
       if (!found) run_fill_test(test_name, found);
       if (!found) run_tracker_test(test_name, found);
       if (!found) run_same_set_test(test_name, found);
+      if (!found) run_hold_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

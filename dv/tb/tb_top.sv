@@ -269,6 +269,7 @@ module tb_top;
     `include "rl_tb_tests_fill.svh"
     `include "rl_tb_tests_trackers.svh"
     `include "rl_tb_tests_same_set.svh"
+    `include "rl_tb_tests_hold.svh"
   endclass
 
   rl_tb_suite suite;
