@@ -619,6 +619,338 @@ task automatic test_bypass_read_during_write();
   wait_idle(5000);
 endtask
 
+// Passes seen on the observation port while a test watches them
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     core;
+  int unsigned     txn;
+  int unsigned     domain;
+  pipe_kind_e      kind;
+  bit              first;
+} protocol_pass_t;
+
+protocol_pass_t protocol_passes[$];
+bit protocol_watch_on;
+
+task automatic protocol_watch();
+  while (protocol_watch_on) begin
+    tick(1);
+    if (hold_is_pass(obs_o))
+      protocol_passes.push_back('{cycle: tb_cycle, core: obs_o.issue_core,
+                                  txn: obs_o.issue_txn, domain: obs_o.issue_domain,
+                                  kind: obs_o.issue_kind, first: obs_o.issue_first});
+  end
+endtask
+
+task automatic protocol_watch_start();
+  protocol_passes.delete();
+  protocol_watch_on = 1'b1;
+  fork
+    protocol_watch();
+  join_none
+endtask
+
+// Cycle of the first pass of a request since a cycle, of one kind or (PopNone) its first pass
+function automatic longint unsigned protocol_pass_at(int unsigned core, int unsigned txn,
+                                                     pipe_kind_e kind, longint unsigned since);
+  foreach (protocol_passes[index]) begin
+    protocol_pass_t pass;
+    pass = protocol_passes[index];
+    if (pass.cycle < since || pass.core != core || pass.txn != txn) continue;
+    if (kind == PopNone ? pass.first : pass.kind == kind) return pass.cycle;
+  end
+  return 0;
+endfunction
+
+// Read offered one cycle behind a fill that replaces its line
+task automatic test_adjacent_pass_same_set();
+  core_done_t done;
+  line_addr_t a;
+  line_addr_t b;
+  int a_uid;
+  int b_uid;
+  int unsigned fill_delay;
+  int unsigned read_delay;
+  int unsigned held;
+  int unsigned replaced;
+  int unsigned covered;
+  longint unsigned a_sent;
+  longint unsigned b_sent;
+  longint unsigned fill_issue;
+  longint unsigned a_issue;
+  longint unsigned a_ready;
+
+  watchdog_limit = 400000;
+  protocol_partition(1, 0, 2);
+  hold_watch_start();
+  protocol_watch_start();
+
+  // Calibrate on a set of its own: a miss to its fill pass, and a request to its first pass
+  fill_delay = '1;
+  read_delay = '1;
+  for (int unsigned tries = 0; tries < 4; tries++) begin
+    line_addr_t line;
+    line = tb_addr(1, 0, 15, 20 + tries);
+    tick(tries + 1);
+    b_sent = tb_cycle;
+    request(1, ReqRdShared, line, b_uid);
+    b_uid = protocol_txn(1, b_uid);
+    while (cores[1].txns.exists(b_uid)) tick(1);
+    tick(4);
+    fill_issue = protocol_pass_at(1, b_uid, PopFill, b_sent);
+    a_issue = protocol_pass_at(1, b_uid, PopNone, b_sent);
+    expect_true(fill_issue != 0 && a_issue != 0, "calibration miss and its fill seen");
+    if (fill_issue - b_sent < fill_delay) fill_delay = fill_issue - b_sent;
+    if (a_issue - b_sent < read_delay) read_delay = a_issue - b_sent;
+    void'(cores[1].drop(line));
+  end
+  tb_info($sformatf("idle block: first pass %0d cycles after the request, fill pass after %0d",
+                    read_delay, fill_delay));
+
+  held = 0;
+  replaced = 0;
+  covered = 0;
+  for (int unsigned round = 0; round < 12; round++) begin
+    int shift;
+    int unsigned offset;
+    bit missed;
+    bit ready_at_fill;
+    offset = round;
+    shift = int'(round % 4) - 2;
+    a = tb_addr(1, 0, offset, 1);
+    b = tb_addr(1, 0, offset, 5);
+
+    // A first, then three more lines, so that A is the least recently used of the four ways.
+    // A is placed by a write-back of its unchanged value, because only a write-back leaves a
+    // line in the LLC that no filter entry lists.
+    cores[2].store_on_unique = 1'b0;
+    do_request(2, ReqRdUnique, a, done);
+    do_request(2, ReqWriteback, a, done);
+    cores[2].store_on_unique = 1'b1;
+    for (int unsigned tag = 2; tag <= 4; tag++) begin
+      do_request(2, ReqRdShared, tb_addr(1, 0, offset, tag), done);
+      void'(cores[2].drop(tb_addr(1, 0, offset, tag)));
+    end
+
+    // B's miss, then A's read timed so that its first pass is ready when B's fill issues
+    b_sent = tb_cycle;
+    request(1, ReqRdShared, b, b_uid);
+    b_uid = protocol_txn(1, b_uid);
+    while (longint'(tb_cycle) < longint'(b_sent + fill_delay - read_delay) + shift) tick(1);
+    a_sent = tb_cycle;
+    request(0, ReqRdShared, a, a_uid);
+    a_uid = protocol_txn(0, a_uid);
+    while (cores[0].txns.exists(a_uid) || cores[1].txns.exists(b_uid)) begin
+      tick(1);
+      if (tb_cycle - b_sent > 5000) fail_now($sformatf("round %0d: reads never completed", round));
+    end
+    tick(4);
+
+    fill_issue = protocol_pass_at(1, b_uid, PopFill, b_sent);
+    a_issue = protocol_pass_at(0, a_uid, PopNone, a_sent);
+    a_ready = a_sent + read_delay;
+    missed = model.last_mem_read.exists(a) && model.last_mem_read[a] >= a_sent;
+    ready_at_fill = a_ready <= fill_issue + 1 && a_issue > fill_issue;
+    tb_info($sformatf(
+            "round %0d: fill of B issued at %0d, A ready at %0d and issued at %0d, A %s",
+            round, fill_issue - b_sent, a_ready - b_sent, a_issue - b_sent,
+            missed ? "missed" : "hit"));
+    expect_true(fill_issue != 0 && a_issue != 0, $sformatf("round %0d: both passes seen", round));
+    expect_true(a_issue != fill_issue + 1 && fill_issue != a_issue + 1, $sformatf(
+                "round %0d: A's first pass and B's fill not in adjacent cycles", round));
+    if (ready_at_fill) begin
+      held++;
+      expect_true(a_issue >= fill_issue + 2, $sformatf(
+                  "round %0d: A's pass issued %0d cycles after the fill", round,
+                  a_issue - fill_issue));
+    end
+    if (missed) replaced++;
+    if (ready_at_fill && missed) covered++;
+    expect_true(cores[0].cache.exists(a) && cores[0].cache[a].version == 0, $sformatf(
+                "round %0d: core 0 read A's memory value", round));
+
+    // B stays readable with its memory value
+    void'(cores[0].drop(a));
+    void'(cores[1].drop(b));
+    do_request(3, ReqRdShared, b, done);
+    expect_true(!done.error && cores[3].cache.exists(b) && cores[3].cache[b].version == 0,
+                $sformatf("round %0d: B reads its memory value", round));
+    void'(cores[3].drop(b));
+  end
+  protocol_watch_on = 1'b0;
+  tb_info($sformatf("%0d rounds with A ready beside the fill, %0d in which the fill replaced A, %0d both",
+                    held, replaced, covered));
+  $display("MEASURE adjacent_pass_same_set_rounds %0d 1", covered);
+  expect_true(covered >= 1, $sformatf(
+              "%0d rounds in which A was ready beside the fill that replaced it", covered));
+  wait_idle(5000);
+  hold_watch_check();
+endtask
+
+// Another domain's write-back one cycle ahead of a fill on the same set, and one behind it
+task automatic test_adjacent_other_domain_row();
+  longint unsigned ready;
+  core_done_t done;
+  line_addr_t a;
+  line_addr_t e;
+  int a_uid;
+  int e_uid;
+  int unsigned fill_delay;
+  int unsigned wb_delay;
+  int unsigned after_wb;
+  int unsigned before_wb;
+  int unsigned evicted;
+  longint unsigned a_sent;
+  longint unsigned e_sent;
+  longint unsigned fill_issue;
+  longint unsigned wb_issue;
+
+  watchdog_limit = 400000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Domains 1 and 2 own columns 0 and 1 of chunk 0 in both arrays, for logical chunk 0
+  for (int unsigned domain = 1; domain <= 2; domain++) begin
+    table_write_ok(TblLlcOwner, 0, 0, domain - 1, owner_value(1'b0, domain), "LLC owner");
+    table_write_ok(TblSfOwner, 0, 0, domain - 1, owner_value(1'b0, domain), "filter owner");
+    table_write_ok(TblLlcMap, domain - 1, 0, 0, map_value(0, 0, 1'b1, domain), "LLC map");
+    table_write_ok(TblSfMap, domain - 1, 0, 0, map_value(0, 0, 1'b1, domain), "filter map");
+    table_write_ok(TblCam, domain - 1, 0, 0, cam_value(1'b1, domain), "CAM");
+  end
+  foreach (cores[core]) cores[core].domain = domain_id_t'(core == 2 || core == 3 ? 2 : 1);
+  hold_watch_start();
+  protocol_watch_start();
+
+  // Calibrate on a set of its own: a miss to its fill pass, and a write-back to its pass
+  fill_delay = '1;
+  wb_delay = '1;
+  for (int unsigned tries = 0; tries < 4; tries++) begin
+    line_addr_t line;
+    tick(tries + 1);
+    line = tb_addr(1, 0, 15, 20 + tries);
+    a_sent = tb_cycle;
+    request(0, ReqRdShared, line, a_uid);
+    a_uid = protocol_txn(0, a_uid);
+    while (cores[0].txns.exists(a_uid)) tick(1);
+    tick(4);
+    fill_issue = protocol_pass_at(0, a_uid, PopFill, a_sent);
+    expect_true(fill_issue != 0, "calibration fill seen");
+    if (fill_issue - a_sent < fill_delay) fill_delay = fill_issue - a_sent;
+    void'(cores[0].drop(line));
+
+    line = tb_addr(2, 0, 15, 20 + tries);
+    do_request(2, ReqRdUnique, line, done);
+    tick(tries + 1);
+    e_sent = tb_cycle;
+    request(2, ReqWriteback, line, e_uid);
+    e_uid = protocol_txn(2, e_uid);
+    while (cores[2].txns.exists(e_uid)) tick(1);
+    tick(4);
+    wb_issue = protocol_pass_at(2, e_uid, PopNone, e_sent);
+    expect_true(wb_issue != 0, "calibration write-back pass seen");
+    if (wb_issue - e_sent < wb_delay) wb_delay = wb_issue - e_sent;
+  end
+  tb_info($sformatf("idle block: fill pass %0d cycles after the miss, write-back pass %0d after its request",
+                    fill_delay, wb_delay));
+
+  after_wb = 0;
+  before_wb = 0;
+  evicted = 0;
+  for (int unsigned round = 0; round < 14; round++) begin
+    int shift;
+    int unsigned set;
+    int a_way;
+    int e_way;
+    int unsigned version;
+    bd_llc_code_t code;
+    shift = int'(round % 7) - 3;
+    a = tb_addr(1, 0, round, 1);
+    e = tb_addr(2, 0, round, 1);
+    set = bd_llc_set(0, a);
+
+    // E clean in domain 2's way, and modified in core 2
+    do_request(2, ReqRdShared, e, done);
+    expect_true(!done.error && done.state == MesiE, $sformatf("round %0d: core 2 holds E", round));
+    expect_true(cores[2].store(e), $sformatf("round %0d: core 2 stores to E", round));
+    version = model.latest_of(e);
+
+    // A's miss, then E's write-back timed so that its pass issues beside A's fill
+    a_sent = tb_cycle;
+    request(0, ReqRdShared, a, a_uid);
+    a_uid = protocol_txn(0, a_uid);
+    while (longint'(tb_cycle) < longint'(a_sent + fill_delay) - longint'(wb_delay) + shift) tick(1);
+    e_sent = tb_cycle;
+    request(2, ReqWriteback, e, e_uid);
+    e_uid = protocol_txn(2, e_uid);
+    while (cores[0].txns.exists(a_uid) || cores[2].txns.exists(e_uid)) begin
+      tick(1);
+      if (tb_cycle - a_sent > 5000)
+        fail_now($sformatf("round %0d: requests never completed", round));
+    end
+    tick(4);
+    fill_issue = protocol_pass_at(0, a_uid, PopFill, a_sent);
+    wb_issue = protocol_pass_at(2, e_uid, PopNone, e_sent);
+    expect_true(fill_issue != 0 && wb_issue != 0, $sformatf("round %0d: both passes seen", round));
+    tb_info($sformatf("round %0d: fill of A issued %0d cycles after E's write-back pass", round,
+                      longint'(fill_issue) - longint'(wb_issue)));
+    if (fill_issue == wb_issue + 1) after_wb++;
+    if (wb_issue == fill_issue + 1) before_wb++;
+
+    // Both ways are as their own passes left them
+    bd_find_llc_way(set, a, a_way);
+    bd_find_llc_way(set, e, e_way);
+    expect_true(a_way >= 0 && e_way >= 0, $sformatf("round %0d: A and E both in the set", round));
+    if (a_way >= 0) begin
+      bd_read_llc_tag(set, a_way, code);
+      expect_true(!code[BdLlcEntryBits-2], $sformatf("round %0d: A's way is clean", round));
+    end
+    if (e_way >= 0) begin
+      bd_read_llc_tag(set, e_way, code);
+      expect_true(code[BdLlcEntryBits-2], $sformatf("round %0d: E's way is dirty", round));
+    end
+
+    // Domain 2 reads five more lines of the set, which push E out with its value
+    for (int unsigned tag = 2; tag <= 6; tag++) begin
+      do_request(3, ReqRdShared, tb_addr(2, 0, round, tag), done);
+      void'(cores[3].drop(tb_addr(2, 0, round, tag)));
+    end
+    wait_idle(5000);
+    bd_find_llc_way(set, e, e_way);
+    if (e_way < 0) begin
+      line_addr_t stored;
+      int unsigned stored_version;
+      evicted++;
+      void'(line_decode(memory.read_line(e), stored, stored_version));
+      expect_true(stored == e && stored_version == version, $sformatf(
+                  "round %0d: E written to memory with version %0d (memory holds %0d)", round,
+                  version, stored_version));
+    end
+
+    // Both lines read back
+    do_request(3, ReqRdShared, e, done);
+    expect_true(!done.error && cores[3].cache.exists(e) && cores[3].cache[e].version == version,
+                $sformatf("round %0d: E reads core 2's value", round));
+    void'(cores[3].drop(e));
+    void'(cores[0].drop(a));
+    do_request(1, ReqRdShared, a, done);
+    expect_true(!done.error && cores[1].cache.exists(a) && cores[1].cache[a].version == 0,
+                $sformatf("round %0d: A reads its memory value", round));
+    void'(cores[1].drop(a));
+  end
+  protocol_watch_on = 1'b0;
+  tb_info($sformatf("fill one cycle after the write-back in %0d rounds, one cycle before it in %0d, E evicted in %0d",
+                    after_wb, before_wb, evicted));
+  $display("MEASURE adjacent_other_domain_fill_after_writeback %0d 1", after_wb);
+  $display("MEASURE adjacent_other_domain_fill_before_writeback %0d 1", before_wb);
+  expect_true(after_wb >= 1, $sformatf("%0d rounds with the fill in the cycle after the write-back",
+                                       after_wb));
+  expect_true(before_wb >= 1, $sformatf(
+              "%0d rounds with the fill in the cycle before the write-back", before_wb));
+  expect_true(evicted >= 1, $sformatf("%0d rounds in which E was evicted", evicted));
+  wait_idle(5000);
+  hold_watch_check();
+endtask
+
 task automatic run_protocol_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -630,6 +962,8 @@ task automatic run_protocol_test(input string name, output bit found);
     "fill_closed_block": test_fill_closed_block();
     "closed_pass_after_commit": test_closed_pass_after_commit();
     "bypass_read_during_write": test_bypass_read_during_write();
+    "adjacent_pass_same_set": test_adjacent_pass_same_set();
+    "adjacent_other_domain_row": test_adjacent_other_domain_row();
     default: found = 1'b0;
   endcase
 endtask
