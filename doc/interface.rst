@@ -822,7 +822,8 @@ Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request leaves the request queue when it gets a tracker, and its request
-credit is then returned. Each domain has a tracker reservation
+credit is then returned. One request gets a tracker in a cycle at most. Each
+domain has a tracker reservation
 (``RESERVE[d]``). The sum of the reservations
 cannot exceed the number of trackers. A domain can take a tracker while it
 holds fewer than its reservation, or while the number of free trackers is
@@ -835,7 +836,9 @@ tracker count, a domain that holds fewer trackers than its reservation always
 finds one free, however the other domains' reservations are lowered and
 raised.
 
-A write of ``RESERVE[d]`` takes effect within 8 cycles. If you count the
+A write of ``RESERVE[d]`` that lowers the reservation, or that raises it
+while the free trackers beyond the unused reservations cover the raise (see
+the rules below), takes effect within 8 cycles. If you count the
 cycle in which PREADY of the write is high as cycle 0, the oldest waiting
 request that the new value lets take a free tracker gets one, and has its
 request credit returned, by cycle 8, provided domain d takes no tracker in
@@ -843,6 +846,31 @@ those cycles. A raise lets domain d's own waiting requests in, and a lowering
 lets the other domains take the trackers that it held back.
 ``reservation_change_latency`` (``make test``) measured 5 cycles from PREADY
 to the credit for a raise and for a lowering, on both builds.
+
+The block keeps at least as many trackers free as the domains' unused
+reservations add up to, so a domain that holds fewer than its reservation
+always finds a free tracker. Only the request queue's order can delay it.
+
+A ``RESERVE`` write takes effect in the home engine three cycles after the
+register changes at the earliest, and the reservations in use follow these
+rules:
+
+* A decrease takes effect before any increase. No increase takes effect while
+  a register is below the reservation in use for its domain.
+* An increase takes effect only when the free trackers beyond the unused
+  reservations are at least as many as it adds to them. From the cycle after
+  the write until it takes effect, no domain takes a tracker beyond its
+  reservation, so the increase waits at most until the trackers that domains
+  hold beyond their reservations have retired.
+* A register written again before its change has taken effect takes effect
+  with its last value.
+* A domain whose reservation is lowered below the trackers it holds keeps them
+  until they retire. Those trackers then count as trackers beyond its
+  reservation.
+
+The reservations in use therefore never add up to more than the tracker count,
+and a domain whose reservation does not change keeps its guarantee while other
+domains' reservations are lowered and raised.
 
 Fills and allocation
 ~~~~~~~~~~~~~~~~~~~~
@@ -1314,7 +1342,9 @@ domains' cores take to answer their BACK_INV snoops. Requests that arrive after
 the close can only compete with the noted trackers for shared resources. The issue slots, the outbound completion link, the memory read
 requests and the write-back buffer are granted round-robin among the
 trackers, so each grant that a noted tracker needs waits behind at most one
-grant of each other tracker, however many requests the domain sends.
+grant of each other tracker, however many requests the domain sends. A pass
+that is held for a cycle because a pass of its domain issued in the cycle
+before keeps its turn.
 
 Profile counts
 --------------
@@ -1598,7 +1628,11 @@ own state and operations. When an operation enters the pipeline can still
 depend on other domains, because they share these resources:
 
 * the request queue and its credits,
-* the shared pool of trackers beyond each domain's reservation,
+* the tag pipeline's issue slots, granted round robin among the waiting passes
+  of every domain. A pass is never issued in the cycle right after a pass of
+  its own domain, and that cycle goes to a pass of another domain,
+* the shared pool of trackers beyond each domain's reservation, which is
+  closed while a raised reservation waits for free trackers,
 * the write-back buffer and the data array's write queue,
 * the 16 shared back-invalidation entries, which a read hit needs for a
   deferred filter update and which a flush of its domain then waits for,
@@ -1650,7 +1684,9 @@ Performance targets
 
 The all-hit traffic is an equal mix of reads (RD_SHARED or RD_UNIQUE of lines
 that no other core holds) and WRITEBACKs of lines that the requester holds
-modified, all hitting in the LLC. Read hits alone cannot pass 0.5 lookups a
+modified, all hitting in the LLC, from several domains. The block never issues
+two passes of one domain in adjacent cycles, so the traffic of one domain
+alone gets at most 4 lookups in 8 cycles. Read hits alone cannot pass 0.5 lookups a
 cycle, because each returns two beats on one data-out link, and the
 read-only figure is reported beside the target.
 
