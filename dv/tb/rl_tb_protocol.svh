@@ -752,9 +752,8 @@ task automatic test_adjacent_pass_same_set();
     missed = model.last_mem_read.exists(a) && model.last_mem_read[a] >= a_sent;
     ready_at_fill = a_ready <= fill_issue + 1 && a_issue > fill_issue;
     tb_info($sformatf(
-            "round %0d: fill of B issued at %0d, A ready at %0d and issued at %0d, A %s",
-            round, fill_issue - b_sent, a_ready - b_sent, a_issue - b_sent,
-            missed ? "missed" : "hit"));
+            "round %0d: fill of B issued at %0d, A ready at %0d and issued at %0d, A missed %0d",
+            round, fill_issue - b_sent, a_ready - b_sent, a_issue - b_sent, missed));
     expect_true(fill_issue != 0 && a_issue != 0, $sformatf("round %0d: both passes seen", round));
     expect_true(a_issue != fill_issue + 1 && fill_issue != a_issue + 1, $sformatf(
                 "round %0d: A's first pass and B's fill not in adjacent cycles", round));

@@ -425,9 +425,23 @@ task automatic hold_run(bit folded, bit same, output string a_log[$], output str
   int unsigned a_pairs_offset;
   int unsigned a_memory_reads;
   string label;
+  string name;
 
-  label = $sformatf("%s, %s", folded ? "folded chunk" : "two chunks",
-                    same ? "one offset" : "different offsets");
+  // Name the run with string variables, so that both simulators print the same words
+  if (folded) begin
+    label = "one folded chunk";
+    name  = "folded";
+  end else begin
+    label = "two chunks";
+    name  = "unfolded";
+  end
+  if (same) begin
+    label = {label, ", one offset"};
+    name  = {name, "_same"};
+  end else begin
+    label = {label, ", different offsets"};
+    name  = {name, "_other"};
+  end
   hold_partition(folded, ready_at);
   hold_place_lines(folded, same);
   start = ready_at + HoldStartCycles;
@@ -462,11 +476,8 @@ task automatic hold_run(bit folded, bit same, output string a_log[$], output str
                     label, a_pairs_offset, a_pairs));
   tb_info($sformatf("%s: %0d passes of B right after a pass of A, %0d of them in A's set",
                     label, b_after_a, b_after_a_set));
-  $display("MEASURE address_independent_b_after_a_%s_%s %0d 100", folded ? "folded" : "unfolded",
-           same ? "same" : "other", b_after_a);
-  if (same)
-    $display("MEASURE address_independent_b_after_a_same_set_%s %0d 50",
-             folded ? "folded" : "unfolded", b_after_a_set);
+  $display("MEASURE address_independent_b_after_a_%s %0d 100", name, b_after_a);
+  if (same) $display("MEASURE address_independent_b_after_a_same_set_%s %0d 50", name, b_after_a_set);
   expect_true(a_sent >= HoldSteps / 2, $sformatf("%s: A sent %0d of its %0d steps", label,
                                                  a_sent, HoldSteps));
   expect_true(a_memory_reads == 0, $sformatf("%s: A's accesses all hit (%0d memory reads)",
@@ -513,11 +524,17 @@ task automatic test_hold_address_independent();
   hold_watch_start();
   for (int unsigned folded = 0; folded < 2; folded++) begin
     string label;
-    label = folded ? "one folded chunk" : "two chunks";
+    string name;
+    if (folded) begin
+      label = "one folded chunk";
+      name  = "folded";
+    end else begin
+      label = "two chunks";
+      name  = "unfolded";
+    end
     hold_run(folded, 1'b1, a_same, b_same);
     hold_run(folded, 1'b0, a_other, b_other);
-    $display("MEASURE address_independent_b_events_%s %0d -", folded ? "folded" : "unfolded",
-             b_same.size());
+    $display("MEASURE address_independent_b_events_%s %0d -", name, b_same.size());
     hold_compare(label, "B's ports", b_same, b_other);
     hold_compare(label, "A's timing", a_same, a_other);
   end
@@ -763,7 +780,6 @@ task automatic test_hold_turn_kept();
   int unsigned held;
   int unsigned held_adjacent;
   int unsigned skipped;
-  bit homes[int];
   int previous_d;
 
   watchdog_limit = 400000;
@@ -869,7 +885,6 @@ task automatic test_hold_turn_kept();
     pass = turn_passes[index];
     if (pass.req < 0) continue;
     request = turn_reqs[pass.req];
-    if (request.home >= 0) homes[request.home] = 1;
     if (request.domain != TurnDomain) continue;
     last = previous_d;
     previous_d = index;
@@ -892,11 +907,12 @@ task automatic test_hold_turn_kept();
         held_adjacent++;
     end
 
-    // Grants of every other tracker since the pass could issue
+    // Grants of every other tracker since the pass could issue. The ports do not show the cycle
+    // in which a pass asks for its slot, so the count starts TurnSlack cycles late.
     checked++;
+    if (pass.cycle > ready && pass.cycle - ready > worst_wait) worst_wait = pass.cycle - ready;
     ready += TurnSlack;
     if (pass.cycle <= ready) continue;
-    if (pass.cycle - ready > worst_wait) worst_wait = pass.cycle - ready;
     counts.delete();
     most = 0;
     for (int earlier = index - 1; earlier >= 0; earlier--) begin
@@ -910,28 +926,24 @@ task automatic test_hold_turn_kept();
     end
     if (most > worst) worst = most;
     if (most > 1) begin
-      if (over < 3)
-        for (int earlier = index - 1; earlier >= 0; earlier--) begin
-          if (turn_passes[earlier].cycle < ready) break;
-          if (turn_passes[earlier].req < 0) continue;
-          tb_debug($sformatf("  cycle %0d tracker %0d domain %0d %s kind %0d first %0d, taken at %0d, pulled at %0d",
-                             turn_passes[earlier].cycle - ready,
-                             turn_reqs[turn_passes[earlier].req].home,
-                             turn_reqs[turn_passes[earlier].req].domain,
-                             req_str(turn_reqs[turn_passes[earlier].req].op),
-                             turn_passes[earlier].kind, turn_passes[earlier].first,
-                             longint'(turn_reqs[turn_passes[earlier].req].taken) - longint'(ready),
-                             longint'(turn_reqs[turn_passes[earlier].req].pulled) - longint'(ready)));
-        end
-      if (over < 5)
-        tb_debug($sformatf("  own request taken at %0d, pulled at %0d",
-                           longint'(request.taken) - longint'(ready),
-                           longint'(request.pulled) - longint'(ready)));
       if (over < 5)
         tb_info($sformatf(
                 "core %0d txn %0d %s (tracker %0d) issued %0d cycles after it could, behind %0d grants of one tracker",
-                request.core, request.txn, req_str(request.op), request.home, pass.cycle - ready,
-                most));
+                request.core, request.txn, req_str(request.op), request.home,
+                pass.cycle - ready + TurnSlack, most));
+
+      // List the grants that it waited behind
+      if (over == 0)
+        for (int earlier = index - 1; earlier >= 0; earlier--) begin
+          turn_req_t other;
+          if (turn_passes[earlier].cycle < ready) break;
+          if (turn_passes[earlier].req < 0) continue;
+          other = turn_reqs[turn_passes[earlier].req];
+          tb_debug($sformatf("  %0d cycles in: tracker %0d of domain %0d, %s (tracker taken %0d)",
+                             turn_passes[earlier].cycle - ready + TurnSlack, other.home,
+                             other.domain, req_str(other.op),
+                             longint'(other.taken) - longint'(ready - TurnSlack)));
+        end
       over++;
     end
   end
@@ -939,16 +951,19 @@ task automatic test_hold_turn_kept();
                     checked, skipped, turn_unknown));
   tb_info($sformatf("%0d passes of the domain issued two cycles after its last pass while ready in the held cycle, %0d of them from the next tracker",
                     held, held_adjacent));
-  tb_info($sformatf("trackers seen: %0d", homes.num()));
   $display("MEASURE turn_kept_most_grants_of_one_tracker %0d 1", worst);
   $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, 4 * (TbCfg.NumTrackers - 1) + 8);
   $display("MEASURE turn_kept_held_passes %0d 20", held);
-  $display("MEASURE turn_kept_held_next_tracker %0d -", held_adjacent);
+  $display("MEASURE turn_kept_held_next_tracker %0d 1", held_adjacent);
   expect_true(checked >= 200, $sformatf("%0d first passes of the domain checked", checked));
-  expect_true(over == 0, $sformatf("%0d passes of the domain waited behind two grants of one tracker", over));
+  expect_true(over == 0, $sformatf(
+              "%0d passes of the domain waited behind two grants of one tracker", over));
   expect_true(worst_wait <= 4 * (TbCfg.NumTrackers - 1) + 8, $sformatf(
               "longest wait of a pass of the domain %0d cycles", worst_wait));
-  expect_true(held >= 20, $sformatf("%0d passes of the domain held for a cycle and issued next", held));
+  expect_true(held >= 20, $sformatf("%0d passes of the domain held for a cycle and issued next",
+                                    held));
+  expect_true(held_adjacent >= 1, $sformatf(
+              "%0d held passes of the tracker next to the one that issued before", held_adjacent));
 
   // The domain has no slot or blocks left, and its lines read back once it is resident again
   table_read(TblCam, 0, 0, 0, value);
