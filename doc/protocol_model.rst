@@ -523,9 +523,10 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7 and
-11 to 15 have no top-level test yet, and case 7 needs a data error
-injected behind the ports.
+``dv/tests/protocol.txt`` run those of cases 1 to 6, 8 to 10 and 13 to 15,
+and ``corrected_writeback_victim`` in ``dv/tests/tests.txt`` runs case 7 with
+the data error injected through the testbench's backdoor. Cases 11 and 12
+have no top-level test yet.
 
 1. BACK_INV overtakes a grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
