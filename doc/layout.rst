@@ -379,6 +379,18 @@ pins.
      - 707.5
      - 19.9
      - 15.4
+   * - ``rl_home``
+     - small
+     - 88b48f9
+     - 74,930
+     - 111,113
+     - 16
+     - 16,872.2
+     - 75.4
+     - 50.7
+     - 611.6
+     - 19.4
+     - 10.5
    * - ``rl_profile``
      - large
      - d647d65
@@ -427,12 +439,24 @@ pins.
      - 720.2
      - 20.4
      - 12.9
+   * - ``rl_home``
+     - large
+     - 88b48f9
+     - 91,815
+     - 135,804
+     - 16
+     - 19,462.0
+     - 107.1
+     - 39.0
+     - 626.6
+     - 20.3
+     - 12.4
 
-Commit d647d65 differs from e9ad95f only in the hold uncertainty of the
-constraints, and c080a99 adds the macro alignment, the layout configurations
-and the configuration column of ``syn/pnr_units.txt``. The sources of these
-units on the final tree (88b48f9, with the timing fixes) differ from those of
-their runs only by the layout configurations added to ``rl_pkg``, which they
+Commit 88b48f9 is the final tree, with the timing fixes. Commit d647d65
+differs from e9ad95f only in the hold uncertainty of the constraints, and
+c080a99 adds the macro alignment, the layout configurations and the
+configuration column of ``syn/pnr_units.txt``. The sources of the units run
+on those two commits differ on the final tree only by the layout configurations added to ``rl_pkg``, which they
 do not use, and for ``rl_migrate`` by one assertion of
 ``rl_migrate_window``. The routed netlists of ``rl_migrate`` of both builds
 were proved equal to the RTL of 88b48f9 again with ``PNR_ARGS=--prove-only``,
@@ -447,19 +471,18 @@ Units not laid out on the final tree
    * - Unit
      - Build
      - State
-   * - ``rl_home``
-     - small, large
-     - started on 88b48f9 with 2 cores each, not finished when this was
-       written
    * - ``rl_tag_pipe``
      - small, large
      - not run on the final tree (see the trial below)
    * - ``rl_snoop_filter``
-     - small, large
+     - small
+     - started on 88b48f9 with 2 cores, not finished when this was written
+   * - ``rl_snoop_filter``
+     - large
      - not run
    * - ``rl_data_array``
      - small
-     - not run
+     - started on 88b48f9 with 2 cores, not finished when this was written
 
 Two units were tried on commit a55b726, whose RTL is that of e9ad95f,
 before the timing fixes. These runs set the settings and run times, and are
