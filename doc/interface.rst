@@ -20,8 +20,11 @@ Builds
 ------
 
 All sizes come from the configuration parameter ``Cfg``
-(``rl_pkg::rl_cfg_t``). Three instances are defined. The proof build is used by
-the formal proofs only.
+(``rl_pkg::rl_cfg_t``). Three instances are defined for the builds below. The
+proof build is used by the formal proofs only. Two more instances
+(``RlCfgLayoutSmall``, ``RlCfgLayoutLarge``) serve only the unit layouts of
+the tag pipeline and differ from their builds in the set counts alone (see the
+Layout guide).
 
 .. list-table:: Build sizes
    :header-rows: 1
