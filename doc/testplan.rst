@@ -682,10 +682,15 @@ its bound on the large build and 9 on the small build.
 Same-set pipeline tests
 -----------------------
 
-These tests send passes of one physical LLC set into the tag pipeline in
-consecutive cycles, so that the write of one pass at P5 meets the lookup of
-the next at P4. The testbench counts such pairs from the observation port,
-which names the requester of every pass, by the kinds of the two passes. The
+These tests send passes of one physical LLC set into the tag pipeline as
+close together as the issue hold allows. The home never issues two passes of
+one domain in adjacent cycles, so passes of one domain to one set are counted
+two cycles apart, where the write of the first at P5 has reached the arrays
+when the second looks up at P4, and passes of two domains to one set are
+counted in adjacent cycles. The testbench takes the pairs from the
+observation port, which names the requester of every pass, by the kinds of
+the two passes. Every test also counts the pairs of one domain's tracker
+passes in adjacent cycles, whatever their sets, and fails if there is one. The
 reference model checks every grant, the mesh stop model checks that every
 read hit returns its first beat 9 cycles after its issue, and every line is
 read back at the end.
@@ -701,8 +706,9 @@ read back at the end.
        of one set: 1,500 requests on 8 lines, 1,500 on 12 lines, and 1,500
        on 16 lines of which each core takes only its own unique and writes
        them back. There must be at least 100 read hits and 50 memory reads,
-       and at least 20 pairs each of a read and a write-back, of a fill with
-       another pass and of a fill and a write-back, and at least 5 each of a
+       and at least 20 pairs two cycles apart each of a read and a
+       write-back, of a fill with another pass and of a fill and a
+       write-back, and at least 5 each of a
        snoop-data pass (RD_SHARED of a modified line, which writes the
        filter and the LLC) and of an UPGRADE with another pass.
    * - ``same_set_folded_chunks``
@@ -713,7 +719,7 @@ read back at the end.
        hit. Even cores then work on 6 lines of logical chunk 0 and odd cores
        on the 6 lines of logical chunk 1 with the same tags (3,000
        requests), with at least 100 pairs of passes of the two logical
-       chunks back to back and at least 100 read hits.
+       chunks two cycles apart and at least 100 read hits.
    * - ``same_set_two_domains``
      - domains A and B own different columns of chunk 0, and all lines of
        both lie in one physical set (A has 4 ways and 8 lines, B 8 ways and
@@ -730,7 +736,8 @@ read back at the end.
        on three lines at each offset of logical chunk 1 in chunk 1. The
        window must hold for 1,296 cycles, at least 200 passes of domain 1
        must enter the pipeline during it, at least 50 of its reads must be
-       hits during it, each at exactly 9 cycles, and no pass of logical
+       hits during it, each at exactly 9 cycles, at least 20 pairs of its
+       passes to one set must be two cycles apart, and no pass of logical
        chunk 1 may be issued twice. The moved lines must hit afterwards
        without a memory read.
 

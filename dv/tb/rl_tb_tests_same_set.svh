@@ -2,16 +2,30 @@
 
 localparam int unsigned SsOffset = 5;
 
-// Passes that enter the pipeline in consecutive cycles and look up one physical LLC set,
-// counted by the kinds of the pair, by pairs of two domains and by pairs of two logical chunks.
-// The observation port shows the requester of every pass of a core request, and the line of
-// each request is taken from its flit on the request link.
+// Passes of core requests to one physical LLC set. The home never issues two passes of one
+// domain in adjacent cycles, so pairs of one domain are counted two cycles apart, by the kinds
+// of the pair and by pairs of two logical chunks, and pairs of two domains in adjacent cycles.
+// Every pair of one domain's passes in adjacent cycles is an error, whatever their sets. The
+// observation port shows the requester of every pass of a core request, and the line of each
+// request is taken from its flit on the request link.
+localparam int unsigned SsHoldGap = 2;
+
+typedef struct {
+  bit valid;
+  bit known;
+  int unsigned set;
+  int unsigned domain;
+  int unsigned chunk;
+  string kind;
+} ss_pass_t;
+
 bit ss_on;
 line_addr_t ss_line[int unsigned];
 int unsigned ss_pairs[string][string];
 int unsigned ss_same_domain;
 int unsigned ss_cross_domain;
 int unsigned ss_cross_chunk;
+int unsigned ss_adjacent_same;
 
 function automatic string ss_kind(pipe_kind_e kind);
   case (kind)
@@ -30,6 +44,7 @@ function automatic void ss_clear();
   ss_same_domain = 0;
   ss_cross_domain = 0;
   ss_cross_chunk = 0;
+  ss_adjacent_same = 0;
 endfunction
 
 function automatic int unsigned ss_count(string first, string second);
@@ -56,42 +71,48 @@ function automatic int unsigned ss_with(string kind);
 endfunction
 
 task automatic ss_watch();
-  bit previous;
-  int unsigned previous_set;
-  int unsigned previous_domain;
-  int unsigned previous_chunk;
-  string previous_kind;
-  previous = 1'b0;
+  ss_pass_t history[SsHoldGap];
+  foreach (history[index]) history[index] = '{default: 0, kind: ""};
   while (ss_on) begin
+    ss_pass_t pass;
     int unsigned key;
-    int unsigned set;
-    int unsigned domain;
-    bit known;
     tick(1);
     if (req_valid_i) ss_line[int'(req_flit_i.core) * 256 + int'(req_flit_i.txn)] = req_flit_i.addr;
-    known = 1'b0;
-    if (obs_o.issue_valid) begin
+    pass = '{default: 0, kind: ""};
+    if (obs_o.issue_valid && ss_kind(obs_o.issue_kind) != "other") begin
       key = int'(obs_o.issue_core) * 256 + int'(obs_o.issue_txn);
-      domain = int'(obs_o.issue_domain);
-      if (ss_line.exists(key) && ss_kind(obs_o.issue_kind) != "other")
-        known = model.llc_set_of(domain, ss_line[key], set);
+      pass.valid = 1'b1;
+      pass.domain = int'(obs_o.issue_domain);
+      pass.kind = ss_kind(obs_o.issue_kind);
+      if (ss_line.exists(key)) begin
+        pass.known = model.llc_set_of(pass.domain, ss_line[key], pass.set);
+        pass.chunk = model.llc_lchunk(ss_line[key]);
+      end
     end
-    if (known && previous && previous_set == set) begin
-      string kind;
-      kind = ss_kind(obs_o.issue_kind);
-      ss_pairs[previous_kind][kind] = ss_count(previous_kind, kind) + 1;
-      if (previous_domain == domain) ss_same_domain++;
-      else ss_cross_domain++;
-      if (previous_domain == domain && previous_chunk != model.llc_lchunk(ss_line[key]))
-        ss_cross_chunk++;
+
+    // Check the issue hold on the pass one cycle back
+    if (pass.valid && history[0].valid && history[0].domain == pass.domain) begin
+      ss_adjacent_same++;
+      if (ss_adjacent_same <= 5)
+        tb_error($sformatf("%s and %s passes of domain %0d issued in adjacent cycles",
+                           history[0].kind, pass.kind, pass.domain));
     end
-    previous = known;
-    if (known) begin
-      previous_set = set;
-      previous_domain = domain;
-      previous_chunk = model.llc_lchunk(ss_line[key]);
-      previous_kind = ss_kind(obs_o.issue_kind);
+
+    // Count pairs of two domains in adjacent cycles
+    if (pass.known && history[0].known && history[0].set == pass.set &&
+        history[0].domain != pass.domain)
+      ss_cross_domain++;
+
+    // Count pairs of one domain two cycles apart
+    if (pass.known && history[1].known && history[1].set == pass.set &&
+        history[1].domain == pass.domain) begin
+      ss_pairs[history[1].kind][pass.kind] = ss_count(history[1].kind, pass.kind) + 1;
+      ss_same_domain++;
+      if (history[1].chunk != pass.chunk) ss_cross_chunk++;
     end
+
+    history[1] = history[0];
+    history[0] = pass;
   end
 endtask
 
@@ -109,8 +130,15 @@ function automatic void ss_report(string label);
   foreach (ss_pairs[first])
     foreach (ss_pairs[first][second])
       kinds = {kinds, $sformatf(" %s-%s %0d", first, second, ss_pairs[first][second])};
-  tb_info($sformatf("%s: %0d same-set pairs of one domain, %0d of two domains, %0d of two logical chunks; by kind:%s",
-                    label, ss_same_domain, ss_cross_domain, ss_cross_chunk, kinds));
+  tb_info($sformatf("%s: %0d same-set pairs of one domain two cycles apart (%0d of two logical chunks), %0d of two domains in adjacent cycles, %0d pairs of one domain in adjacent cycles; one domain by kind:%s",
+                    label, ss_same_domain, ss_cross_chunk, ss_cross_domain, ss_adjacent_same,
+                    kinds));
+endfunction
+
+function automatic void ss_expect_hold();
+  $display("MEASURE same_set_adjacent_one_domain_pairs %0d 0", ss_adjacent_same);
+  expect_true(ss_adjacent_same == 0, $sformatf("%0d pairs of one domain's passes in adjacent cycles",
+                                               ss_adjacent_same));
 endfunction
 
 // Random requests of every core on a pool, until the cores have sent a number of them
@@ -171,9 +199,9 @@ task automatic ss_own_traffic(int unsigned requests);
   wait_idle(20000);
 endtask
 
-// Passes of one domain back to back to one physical set: read hits among write-backs, misses
-// with their fills and dirty victims, and shared reads and upgrades that write the filter and
-// the LLC in one set
+// Passes of one domain to one physical set two cycles apart, the closest that the issue hold
+// allows: read hits among write-backs, misses with their fills and dirty victims, and shared
+// reads and upgrades that write the filter and the LLC in one set
 task automatic test_same_set_back_to_back();
   int unsigned hits;
   int unsigned reads;
@@ -215,24 +243,26 @@ task automatic test_same_set_back_to_back();
   expect_true(memory.reads - reads >= 50, $sformatf("%0d memory reads among twelve lines",
                                                     memory.reads - reads));
   expect_true(ss_either("read", "writeback") >= 20, $sformatf(
-              "%0d read and write-back passes back to back in one set",
+              "%0d read and write-back passes two cycles apart in one set",
               ss_either("read", "writeback")));
-  expect_true(ss_with("fill") >= 20, $sformatf("%0d fill passes next to another pass of the set",
+  expect_true(ss_with("fill") >= 20, $sformatf("%0d fill passes two cycles from another pass of the set",
                                                ss_with("fill")));
   expect_true(ss_either("fill", "writeback") >= 20, $sformatf(
-              "%0d fill and write-back passes back to back in one set",
+              "%0d fill and write-back passes two cycles apart in one set",
               ss_either("fill", "writeback")));
   expect_true(ss_with("snoop_data") >= 5, $sformatf(
-              "%0d snoop-data passes next to another pass of the set", ss_with("snoop_data")));
+              "%0d snoop-data passes two cycles from another pass of the set", ss_with("snoop_data")));
   expect_true(ss_with("upgrade") >= 5, $sformatf(
-              "%0d upgrade passes next to another pass of the set", ss_with("upgrade")));
+              "%0d upgrade passes two cycles from another pass of the set", ss_with("upgrade")));
+  ss_expect_hold();
   report_hit_latency();
   report_model();
 endtask
 
 // Two logical chunks of domain 1 folded onto physical chunk 0, read and written alternately at
 // the same chunk offset with the same tags, so that only the logical chunk in the stored tag
-// tells their lines apart
+// tells their lines apart. Their passes to the set are counted two cycles apart, the closest
+// that the issue hold allows.
 task automatic test_same_set_folded_chunks();
   core_done_t done;
   line_addr_t first;
@@ -291,9 +321,10 @@ task automatic test_same_set_folded_chunks();
 
   $display("MEASURE same_set_two_chunk_pairs %0d 100", ss_cross_chunk);
   expect_true(ss_cross_chunk >= 100, $sformatf(
-              "%0d passes of the two logical chunks back to back in one set", ss_cross_chunk));
+              "%0d passes of the two logical chunks two cycles apart in one set", ss_cross_chunk));
   expect_true(mesh.hits >= hits + 100, $sformatf("%0d read hits at the fixed latency",
                                                  mesh.hits - hits));
+  ss_expect_hold();
   report_hit_latency();
   report_model();
 endtask
@@ -407,6 +438,7 @@ task automatic test_same_set_two_domains();
   $display("MEASURE same_set_two_domain_pairs %0d 100", ss_cross_domain);
   expect_true(ss_cross_domain >= 100, $sformatf(
               "%0d passes of A and B back to back in the shared set", ss_cross_domain));
+  ss_expect_hold();
   expect_true(mesh.hits >= hits + 100, $sformatf("%0d read hits at the fixed latency",
                                                  mesh.hits - hits));
   expect_true(alone.size() == shared.size(), $sformatf(
@@ -578,8 +610,9 @@ task automatic test_same_set_own_window();
   expect_true(ow_window_passes >= 200, $sformatf("%0d passes of domain 1 during its window",
                                                  ow_window_passes));
   expect_true(ow_hits >= 50, $sformatf("%0d read hits of domain 1 during its window", ow_hits));
-  expect_true(ss_same_domain >= 20, $sformatf("%0d same-set pairs in logical chunk 1",
-                                              ss_same_domain));
+  expect_true(ss_same_domain >= 20, $sformatf(
+              "%0d same-set pairs two cycles apart in logical chunk 1", ss_same_domain));
+  ss_expect_hold();
   $display("MEASURE own_window_passes %0d 200", ow_window_passes);
   $display("MEASURE own_window_hits %0d 50", ow_hits);
   $display("MEASURE own_window_hit_latency_min %0d %0d", ow_hit_min, SpecHitLatency);
