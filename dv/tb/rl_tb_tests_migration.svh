@@ -2024,9 +2024,11 @@ task automatic test_ecc_data_migrated();
 endtask
 
 // A corrected data read of a dirty line queues its corrected write-back, and
-// the fill pass of a miss in the same set, issued in the next request slot,
-// must not take that way. The miss is sent first, and the read is aimed so
-// that its hit pass enters the pipeline one cycle before the fill pass.
+// the fill pass of a miss of the same domain in the same set, issued two cycles
+// later, must not take that way. Two cycles is the closest that the issue hold
+// allows, and a fill in the adjacent slot is an error. The miss is sent first,
+// and the read is aimed so that its hit pass enters the pipeline two cycles
+// before the fill pass.
 task automatic test_corrected_writeback_victim();
   core_done_t done;
   line_addr_t victim;
@@ -2039,6 +2041,7 @@ task automatic test_corrected_writeback_victim();
   int unsigned key_read;
   int unsigned key_fill;
   int unsigned adjacent;
+  int unsigned held_out;
   int way;
   int uid_read;
   int uid_fill;
@@ -2046,6 +2049,7 @@ task automatic test_corrected_writeback_victim();
   watchdog_limit = 300000;
   mig_ecc_partition();
   adjacent = 0;
+  held_out = 0;
 
   // Measure when a request and a memory fill pass issue after they are sent
   mig_issue_delay(5, tb_addr(1, 0, 15, 77), read_delay);
@@ -2071,7 +2075,7 @@ task automatic test_corrected_writeback_victim();
     bd_flip_data_word(set, way, round % WordsPerLine, 128'(1) << (round * 3));
 
     fill = tb_addr(1, 1, round, 40);
-    aim = int'(fill_delay) - int'(read_delay) - 1 + int'(round % 7) - 3;
+    aim = int'(fill_delay) - int'(read_delay) - 2 + int'(round % 7) - 3;
     mig_first_issue.delete();
     mig_fill_issue.delete();
     request(3, ReqRdShared, fill, uid_fill);
@@ -2089,7 +2093,12 @@ task automatic test_corrected_writeback_victim();
       gap = longint'(mig_fill_issue[key_fill]) - longint'(mig_first_issue[key_read]);
       tb_info($sformatf("round %0d: fill pass issued %0d cycles after the corrected read", round,
                         gap));
-      if (gap == 1) adjacent++;
+      if (gap == 2) adjacent++;
+      if (gap == 1 || gap == -1) begin
+        held_out++;
+        tb_error($sformatf("round %0d: fill pass and corrected read of one domain in adjacent cycles",
+                           round));
+      end
     end
     void'(cores[2].drop(victim));
     void'(cores[3].drop(fill));
@@ -2105,9 +2114,11 @@ task automatic test_corrected_writeback_victim();
     void'(cores[4].drop(victim));
   end
   mig_issue_watch = 1'b0;
-  $display("MEASURE corrected_writeback_victim_adjacent_rounds %0d -", adjacent);
+  $display("MEASURE corrected_writeback_victim_two_cycle_rounds %0d -", adjacent);
   expect_true(adjacent >= 1, $sformatf(
-              "%0d rounds with the fill pass in the request slot after the corrected read", adjacent));
+              "%0d rounds with the fill pass two cycles after the corrected read", adjacent));
+  expect_true(held_out == 0, $sformatf(
+              "%0d rounds with the fill pass and the corrected read in adjacent cycles", held_out));
   mig_err_count(ErrDataCorrected, count);
   $display("MEASURE corrected_writeback_victim_corrections %0d %0d", count, TbCfg.BlockSets);
   expect_true(count == TbCfg.BlockSets, $sformatf("%0d corrected data reads logged", count));
