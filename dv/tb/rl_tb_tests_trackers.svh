@@ -177,6 +177,7 @@ bit rc_on;
 logic [ApbAddrWidth-1:0] rc_addr;
 longint unsigned rc_ready_at;
 longint unsigned rc_credits[$];
+longint unsigned rc_flits[$];
 longint unsigned rc_issues[$];
 int unsigned rc_issue_domain;
 
@@ -187,6 +188,7 @@ task automatic rc_watch();
         apb_rsp_o.pready)
       rc_ready_at = tb_cycle;
     if (req_credit_o) rc_credits.push_back(tb_cycle);
+    if (req_valid_i) rc_flits.push_back(tb_cycle);
     if (obs_o.issue_valid && obs_o.issue_first && int'(obs_o.issue_domain) == rc_issue_domain)
       rc_issues.push_back(tb_cycle - 1);
   end
@@ -199,6 +201,7 @@ task automatic rc_write(int unsigned domain, int unsigned value, int unsigned is
   rc_addr = reg_reserve(domain);
   rc_ready_at = 0;
   rc_credits.delete();
+  rc_flits.delete();
   rc_issues.delete();
   rc_issue_domain = issue_domain;
   rc_on = 1'b1;
@@ -223,28 +226,102 @@ task automatic rc_expect_credits(int unsigned want, string what);
                                                   what, want, mesh.req_credits));
 endtask
 
-// Domain 1 holds every tracker that domain 3's reservation leaves it, with reads that memory
-// answers late, and domain 2 waits with one read. Raising domain 2's reservation must let its
-// read take a tracker, and lowering domain 3's must let domain 1's waiting reads take theirs,
-// each within the 8 cycles allowed.
+// Cycles of the first CompAck on the inbound completion link and of the CompAck that retires
+// the last of a number of domain 1's trackers, watched while rc_on is set
+longint unsigned rc_first_ack;
+longint unsigned rc_last_ack;
+longint unsigned rc_other_issue;
+
+task automatic rc_ack_watch(int unsigned other_domain, int unsigned other_held);
+  int unsigned acks;
+  rc_first_ack = 0;
+  rc_last_ack = 0;
+  rc_other_issue = 0;
+  acks = 0;
+  while (rc_on) begin
+    tick(1);
+    if (rc_first_ack == 0 && rsp_valid_i && rsp_flit_i.op == RspCompAck) rc_first_ack = tb_cycle;
+    if (rsp_valid_i && rsp_flit_i.op == RspCompAck &&
+        int'(cores[int'(rsp_flit_i.core)].domain) == other_domain) begin
+      acks++;
+      if (acks == other_held) rc_last_ack = tb_cycle;
+    end
+    if (rc_other_issue == 0 && obs_o.issue_valid && obs_o.issue_first &&
+        int'(obs_o.issue_domain) == other_domain)
+      rc_other_issue = tb_cycle - 1;
+  end
+endtask
+
+// Read misses of domain 1 from cores 2 and up, numbered on from the ones before
+function automatic void rc_domain1_reads(int unsigned count, ref int unsigned sent);
+  for (int unsigned number = 0; number < count; number++) begin
+    if (cores[2 + sent % (NumCores - 2)].issue(
+            ReqRdShared, tb_addr(1, sent % 4, (sent / 4) % 16, 40 + sent / 64)) >= 0)
+      sent++;
+  end
+endfunction
+
+// Cycles from a request flit of domain 1 to its credit when a tracker is free for it
+task automatic rc_idle_path(ref int unsigned sent, output int unsigned path);
+  rc_addr = '0;
+  rc_credits.delete();
+  rc_flits.delete();
+  rc_on = 1'b1;
+  fork
+    rc_watch();
+  join_none
+  tick(1);
+  rc_domain1_reads(1, sent);
+  tick(100);
+  rc_on = 1'b0;
+  tick(2);
+  path = rc_credits.size() == 1 && rc_flits.size() == 1 ? int'(rc_credits[0] - rc_flits[0]) : 0;
+  expect_true(path > 0, $sformatf("one flit and one credit for domain 1's first read (%0d, %0d)",
+                                  rc_flits.size(), rc_credits.size()));
+  tb_info($sformatf("a read that finds a tracker has its credit %0d cycles after its flit", path));
+endtask
+
+// Read misses of domain 2 from core 0
+function automatic void rc_domain2_reads(int unsigned count, ref int unsigned sent);
+  for (int unsigned number = 0; number < count; number++) begin
+    if (cores[0].issue(ReqRdShared, tb_addr(2, sent % 4, (sent / 4) % 16, 7)) >= 0) sent++;
+  end
+endfunction
+
+// Domain 1 holds 32 trackers with reads that memory answers late, and domain 3's unused
+// reservation of 8 keeps 8 of the 16 free trackers. A raise of RESERVE[2] from 0 to 8 is covered
+// by the other 8, so it must take effect within 8 cycles. No request can wait for a covered raise,
+// because domain 2 could take a tracker before it, so domain 2's read is sent after PREADY, when
+// no domain takes a tracker beyond its reservation until the raise takes effect. Its credit must
+// come by cycle 8, or as soon as the read's own path from flit to credit allows. Domain 1's reads
+// sent with it get no tracker, neither while the raise waits nor after it. Lowering RESERVE[3] to 0 must then let domain 1's reads in within 8 cycles. A
+// raise of RESERVE[2] from 8 to 13 that the 4 free trackers do not cover must wait: no domain
+// takes a tracker until a tracker retires, and the first one that is then handed out goes to
+// domain 2. The specification bounds the wait only by the retirement of the trackers held beyond
+// the reservations (domain 1's 36), so the credit must come within 8 cycles of the CompAck of
+// the last of them. The cycles from the first CompAck are reported.
+localparam int unsigned RcHeld = 32;
+localparam int unsigned RcWaiting = 4;
+localparam int unsigned RcRaise = 8;
+localparam int unsigned RcSecondRaise = 5;
+localparam int unsigned RcQuiet = 400;
+
 task automatic test_reservation_change_latency();
   longint unsigned ready;
-  int unsigned trackers;
-  int unsigned held;
-  int unsigned waiting;
-  int unsigned sent;
+  int unsigned sent1;
+  int unsigned sent2;
   int unsigned raise_credit;
   int unsigned raise_issue;
   int unsigned lower_credit;
+  int unsigned wait_credit;
+  int unsigned retire_credit;
+  int unsigned idle_path;
+  int unsigned raise_bound;
   bit error;
-  int uid;
 
   watchdog_limit = 400000;
   reset_dut(16);
   wait_ready(ready);
-  trackers = TbCfg.NumTrackers;
-  held = trackers - 8;
-  waiting = 4;
   setup_domain(1, 0, 0, 2, 0, std_lchunks);
   setup_domain(2, 1, 2, 2, 0, std_lchunks);
   setup_domain(3, 2, 4, 2, 0, std_lchunks);
@@ -256,47 +333,101 @@ task automatic test_reservation_change_latency();
   expect_true(!error, "RESERVE[3] of 8 taken");
   memory.latency = 6000;
 
-  // Domain 1 sends 44 read misses: 40 take trackers and 4 wait
-  sent = 0;
-  while (sent < held + waiting) begin
-    for (int unsigned core = 2; core < NumCores && sent < held + waiting; core++) begin
-      if (cores[core].issue(ReqRdShared, tb_addr(1, sent % 4, (sent / 4) % 16, 40 + sent / 64)) >=
-          0)
-        sent++;
-    end
+  // Domain 1 takes 32 trackers, 16 stay free
+  sent1 = 0;
+  sent2 = 0;
+  rc_idle_path(sent1, idle_path);
+  while (sent1 < RcHeld) begin
+    rc_domain1_reads(RcHeld - sent1, sent1);
     tick(1);
   end
-  rc_expect_credits(SpecReqCredits - waiting, "domain 1 holds 40 trackers and 4 reads wait");
+  rc_expect_credits(SpecReqCredits, "domain 1 holds 32 trackers and nothing waits");
 
-  // Domain 2 waits behind domain 3's reservation
-  request(0, ReqRdShared, tb_addr(2, 0, 1, 7), uid);
-  rc_expect_credits(SpecReqCredits - waiting - 1, "domain 2's read waits as well");
-
-  // Raise domain 2 to 1: its read takes a tracker and domain 1's still wait
-  rc_write(2, 1, 2, 100);
+  // Covered raise: domain 2's read gets a tracker and domain 1's reads wait
+  tb_info("raise RESERVE[2] from 0 to 8 with 8 free trackers beyond the unused reservations");
+  rc_ready_at = 0;
+  fork
+    rc_write(2, RcRaise, 2, 200);
+    begin
+      while (rc_ready_at == 0) tick(1);
+      rc_domain2_reads(1, sent2);
+      tick(1);
+      rc_domain1_reads(RcWaiting, sent1);
+    end
+  join
+  expect_true(rc_flits.size() == 1 + RcWaiting, $sformatf("%0d request flits after the raise",
+                                                          rc_flits.size()));
+  raise_bound = ResvEffect;
+  if (rc_flits.size() > 0 && int'(rc_flits[0] - rc_ready_at) + idle_path > raise_bound)
+    raise_bound = int'(rc_flits[0] - rc_ready_at) + idle_path;
   expect_true(rc_ready_at != 0 && rc_credits.size() == 1, $sformatf(
-              "one request credit after RESERVE[2] is raised (%0d)", rc_credits.size()));
+              "one request credit after RESERVE[2] is raised, none for domain 1 (%0d)",
+              rc_credits.size()));
   expect_true(rc_issues.size() == 1, $sformatf(
               "domain 2's read issued after the raise (%0d issues)", rc_issues.size()));
   raise_credit = rc_credits.size() > 0 ? int'(rc_credits[0] - rc_ready_at) : 0;
   raise_issue = rc_issues.size() > 0 ? int'(rc_issues[0] - rc_ready_at) : 0;
-  tb_info($sformatf("raise: PREADY at %0d, credit %0d and first issue %0d cycles later",
-                    rc_ready_at, raise_credit, raise_issue));
+  tb_info($sformatf("raise: PREADY at %0d, flit %0d, credit %0d and first issue %0d cycles later, bound %0d",
+                    rc_ready_at, rc_flits.size() > 0 ? rc_flits[0] - rc_ready_at : 0,
+                    raise_credit, raise_issue, raise_bound));
 
-  // Lower domain 3 to 0: domain 1's four waiting reads take trackers
+  // Domain 2 fills its reservation while domain 1's reads still wait
+  rc_domain2_reads(RcRaise - 1, sent2);
+  rc_expect_credits(SpecReqCredits - RcWaiting, "domain 2 takes its 8 reserved trackers");
+
+  // Lowering: domain 1's four waiting reads take trackers
+  tb_info("lower RESERVE[3] from 8 to 0");
   rc_write(3, 0, 1, 100);
-  expect_true(rc_ready_at != 0 && rc_credits.size() == waiting, $sformatf(
-              "%0d request credits after RESERVE[3] is lowered (%0d)", waiting, rc_credits.size()));
+  expect_true(rc_ready_at != 0 && rc_credits.size() == RcWaiting, $sformatf(
+              "%0d request credits after RESERVE[3] is lowered (%0d)", RcWaiting,
+              rc_credits.size()));
   lower_credit = rc_credits.size() > 0 ? int'(rc_credits[0] - rc_ready_at) : 0;
   tb_info($sformatf("lower: PREADY at %0d, first credit %0d cycles later", rc_ready_at,
                     lower_credit));
 
-  $display("MEASURE reservation_raise_to_credit %0d %0d", raise_credit, ResvEffect);
+  // Raise that the free trackers do not cover: 4 free, 5 more reserved
+  tb_info("raise RESERVE[2] from 8 to 13 with 4 free trackers");
+  rc_ready_at = 0;
+  fork
+    rc_write(2, RcRaise + RcSecondRaise, 2, 8000);
+    begin
+      while (rc_ready_at == 0) tick(1);
+      rc_domain2_reads(RcSecondRaise, sent2);
+      rc_domain1_reads(RcWaiting, sent1);
+    end
+    begin
+      while (!rc_on) tick(1);
+      rc_ack_watch(1, RcHeld + RcWaiting);
+    end
+  join
+  wait_credit = rc_credits.size() > 0 ? int'(rc_credits[0] - rc_ready_at) : 0;
+  retire_credit = rc_credits.size() > 0 && rc_first_ack != 0 && rc_credits[0] >= rc_first_ack ?
+      int'(rc_credits[0] - rc_first_ack) : 0;
+  tb_info($sformatf(
+          "waiting raise: PREADY at %0d, first CompAck %0d and first credit %0d cycles later, %0d credits",
+          rc_ready_at, rc_first_ack - rc_ready_at, wait_credit, rc_credits.size()));
+  expect_true(rc_first_ack >= rc_ready_at + RcQuiet, $sformatf(
+              "no tracker retires in the %0d cycles after the raise (first CompAck after %0d)",
+              RcQuiet, rc_first_ack - rc_ready_at));
+  expect_true(rc_credits.size() > 0 && rc_first_ack != 0 && rc_credits[0] > rc_first_ack,
+              "no request gets a tracker before a tracker retires while the raise waits");
+  expect_true(rc_issues.size() > 0 && (rc_other_issue == 0 || rc_issues[0] < rc_other_issue),
+              $sformatf("domain 2's read issues first after the raise (domain 2 at %0d, domain 1 at %0d)",
+                        rc_issues.size() > 0 ? rc_issues[0] : 0, rc_other_issue));
+  expect_true(rc_last_ack != 0 && rc_credits.size() > 0 && rc_credits[0] <= rc_last_ack + ResvEffect,
+              $sformatf("the waiting raise takes effect within %0d cycles of the last retire of domain 1's %0d trackers (%0d cycles from the first CompAck)",
+                        ResvEffect, RcHeld + RcWaiting, retire_credit));
+  expect_true(rc_credits.size() == RcSecondRaise + RcWaiting, $sformatf(
+              "every waiting read gets a tracker once the trackers retire (%0d credits)",
+              rc_credits.size()));
+
+  $display("MEASURE reservation_raise_to_credit %0d %0d", raise_credit, raise_bound);
   $display("MEASURE reservation_raise_to_issue %0d -", raise_issue);
   $display("MEASURE reservation_lower_to_credit %0d %0d", lower_credit, ResvEffect);
-  expect_true(raise_credit > 0 && raise_credit <= ResvEffect, $sformatf(
+  $display("MEASURE reservation_waiting_raise_first_ack_to_credit %0d -", retire_credit);
+  expect_true(raise_credit > 0 && raise_credit <= raise_bound, $sformatf(
               "the raise takes effect %0d cycles after PREADY, within %0d", raise_credit,
-              ResvEffect));
+              raise_bound));
   expect_true(lower_credit > 0 && lower_credit <= ResvEffect, $sformatf(
               "the lowering takes effect %0d cycles after PREADY, within %0d", lower_credit,
               ResvEffect));
