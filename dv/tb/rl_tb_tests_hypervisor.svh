@@ -1941,13 +1941,14 @@ endfunction
 int unsigned resv_fresh;
 bit resv_flood_on;
 
-// Read misses of fresh lines from every flooding core, dropped once granted
+// Read misses of fresh lines of the core's domain from every flooding core, dropped once granted
 task automatic resv_flood(int unsigned core);
   line_addr_t addr;
   while (resv_flood_on) begin
     if (cores[core].pick_line(MesiE, addr)) void'(cores[core].drop(addr));
     if (cores[core].pick_line(MesiS, addr)) void'(cores[core].drop(addr));
-    addr = tb_addr(2, resv_fresh % 4, (resv_fresh / 4) % TbCfg.BlockSets, 200 + resv_fresh / 64);
+    addr = tb_addr(int'(cores[core].domain), resv_fresh % 4, (resv_fresh / 4) % TbCfg.BlockSets,
+                   200 + resv_fresh / 64);
     if (cores[core].issue(ReqRdShared, addr) >= 0) resv_fresh++;
     tick(1);
   end
@@ -1976,7 +1977,25 @@ task automatic resv_burst(int unsigned round, int unsigned count);
   end
 endtask
 
-// A reservation keeps trackers for its domain while another floods the pool
+// Trackers that the flooding domains hold together, at most, while resv_pool_on is set
+bit resv_pool_on;
+int unsigned resv_pool_peak;
+
+task automatic resv_pool_watch(int unsigned first, int unsigned last);
+  resv_pool_peak = 0;
+  while (resv_pool_on) begin
+    int unsigned held;
+    tick(1);
+    held = 0;
+    for (int unsigned domain = first; domain <= last; domain++)
+      if (resv_inflight.exists(domain)) held += resv_inflight[domain];
+    if (held > resv_pool_peak) resv_pool_peak = held;
+  end
+endtask
+
+// A reservation keeps trackers for its domain while two others flood the pool. One domain issues
+// at most one pass every other cycle, so its read misses alone cannot hold the pool, and the
+// flood comes from domains 2 and 3 on alternate cores.
 task automatic test_tracker_reservation();
   longint unsigned ready;
   logic [31:0] value;
@@ -2029,11 +2048,12 @@ task automatic test_tracker_reservation();
   check_error_log(ErrRegister, 0, line_addr_t'(RL_LLC_RESERVE_OFFSET(5)), 3);
   reg_write(reg_reserve(6), 0, error);
 
-  // Domain 1 on two cores, domain 2 floods from all the others
+  // Domain 1 on two cores, domains 2 and 3 flood from all the others
   setup_domain(1, 0, 0, 4, 0, std_lchunks);
   setup_domain(2, 1, 4, 4, 0, std_lchunks);
+  setup_domain(3, 2, 8, 4, 0, std_lchunks);
   foreach (cores[core]) begin
-    cores[core].domain = domain_id_t'(core < 2 ? 1 : 2);
+    cores[core].domain = domain_id_t'(core < 2 ? 1 : 2 + core % 2);
     if (core >= 2) begin
       cores[core].max_txns = 16;
       cores[core].keep_log = 1'b0;
@@ -2057,31 +2077,48 @@ task automatic test_tracker_reservation();
   end
   tick(3000);
   resv_clear();
+  resv_pool_on = 1'b1;
+  fork
+    resv_pool_watch(2, 3);
+  join_none
   tick(1);
   resv_burst(1, reserve);
   tick(500);
+  resv_pool_on = 1'b0;
+  tick(2);
   resv_report("no reservation", 1);
   resv_report("no reservation", 2);
+  resv_report("no reservation", 3);
   open_wait = resv_wait_max[1];
-  open_peak = resv_peak[2];
+  open_peak = resv_pool_peak;
 
   // Flood with a reservation of 8 for domain 1
   reg_write(reg_reserve(1), reserve, error);
   expect_true(!error, "RESERVE[1] of 8 taken");
   tick(3000);
   resv_clear();
+  resv_pool_on = 1'b1;
+  fork
+    resv_pool_watch(2, 3);
+  join_none
   tick(1);
   resv_burst(2, reserve);
   tick(500);
+  resv_pool_on = 1'b0;
+  tick(2);
   resv_report("reservation of 8", 1);
   resv_report("reservation of 8", 2);
+  resv_report("reservation of 8", 3);
   held_wait = resv_wait_max[1];
-  held_peak = resv_peak[2];
+  held_peak = resv_pool_peak;
   resv_flood_on = 1'b0;
   wait_idle(40000);
   resv_watch = 1'b0;
 
+  tb_info($sformatf("the flood of domains 2 and 3 held at most %0d trackers without the reservation and %0d with it",
+                    open_peak, held_peak));
   $display("MEASURE reserved_queue_wait_max %0d %0d", held_wait, open_wait);
+  $display("MEASURE flood_peak_open %0d %0d", open_peak, trackers - reserve + 1);
   expect_true(open_peak > trackers - reserve, $sformatf(
               "the flood alone took %0d trackers, more than %0d", open_peak, trackers - reserve));
   expect_true(held_peak <= trackers - reserve, $sformatf(
