@@ -844,8 +844,10 @@ request that the new value lets take a free tracker gets one, and has its
 request credit returned, by cycle 8, provided domain d takes no tracker in
 those cycles. A raise lets domain d's own waiting requests in, and a lowering
 lets the other domains take the trackers that it held back.
-``reservation_change_latency`` (``make test``) measured 5 cycles from PREADY
-to the credit for a raise and for a lowering, on both builds.
+``reservation_change_latency`` (``make test``) measured 6 cycles from PREADY
+to the credit for a raise, with the read sent after PREADY because no request
+can wait for a raise that the free trackers cover, and 5 cycles for a
+lowering, on both builds.
 
 The block keeps at least as many trackers free as the domains' unused
 reservations add up to, so a domain that holds fewer than its reservation

@@ -393,9 +393,14 @@ Hypervisor tests
    * - ``tracker_reservation``
      - the sum of reservations kept at or below 48 (refused and logged), and
        a domain with a reservation of 8 that keeps its queue wait short while
-       another domain floods the pool. A request holds a tracker at least
-       from its first issue to its grant, so the flood is seen to hold at
-       most 40 trackers only if the block keeps the reservation.
+       domains 2 and 3 flood the pool with read misses from alternate cores.
+       One domain alone cannot hold the pool, because it issues at most one
+       pass every other cycle. A request holds a tracker at least from its
+       first issue to its grant. Without the reservation the flood must be
+       seen to hold more than 40 trackers together (42 on the large build,
+       43 on the small), and with it at most 40 (37 and 40 seen), and domain
+       1's longest queue wait must fall (48 to 10 cycles large, 44 to 13
+       small) and stay within 64 cycles of its wait alone.
 
 Flush time bound
 ----------------
@@ -581,14 +586,24 @@ them is checked by the reference model.
        data) must follow its flit on the request link within
        36 + 2 (k - 1) + d cycles.
    * - ``reservation_change_latency``
-     - domain 3 has a reservation of 8, and domain 1 sends 44 read misses
-       that memory answers after 6,000 cycles, so 40 take trackers and 4
-       wait, which the mesh stop sees as 12 request credits held. One read
-       of domain 2, whose reservation is 0, waits as well. ``RESERVE[2]`` is
-       then raised to 1, and exactly one request credit must come back
-       within 8 cycles of the write's PREADY, with domain 2's read issued.
-       ``RESERVE[3]`` is then lowered to 0, and domain 1's four waiting
-       reads must take trackers, the first credit within 8 cycles.
+     - domain 3 has a reservation of 8, and domain 1 holds 32 trackers with
+       read misses that memory answers after 6,000 cycles, so 16 trackers
+       are free. ``RESERVE[2]`` is raised from 0 to 8, which the 8 free
+       trackers beyond domain 3's reservation cover. No request can wait
+       for such a raise, because domain 2 could take a tracker before it,
+       so one read of domain 2 and then four of domain 1 are sent after the
+       write's PREADY. Domain 2's credit must come within 8 cycles of
+       PREADY, or within the read's own flit-to-credit time (measured on
+       domain 1's first read) after its flit if that is later, and domain
+       1's reads must get no tracker. Domain 2 then takes its other 7
+       reserved trackers. ``RESERVE[3]`` is lowered to 0, and domain 1's
+       four waiting reads must take trackers, the first credit within 8
+       cycles. Last, ``RESERVE[2]`` is raised to 13 with 4 trackers free,
+       and domain 2 sends 5 reads and domain 1 4 more. No request may get a
+       tracker for at least 400 cycles and until the first CompAck, domain
+       2's read must issue before any of domain 1's, the first credit must
+       come within 8 cycles of the CompAck that retires the last of domain
+       1's 36 trackers, and all 9 reads must get trackers.
    * - ``reservation_hold``
      - domain 3 keeps a reservation of 8 and at most 6 requests open, and
        sends RD_UNIQUE of its own lines, which hit, and WRITEBACK of lines
@@ -650,14 +665,20 @@ read.
      - 2 (k - 1)
      - 60
      - 12
-   * - ``reservation_change_latency``: raise, PREADY to the credit
+   * - ``reservation_change_latency``: covered raise, PREADY to the
+       credit of a read sent after PREADY (flit 2 cycles after PREADY)
      - 8
-     - 5
-     - 5
+     - 6
+     - 6
    * - ``reservation_change_latency``: lowering, PREADY to the credit
      - 8
      - 5
      - 5
+   * - ``reservation_change_latency``: waiting raise, first CompAck to
+       the first credit
+     - none given
+     - 11
+     - 11
    * - ``reservation_hold``: longest WRITEBACK wait of domain 3
      - W0 + 20 = 28
      - 21
@@ -669,8 +690,12 @@ read.
 
 The step bounds of the invalidation time and the 8 cycles of a reservation
 change were written into the interface specification 3 cycles above the
-figures first measured, which the table repeats. W0 is 8 cycles and R0 is 5
-on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
+figures first measured, which the table repeats, except for the covered
+raise, which is now measured on a read sent after PREADY. The interface
+specification gives no bound from the retirement of a tracker to the effect of
+a waiting raise, so the test checks the spec's bound of the last retirement of
+the trackers held beyond the reservations and reports the time from the first
+CompAck. W0 is 8 cycles and R0 is 5 on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
 for its first issue on the large build and 190 on the small build. With
 domain 3's reservation set to 0 in a copy of the test, its write-backs waited
 up to 170 cycles on the small build and the test failed, so the check sees a
@@ -860,6 +885,14 @@ off for the rest of the test, because they can make ways unusable.
        must read its latest version from memory. The model's victim count is
        switched off once the tags are broken, because it takes the snoop data
        for a dirty LLC line.
+   * - ``corrected_writeback_victim``
+     - in each of 16 sets, a dirty line of domain 1 with one flipped data bit
+       is read while a miss of domain 1 fills the same set, whose other
+       three ways are taken. The read is aimed so that the fill pass issues
+       two cycles after the corrected read, the closest that the issue hold
+       allows, and at least one round must reach that timing. No round may
+       have the two passes in adjacent cycles. Both lines must read back with
+       their latest data, and 16 corrected data reads must be logged.
    * - ``window_own_fill_timing``
      - domain A owns column 0 of chunks 0 and 1, and four clean lines of
        logical chunk 1 fill its ways of chunk 1 at one offset. A reads a line
