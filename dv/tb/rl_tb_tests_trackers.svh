@@ -241,10 +241,13 @@ task automatic rc_ack_watch(int unsigned other_domain, int unsigned other_held);
   while (rc_on) begin
     tick(1);
     if (rc_first_ack == 0 && rsp_valid_i && rsp_flit_i.op == RspCompAck) rc_first_ack = tb_cycle;
-    if (rsp_valid_i && rsp_flit_i.op == RspCompAck &&
-        int'(cores[int'(rsp_flit_i.core)].domain) == other_domain) begin
-      acks++;
-      if (acks == other_held) rc_last_ack = tb_cycle;
+    if (rsp_valid_i && rsp_flit_i.op == RspCompAck) begin
+      rl_tb_core responder;
+      responder = cores[rsp_flit_i.core];
+      if (int'(responder.domain) == other_domain) begin
+        acks++;
+        if (acks == other_held) rc_last_ack = tb_cycle;
+      end
     end
     if (rc_other_issue == 0 && obs_o.issue_valid && obs_o.issue_first &&
         int'(obs_o.issue_domain) == other_domain)
