@@ -778,25 +778,25 @@ the stimulus comes from the tests' own generators.
      - Large
      - Small
    * - ``same_set_back_to_back``
-     - pairs of a read and a write-back
+     - pairs of a read and a write-back, two cycles apart
      - 20
-     - 793
-     - 877
+     - 1,065
+     - 1,188
    * - ``same_set_back_to_back``
-     - pairs of a fill and a write-back
+     - pairs of a fill and a write-back, two cycles apart
      - 20
-     - 46
-     - 56
+     - 49
+     - 62
    * - ``same_set_folded_chunks``
-     - pairs of the two logical chunks
+     - pairs of the two logical chunks, two cycles apart
      - 100
-     - 1,766
-     - 3,350
+     - 3,424
+     - 4,135
    * - ``same_set_two_domains``
-     - pairs of A and B
+     - pairs of A and B, adjacent
      - 100
-     - 324
-     - 387
+     - 359
+     - 393
    * - ``same_set_two_domains``
      - A's requests in its 300 steps, alone and beside B, every outcome
        equal
@@ -806,8 +806,18 @@ the stimulus comes from the tests' own generators.
    * - ``same_set_own_window``
      - passes of domain 1 during its window, read hits among them
      - 200, 50
-     - 914, 152
-     - 902, 166
+     - 648, 92
+     - 648, 107
+   * - ``same_set_own_window``
+     - pairs of domain 1 in one set, two cycles apart
+     - 20
+     - 54
+     - 41
+   * - all four
+     - pairs of one domain's passes in adjacent cycles
+     - none allowed
+     - 0
+     - 0
 
 Every read hit of the four tests returned its first beat after 9 cycles.
 
