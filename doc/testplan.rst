@@ -393,9 +393,14 @@ Hypervisor tests
    * - ``tracker_reservation``
      - the sum of reservations kept at or below 48 (refused and logged), and
        a domain with a reservation of 8 that keeps its queue wait short while
-       another domain floods the pool. A request holds a tracker at least
-       from its first issue to its grant, so the flood is seen to hold at
-       most 40 trackers only if the block keeps the reservation.
+       domains 2 and 3 flood the pool with read misses from alternate cores.
+       One domain alone cannot hold the pool, because it issues at most one
+       pass every other cycle. A request holds a tracker at least from its
+       first issue to its grant. Without the reservation the flood must be
+       seen to hold more than 40 trackers together (42 on the large build,
+       43 on the small), and with it at most 40 (37 and 40 seen), and domain
+       1's longest queue wait must fall (48 to 10 cycles large, 44 to 13
+       small) and stay within 64 cycles of its wait alone.
 
 Flush time bound
 ----------------
@@ -581,14 +586,24 @@ them is checked by the reference model.
        data) must follow its flit on the request link within
        36 + 2 (k - 1) + d cycles.
    * - ``reservation_change_latency``
-     - domain 3 has a reservation of 8, and domain 1 sends 44 read misses
-       that memory answers after 6,000 cycles, so 40 take trackers and 4
-       wait, which the mesh stop sees as 12 request credits held. One read
-       of domain 2, whose reservation is 0, waits as well. ``RESERVE[2]`` is
-       then raised to 1, and exactly one request credit must come back
-       within 8 cycles of the write's PREADY, with domain 2's read issued.
-       ``RESERVE[3]`` is then lowered to 0, and domain 1's four waiting
-       reads must take trackers, the first credit within 8 cycles.
+     - domain 3 has a reservation of 8, and domain 1 holds 32 trackers with
+       read misses that memory answers after 6,000 cycles, so 16 trackers
+       are free. ``RESERVE[2]`` is raised from 0 to 8, which the 8 free
+       trackers beyond domain 3's reservation cover. No request can wait
+       for such a raise, because domain 2 could take a tracker before it,
+       so one read of domain 2 and then four of domain 1 are sent after the
+       write's PREADY. Domain 2's credit must come within 8 cycles of
+       PREADY, or within the read's own flit-to-credit time (measured on
+       domain 1's first read) after its flit if that is later, and domain
+       1's reads must get no tracker. Domain 2 then takes its other 7
+       reserved trackers. ``RESERVE[3]`` is lowered to 0, and domain 1's
+       four waiting reads must take trackers, the first credit within 8
+       cycles. Last, ``RESERVE[2]`` is raised to 13 with 4 trackers free,
+       and domain 2 sends 5 reads and domain 1 4 more. No request may get a
+       tracker for at least 400 cycles and until the first CompAck, domain
+       2's read must issue before any of domain 1's, the first credit must
+       come within 8 cycles of the CompAck that retires the last of domain
+       1's 36 trackers, and all 9 reads must get trackers.
    * - ``reservation_hold``
      - domain 3 keeps a reservation of 8 and at most 6 requests open, and
        sends RD_UNIQUE of its own lines, which hit, and WRITEBACK of lines
@@ -650,14 +665,20 @@ read.
      - 2 (k - 1)
      - 60
      - 12
-   * - ``reservation_change_latency``: raise, PREADY to the credit
+   * - ``reservation_change_latency``: covered raise, PREADY to the
+       credit of a read sent after PREADY (flit 2 cycles after PREADY)
      - 8
-     - 5
-     - 5
+     - 6
+     - 6
    * - ``reservation_change_latency``: lowering, PREADY to the credit
      - 8
      - 5
      - 5
+   * - ``reservation_change_latency``: waiting raise, first CompAck to
+       the first credit
+     - none given
+     - 11
+     - 11
    * - ``reservation_hold``: longest WRITEBACK wait of domain 3
      - W0 + 20 = 28
      - 21
@@ -669,8 +690,12 @@ read.
 
 The step bounds of the invalidation time and the 8 cycles of a reservation
 change were written into the interface specification 3 cycles above the
-figures first measured, which the table repeats. W0 is 8 cycles and R0 is 5
-on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
+figures first measured, which the table repeats, except for the covered
+raise, which is now measured on a read sent after PREADY. The interface
+specification gives no bound from the retirement of a tracker to the effect of
+a waiting raise, so the test checks the spec's bound of the last retirement of
+the trackers held beyond the reservations and reports the time from the first
+CompAck. W0 is 8 cycles and R0 is 5 on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
 for its first issue on the large build and 190 on the small build. With
 domain 3's reservation set to 0 in a copy of the test, its write-backs waited
 up to 170 cycles on the small build and the test failed, so the check sees a
@@ -682,10 +707,15 @@ its bound on the large build and 9 on the small build.
 Same-set pipeline tests
 -----------------------
 
-These tests send passes of one physical LLC set into the tag pipeline in
-consecutive cycles, so that the write of one pass at P5 meets the lookup of
-the next at P4. The testbench counts such pairs from the observation port,
-which names the requester of every pass, by the kinds of the two passes. The
+These tests send passes of one physical LLC set into the tag pipeline as
+close together as the issue hold allows. The home never issues two passes of
+one domain in adjacent cycles, so passes of one domain to one set are counted
+two cycles apart, where the write of the first at P5 has reached the arrays
+when the second looks up at P4, and passes of two domains to one set are
+counted in adjacent cycles. The testbench takes the pairs from the
+observation port, which names the requester of every pass, by the kinds of
+the two passes. Every test also counts the pairs of one domain's tracker
+passes in adjacent cycles, whatever their sets, and fails if there is one. The
 reference model checks every grant, the mesh stop model checks that every
 read hit returns its first beat 9 cycles after its issue, and every line is
 read back at the end.
@@ -701,8 +731,9 @@ read back at the end.
        of one set: 1,500 requests on 8 lines, 1,500 on 12 lines, and 1,500
        on 16 lines of which each core takes only its own unique and writes
        them back. There must be at least 100 read hits and 50 memory reads,
-       and at least 20 pairs each of a read and a write-back, of a fill with
-       another pass and of a fill and a write-back, and at least 5 each of a
+       and at least 20 pairs two cycles apart each of a read and a
+       write-back, of a fill with another pass and of a fill and a
+       write-back, and at least 5 each of a
        snoop-data pass (RD_SHARED of a modified line, which writes the
        filter and the LLC) and of an UPGRADE with another pass.
    * - ``same_set_folded_chunks``
@@ -713,7 +744,7 @@ read back at the end.
        hit. Even cores then work on 6 lines of logical chunk 0 and odd cores
        on the 6 lines of logical chunk 1 with the same tags (3,000
        requests), with at least 100 pairs of passes of the two logical
-       chunks back to back and at least 100 read hits.
+       chunks two cycles apart and at least 100 read hits.
    * - ``same_set_two_domains``
      - domains A and B own different columns of chunk 0, and all lines of
        both lie in one physical set (A has 4 ways and 8 lines, B 8 ways and
@@ -730,7 +761,8 @@ read back at the end.
        on three lines at each offset of logical chunk 1 in chunk 1. The
        window must hold for 1,296 cycles, at least 200 passes of domain 1
        must enter the pipeline during it, at least 50 of its reads must be
-       hits during it, each at exactly 9 cycles, and no pass of logical
+       hits during it, each at exactly 9 cycles, at least 20 pairs of its
+       passes to one set must be two cycles apart, and no pass of logical
        chunk 1 may be issued twice. The moved lines must hit afterwards
        without a memory read.
 
@@ -746,25 +778,25 @@ the stimulus comes from the tests' own generators.
      - Large
      - Small
    * - ``same_set_back_to_back``
-     - pairs of a read and a write-back
+     - pairs of a read and a write-back, two cycles apart
      - 20
-     - 793
-     - 877
+     - 1,065
+     - 1,188
    * - ``same_set_back_to_back``
-     - pairs of a fill and a write-back
+     - pairs of a fill and a write-back, two cycles apart
      - 20
-     - 46
-     - 56
+     - 49
+     - 62
    * - ``same_set_folded_chunks``
-     - pairs of the two logical chunks
+     - pairs of the two logical chunks, two cycles apart
      - 100
-     - 1,766
-     - 3,350
+     - 3,424
+     - 4,135
    * - ``same_set_two_domains``
-     - pairs of A and B
+     - pairs of A and B, adjacent
      - 100
-     - 324
-     - 387
+     - 359
+     - 393
    * - ``same_set_two_domains``
      - A's requests in its 300 steps, alone and beside B, every outcome
        equal
@@ -774,8 +806,18 @@ the stimulus comes from the tests' own generators.
    * - ``same_set_own_window``
      - passes of domain 1 during its window, read hits among them
      - 200, 50
-     - 914, 152
-     - 902, 166
+     - 648, 92
+     - 648, 107
+   * - ``same_set_own_window``
+     - pairs of domain 1 in one set, two cycles apart
+     - 20
+     - 54
+     - 41
+   * - all four
+     - pairs of one domain's passes in adjacent cycles
+     - none allowed
+     - 0
+     - 0
 
 Every read hit of the four tests returned its first beat after 9 cycles.
 
@@ -1040,6 +1082,14 @@ off for the rest of the test, because they can make ways unusable.
        must read its latest version from memory. The model's victim count is
        switched off once the tags are broken, because it takes the snoop data
        for a dirty LLC line.
+   * - ``corrected_writeback_victim``
+     - in each of 16 sets, a dirty line of domain 1 with one flipped data bit
+       is read while a miss of domain 1 fills the same set, whose other
+       three ways are taken. The read is aimed so that the fill pass issues
+       two cycles after the corrected read, the closest that the issue hold
+       allows, and at least one round must reach that timing. No round may
+       have the two passes in adjacent cycles. Both lines must read back with
+       their latest data, and 16 corrected data reads must be logged.
    * - ``window_own_fill_timing``
      - domain A owns column 0 of chunks 0 and 1, and four clean lines of
        logical chunk 1 fill its ways of chunk 1 at one offset. A reads a line
