@@ -65,15 +65,16 @@ module rl_fv_lookup_ni
   localparam int unsigned AddrBits = SetWidth + 2;
 
 `ifdef FORMAL
-  // Hold reset in the first cycle only
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  always_comb assume (rst_ni == !init_q);
+  // Start from the state assumed at the end of this module, with reset never asserted
+  logic start_q = 1'b1;
+  always_ff @(posedge clk_i) start_q <= 1'b0;
+  always_comb assume (rst_ni);
 `endif
 
   // Setup phase, then traffic
-  logic [Copies-1:0] init_done;
-  logic [Copies-1:0] op_ready;
+  logic [Copies-1:0]      init_done;
+  logic [Copies-1:0][2:0] frame_count;
+  logic [Copies-1:0]      op_ready;
   logic [Copies-1:0] room;
   logic              setup_q;
   logic              a_take;
@@ -152,7 +153,7 @@ module rl_fv_lookup_ni
         .op_valid_i         (op_valid),
         .op_i               (op),
         .op_ready_o         (op_ready[copy]),
-        .frame_count_o      (),
+        .frame_count_o      (frame_count[copy]),
         .room_o             (room[copy]),
         .result_valid_o     (result_valid[copy]),
         .result_o           (result[copy]),
@@ -236,25 +237,12 @@ module rl_fv_lookup_ni
         && (op.books_room == pass_books_room(op.kind, op.req));
   endfunction
 
-  // Keep setup operations to owner writes, commits and register-port table accesses
-  function automatic logic setup_legal(mig_op_t op);
-    logic legal;
-    legal = !op.valid || (op.kind inside {MigOwnerWrite, MigCommit});
-    legal &= other_owner(op.owner_a) || (op.owner_a.domain == DomainA);
-    legal &= other_owner(op.owner_b) || (op.owner_b.domain == DomainA);
-    legal &= !(op.valid && (op.kind == MigOwnerWrite) && op.tbl.valid);
-    legal &= !(op.valid && (op.kind == MigCommit) && op.map_write && op.tbl.valid
-               && (op.tbl.sel == (op.block_a.sf ? TblSfMap : TblLlcMap)));
-    return legal;
-  endfunction
-
   function automatic logic narrow_entry(mig_entry_t entry);
     return ((entry.tag >> 2) == '0) && ((entry.sharers >> Cfg.NumCores) == '0)
         && ((entry.lchunk >> LlcChunkWidth) == '0);
   endfunction
 
   always_comb begin
-    assume (setup_legal(setup_op_i));
     assume (a_op_i.domain == DomainA);
     assume (narrow_op(a_op_i));
     for (int tracker = 0; tracker < Cfg.NumTrackers; tracker++) begin
@@ -272,6 +260,13 @@ module rl_fv_lookup_ni
         assume ((b_tracker_addr_i[copy][tracker] >> AddrBits) == '0);
       end
     end
+  end
+
+  // Send B nothing in copy 0. Copy 0 is the reference that every behaviour of B in copy 1 is
+  // compared with, so any two behaviours of B give A the same outcomes.
+  always_comb begin
+    assume (!b_valid_i[0]);
+    assume (!b_mig_op_i[0].valid && !b_mig_op_i[0].tbl.valid);
   end
 
   // Keep B's slot operations off A's blocks, ways, slot, marks and LFSR
@@ -325,7 +320,7 @@ module rl_fv_lookup_ni
     always_comb assume (legal);
   end
 
-  // Reach a fill, a hit on it and the eviction of a valid line of A in both arrays
+  // Reach a fill, a hit and the eviction of a valid line of A in both arrays
   logic a_p5;
 
   assign a_p5 = a_stage_q[5];
@@ -340,11 +335,14 @@ module rl_fv_lookup_ni
   cover property (@(posedge clk_i) rst_ni && a_p5 && result[0].lookup.sf_victim_ok
                   && result[0].lookup.sf_victim_valid && result[0].action.sf_we
                   && (result[0].action.sf_way_sel == WaySelVictim));
+
+  // Reach the victims that the checker compares: a write-back at P7 and a filter victim push
+  cover property (@(posedge clk_i) rst_ni && a_stage_q[7] && vwb_valid[0]);
+  cover property (@(posedge clk_i) rst_ni && a_p5 && binv_push_valid[0]);
 `endif
 
 `ifdef FORMAL
-  // Relational invariant: during the setup both copies hold the same state, and afterwards they
-  // hold the same state of domain A
+  // Relational invariant: both copies hold the same state of domain A
   localparam int unsigned LlcSets = Cfg.LlcSets;
   localparam int unsigned SfSets = Cfg.SfSets;
   localparam int unsigned LlcEntryWidth = llc_entry_width(Cfg);
@@ -375,21 +373,10 @@ module rl_fv_lookup_ni
     end
   end
 
-  // Compare the sweeps and the frame count
+  // Both copies have ended their sweeps and count the same frame slot
   logic sweeps_alike;
 
-  assign sweeps_alike =
-      (g_copy[0].u_pipe.frame_count == g_copy[1].u_pipe.frame_count)
-      && (g_copy[0].u_pipe.u_xlate.init_done_q == g_copy[1].u_pipe.u_xlate.init_done_q)
-      && (g_copy[0].u_pipe.u_xlate.sweep_index_q == g_copy[1].u_pipe.u_xlate.sweep_index_q)
-      && (g_copy[0].u_pipe.u_llc.init_active == g_copy[1].u_pipe.u_llc.init_active)
-      && (g_copy[0].u_pipe.u_llc.init_set == g_copy[1].u_pipe.u_llc.init_set)
-      && (g_copy[0].u_pipe.u_llc.u_repl.init_active == g_copy[1].u_pipe.u_llc.u_repl.init_active)
-      && (g_copy[0].u_pipe.u_llc.u_repl.init_set == g_copy[1].u_pipe.u_llc.u_repl.init_set)
-      && (g_copy[0].u_pipe.u_sf.sweep_active_q == g_copy[1].u_pipe.u_sf.sweep_active_q)
-      && (g_copy[0].u_pipe.u_sf.sweep_set_q == g_copy[1].u_pipe.u_sf.sweep_set_q)
-      && (g_copy[0].u_pipe.u_sf.u_repl.init_active == g_copy[1].u_pipe.u_sf.u_repl.init_active)
-      && (g_copy[0].u_pipe.u_sf.u_repl.init_set == g_copy[1].u_pipe.u_sf.u_repl.init_set);
+  assign sweeps_alike = (&init_done) && (frame_count[0] == frame_count[1]);
 
   // Keep the CAM and the owner tables to the build's domains, which the table checks and the
   // register file ensure. A larger domain number would alias A's LFSR and marks.
@@ -422,53 +409,24 @@ module rl_fv_lookup_ni
 
   assign tables_legal = &copy_legal;
 
-  // Compare everything during the setup
-  logic setup_alike;
+  // Hold each domain in one slot at most, as the CAM write check ensures
+  logic [Copies-1:0] cam_unique;
 
-  always_comb begin
-    setup_alike = (g_copy[0].u_pipe.u_xlate.cam_q == g_copy[1].u_pipe.u_xlate.cam_q)
-        && (g_copy[0].u_pipe.u_xlate.closing_q == g_copy[1].u_pipe.u_xlate.closing_q)
-        && (g_copy[0].u_pipe.u_llc.mark_q == g_copy[1].u_pipe.u_llc.mark_q)
-        && (g_copy[0].u_pipe.u_llc.u_repl.lfsr_q == g_copy[1].u_pipe.u_llc.u_repl.lfsr_q)
-        && (g_copy[0].u_pipe.u_sf.u_repl.lfsr_q == g_copy[1].u_pipe.u_sf.u_repl.lfsr_q);
-    for (int domain = 0; domain < Cfg.NumDomains; domain++) begin
-      setup_alike &= g_copy[0].u_pipe.u_sf.mark_q[domain] == g_copy[1].u_pipe.u_sf.mark_q[domain];
-    end
-    for (int chunk = 0; chunk < LlcChunks; chunk++) begin
-      setup_alike &= (g_copy[0].u_pipe.u_xlate.g_array[0].owner_q[chunk]
-                      == g_copy[1].u_pipe.u_xlate.g_array[0].owner_q[chunk])
-          && (g_copy[0].u_pipe.u_xlate.g_array[0].closed_q[chunk]
-              == g_copy[1].u_pipe.u_xlate.g_array[0].closed_q[chunk])
-          && (g_copy[0].u_pipe.u_xlate.g_array[0].occupied_q[chunk]
-              == g_copy[1].u_pipe.u_xlate.g_array[0].occupied_q[chunk]);
-    end
-    for (int chunk = 0; chunk < SfChunks; chunk++) begin
-      setup_alike &= (g_copy[0].u_pipe.u_xlate.g_array[1].owner_q[chunk]
-                      == g_copy[1].u_pipe.u_xlate.g_array[1].owner_q[chunk])
-          && (g_copy[0].u_pipe.u_xlate.g_array[1].closed_q[chunk]
-              == g_copy[1].u_pipe.u_xlate.g_array[1].closed_q[chunk])
-          && (g_copy[0].u_pipe.u_xlate.g_array[1].occupied_q[chunk]
-              == g_copy[1].u_pipe.u_xlate.g_array[1].occupied_q[chunk]);
-    end
-    for (int entry = 0; entry < Cfg.NumSlots * LlcChunks; entry++) begin
-      setup_alike &= g_copy[0].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry]
-          == g_copy[1].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral.memory[entry];
-    end
-    for (int entry = 0; entry < Cfg.NumSlots * SfChunks; entry++) begin
-      setup_alike &= g_copy[0].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry]
-          == g_copy[1].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral.memory[entry];
-    end
-    for (int set = 0; set < LlcSets; set++) begin
-      setup_alike &= (llc_rows[0][set] == llc_rows[1][set])
-          && (llc_plru_rows[0][set] == llc_plru_rows[1][set]);
-    end
-    for (int set = 0; set < SfSets; set++) begin
-      setup_alike &= (sf_rows[0][set] == sf_rows[1][set])
-          && (sf_plru_rows[0][set] == sf_plru_rows[1][set]);
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_cam_unique
+    always_comb begin
+      cam_unique[copy] = 1'b1;
+      for (int slot = 0; slot < Cfg.NumSlots; slot++) begin
+        for (int other = slot + 1; other < Cfg.NumSlots; other++) begin
+          cam_unique[copy] &= !(g_copy[copy].u_pipe.u_xlate.cam_q[slot].valid
+                                && g_copy[copy].u_pipe.u_xlate.cam_q[other].valid
+                                && (g_copy[copy].u_pipe.u_xlate.cam_q[slot].domain
+                                    == g_copy[copy].u_pipe.u_xlate.cam_q[other].domain));
+        end
+      end
     end
   end
 
-  // Compare A's tables, blocks, marks and LFSRs after the setup
+  // Compare A's tables, blocks, marks and LFSRs
   logic a_alike;
 
   always_comb begin
@@ -526,8 +484,198 @@ module rl_fv_lookup_ni
     end
   end
 
-  assert property (@(posedge clk_i) !rst_ni || (sweeps_alike && tables_legal
-                   && (!(&init_done) || (setup_q ? setup_alike : a_alike))));
+  // Empty stages. Each copy starts with no pass and no slot operation in flight, so that nothing
+  // writes a row, a table or an output before the first pass that the harness sends.
+  logic [Copies-1:0] idle;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_idle
+    always_comb begin
+      idle[copy] = !g_copy[copy].u_pipe.p1_op.valid && !g_copy[copy].u_pipe.p2_op.valid
+          && !g_copy[copy].u_pipe.p3_op.valid && !g_copy[copy].u_pipe.p4_op.valid
+          && !g_copy[copy].u_pipe.p5_op.valid && !g_copy[copy].u_pipe.p1_mig.valid
+          && !g_copy[copy].u_pipe.p1_mig.tbl.valid
+          && !g_copy[copy].u_pipe.p2_mig.valid && !g_copy[copy].u_pipe.p3_mig.valid
+          && !g_copy[copy].u_pipe.p4_mig.valid && !g_copy[copy].u_pipe.p5_mig.valid
+          && !g_copy[copy].u_pipe.p5_allow
+          && !g_copy[copy].u_pipe.p6_data.victim && !g_copy[copy].u_pipe.p6_data.core
+          && !g_copy[copy].u_pipe.p6_data.move && !g_copy[copy].u_pipe.p7_data.victim
+          && !g_copy[copy].u_pipe.p7_data.core && !g_copy[copy].u_pipe.p7_data.move
+          && !dout_valid[copy];
+
+      // Translation
+      idle[copy] &= !g_copy[copy].u_pipe.u_xlate.p2_valid_q
+          && !g_copy[copy].u_pipe.u_xlate.p2_slot_hit_q;
+
+      // LLC tags and replacement
+      idle[copy] &= !g_copy[copy].u_pipe.u_llc.p3_valid && !g_copy[copy].u_pipe.u_llc.p4_valid
+          && !g_copy[copy].u_pipe.u_llc.p5_lookup && !g_copy[copy].u_pipe.u_llc.p6_write
+          && !g_copy[copy].u_pipe.u_llc.mig_row_read && !g_copy[copy].u_pipe.u_llc.mig_move_read
+          && !g_copy[copy].u_pipe.u_llc.mig_move_write
+          && !g_copy[copy].u_pipe.u_llc.mig_row_write
+          && !g_copy[copy].u_pipe.u_llc.p5_scrub_any && !g_copy[copy].u_pipe.u_llc.p5_clear_any
+          && !g_copy[copy].u_pipe.u_llc.p5_mig.valid
+          && !g_copy[copy].u_pipe.u_llc.u_repl.p3_valid
+          && !g_copy[copy].u_pipe.u_llc.u_repl.p4_valid
+          && !g_copy[copy].u_pipe.u_llc.u_repl.p5_valid
+          && !g_copy[copy].u_pipe.u_llc.u_repl.p5_bypass_ok
+          && !g_copy[copy].u_pipe.u_llc.u_repl.p6_write;
+
+      // Filter and its replacement
+      idle[copy] &= !g_copy[copy].u_pipe.u_sf.p3_valid_q && !g_copy[copy].u_pipe.u_sf.p3_row_read_q
+          && !g_copy[copy].u_pipe.u_sf.p4_valid_q && !g_copy[copy].u_pipe.u_sf.p4_row_read_q
+          && (g_copy[copy].u_pipe.u_sf.p4_mig_covered_q == '0)
+          && !g_copy[copy].u_pipe.u_sf.p5_valid_q && !g_copy[copy].u_pipe.u_sf.p5_fix_valid_q
+          && !g_copy[copy].u_pipe.u_sf.row_write && !g_copy[copy].u_pipe.u_sf.write_last_q.valid
+          && !g_copy[copy].u_pipe.u_sf.p5_err_q.valid
+          && !g_copy[copy].u_pipe.u_sf.u_repl.p3_valid
+          && !g_copy[copy].u_pipe.u_sf.u_repl.p4_valid
+          && !g_copy[copy].u_pipe.u_sf.u_repl.p5_valid
+          && !g_copy[copy].u_pipe.u_sf.u_repl.p5_bypass_ok
+          && !g_copy[copy].u_pipe.u_sf.u_repl.p6_write;
+    end
+  end
+
+  // Narrow the stored tags to two bits, as the passes' tags are
+  localparam int unsigned LlcTagWidth = llc_tag_width(Cfg);
+  localparam int unsigned SfTagWidth = sf_tag_width(Cfg);
+
+  logic narrow_rows;
+
+  always_comb begin
+    narrow_rows = 1'b1;
+    for (int copy = 0; copy < Copies; copy++) begin
+      for (int set = 0; set < LlcSets; set++) begin
+        for (int way = 0; way < Cfg.LlcWays; way++) begin
+          narrow_rows &= llc_rows[copy][set][way*LlcCodeWidth+2+:LlcTagWidth-2] == '0;
+        end
+      end
+      for (int set = 0; set < SfSets; set++) begin
+        for (int way = 0; way < Cfg.SfWays; way++) begin
+          narrow_rows &= sf_rows[copy][set][way*SfCodeWidth+2+:SfTagWidth-2] == '0;
+        end
+      end
+    end
+  end
+
+  // Keep every stored entry a code word, clean or marked uncorrectable as the arrays write it
+  localparam int unsigned LlcCheckWidth = LlcCodeWidth - LlcEntryWidth;
+  localparam int unsigned SfCheckWidth = SfCodeWidth - SfEntryWidth;
+  localparam int unsigned BadCheck = 3;
+
+  logic [Copies-1:0][LlcSets-1:0][Cfg.LlcWays-1:0] llc_coded;
+  logic [Copies-1:0][ SfSets-1:0][ Cfg.SfWays-1:0] sf_coded;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_coded
+    for (genvar set = 0; set < LlcSets; set++) begin : g_llc_set
+      for (genvar way = 0; way < Cfg.LlcWays; way++) begin : g_way
+        logic [LlcCheckWidth-1:0] check;
+        logic [LlcCheckWidth-1:0] stored;
+
+        rl_secded_enc #(
+            .DataWidth(LlcEntryWidth)
+        ) u_encode (
+            .data_i (llc_rows[copy][set][way*LlcCodeWidth+:LlcEntryWidth]),
+            .check_o(check)
+        );
+
+        assign stored = llc_rows[copy][set][way*LlcCodeWidth+LlcEntryWidth+:LlcCheckWidth];
+        assign llc_coded[copy][set][way] = (stored == check)
+            || (stored == (check ^ LlcCheckWidth'(BadCheck)));
+      end
+    end
+    for (genvar set = 0; set < SfSets; set++) begin : g_sf_set
+      for (genvar way = 0; way < Cfg.SfWays; way++) begin : g_way
+        logic [SfCheckWidth-1:0] check;
+        logic [SfCheckWidth-1:0] stored;
+
+        rl_secded_enc #(
+            .DataWidth(SfEntryWidth)
+        ) u_encode (
+            .data_i (sf_rows[copy][set][way*SfCodeWidth+:SfEntryWidth]),
+            .check_o(check)
+        );
+
+        assign stored = sf_rows[copy][set][way*SfCodeWidth+SfEntryWidth+:SfCheckWidth];
+        assign sf_coded[copy][set][way] = (stored == check)
+            || (stored == (check ^ SfCheckWidth'(BadCheck)));
+      end
+    end
+  end
+
+  // Clear B from copy 0: its blocks are free, its slots, map entries, closing bit and marks are
+  // cleared, and the ways and replacement bits outside A's blocks are zero, as the sweep leaves
+  // them. Every state of copy 1 is compared with this one.
+  logic bare;
+
+  always_comb begin
+    bare = 1'b1;
+    for (int domain = 0; domain < Cfg.NumDomains; domain++) begin
+      if (domain != int'(DomainA)) begin
+        bare &= !g_copy[0].u_pipe.u_xlate.closing_q[domain]
+            && (g_copy[0].u_pipe.u_llc.mark_q[domain] == '0)
+            && (g_copy[0].u_pipe.u_sf.mark_q[domain] == '0);
+      end
+    end
+    for (int slot = 0; slot < Cfg.NumSlots; slot++) begin
+      if (!g_copy[0].slot_a[slot]) begin
+        bare &= g_copy[0].u_pipe.u_xlate.cam_q[slot] == '0;
+        for (int chunk = 0; chunk < LlcChunks; chunk++) begin
+          bare &= g_copy[0].u_pipe.u_xlate.g_array[0].u_map_ram.g_behavioral
+              .memory[slot*LlcChunks+chunk] == '0;
+        end
+        for (int chunk = 0; chunk < SfChunks; chunk++) begin
+          bare &= g_copy[0].u_pipe.u_xlate.g_array[1].u_map_ram.g_behavioral
+              .memory[slot*SfChunks+chunk] == '0;
+        end
+      end
+    end
+    for (int chunk = 0; chunk < LlcChunks; chunk++) begin
+      for (int column = 0; column < LlcColumns; column++) begin
+        if (!g_copy[0].llc_a[chunk][column]) begin
+          bare &= g_copy[0].u_pipe.u_xlate.g_array[0].owner_q[chunk][column].free
+              && !g_copy[0].u_pipe.u_xlate.g_array[0].closed_q[chunk][column];
+        end
+      end
+    end
+    for (int chunk = 0; chunk < SfChunks; chunk++) begin
+      for (int column = 0; column < SfColumns; column++) begin
+        if (!g_copy[0].sf_a[chunk][column]) begin
+          bare &= g_copy[0].u_pipe.u_xlate.g_array[1].owner_q[chunk][column].free
+              && !g_copy[0].u_pipe.u_xlate.g_array[1].closed_q[chunk][column];
+        end
+      end
+    end
+    for (int set = 0; set < LlcSets; set++) begin
+      for (int column = 0; column < LlcColumns; column++) begin
+        if (!g_copy[0].llc_a[set>>OffsetWidth][column]) begin
+          bare &= (llc_rows[0][set][column*LlcColumnBits+:LlcColumnBits] == '0)
+              && (llc_plru_rows[0][set][column*PlruBits+:PlruBits] == '0);
+        end
+      end
+    end
+    for (int set = 0; set < SfSets; set++) begin
+      for (int column = 0; column < SfColumns; column++) begin
+        if (!g_copy[0].sf_a[set>>OffsetWidth][column]) begin
+          bare &= (sf_rows[0][set][column*SfColumnBits+:SfColumnBits] == '0)
+              && (sf_plru_rows[0][set][column*PlruBits+:PlruBits] == '0);
+        end
+      end
+    end
+  end
+
+  logic invariant;
+
+  assign invariant = sweeps_alike && tables_legal && (&cam_unique) && a_alike;
+
+  // Start from any state that meets the invariant, with empty stages, narrow code words, B
+  // cleared from copy 0 and the harness past its setup. B's state is free in copy 1.
+  always_comb begin
+    assume (!start_q || (invariant && (&idle) && narrow_rows && (&llc_coded) && (&sf_coded)));
+    assume (!start_q || bare);
+    assume (!start_q || (!setup_q && (a_stage_q == '0)));
+  end
+
+  assert property (@(posedge clk_i) !rst_ni || invariant);
 `endif
 
   assign init_done_o = &init_done;
