@@ -9,9 +9,11 @@ the amended plan, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
 held at the close, rows F1 to F10 from the change that keeps fills
-whatever other domains do, and rows T1 to T3 from a review of the timing
-fixes after their RTL was written. The interface specification states the
-visible result of every fix.
+whatever other domains do, rows T1 to T3 from a review of the timing
+fixes after their RTL was written, rows T4 to T6 from the change of the
+allocation path, and rows H1 to H6 from a review of the issue hold that takes
+the tag pipeline's P5-to-P4 forward off the lookup, made before its RTL was
+written. The interface specification states the visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
 are listed in ``dv/tests/tests.txt``. A test marked "not yet written" is
@@ -514,7 +516,9 @@ the change was designed and written.
        each at issue and issue only with room, so the decode never turns
        them back or drops them for want of a buffer.
      - ``noninterference_full_buffers`` (being written). ``wbb_full``, the
-       buffer assertions in the tag pipeline and the home in every run.
+       buffer assertions in the tag pipeline and the home in every run. The
+       pipeline protocol model's mutants without the booking and without the
+       corrected write-back's margin (``make model``).
    * - F7
      - The victim pick skipped ways with a queued write, and whether the
        write has drained depends on which P5 cycles other domains leave free.
@@ -579,21 +583,187 @@ run of ``rl_home_resv`` alone.
        although it holds fewer than its reservation. The window was present
        before the timing fix, which widens it by a cycle.
      - isolation break (bounded)
-     - Not fixed. Apply decreases before increases and drop a pending change
-       whose register was written again. Listed among the known issues.
-     - none; a unit check of the sum of reservations in use is not written
+     - Fixed. A pending change is applied only if its register still holds
+       the value taken, and an increase only while no register is below its
+       reservation in use, both read from the cycle before. Any other change
+       is dropped and found again, and decreases are found first. A change no
+       longer waits for a cycle without its domain's own allocation or
+       retirement. An assertion checks the sum in use.
+     - ``unit/home_resv`` (a sequence of this kind with the registers at the
+       tracker count, which reached 62 of 48 with the old order, and a stress
+       of writes at the tracker count)
    * - T2
      - The assertion that the window's plan is unchanged in the cycle before
        its slot compares one cycle too early, so a plan that changes in the
        slot cycle itself would not be flagged.
      - minor (verification gap)
-     - Not fixed. Compare the registered copy with the plan in the slot
-       cycle. The conservation proof runs the window with a three-cycle
-       frame, which keeps the plan stable, and a two-cycle frame broke it.
-     - ``moves.sby``
+     - Fixed. The assertion compares the registered copy with the plan in
+       the slot cycle. The conservation proof runs the window with a
+       three-cycle frame, which keeps the plan stable, and a two-cycle frame
+       broke it.
+     - ``moves.sby``; the window tests in simulation (``window_hold``,
+       ``mig_window_saturated``)
    * - T3
      - The 3.0 ns clock is still missed, mostly on paths from the
        allocation register through the pool use.
      - target missed
      - Listed among the known issues with the best figures.
      - ``make synth``
+
+Allocation path
+---------------
+
+Rows T4 and T5 came from a review of a plan to register the request queue's
+pick before the trackers, made before its RTL was written, by working cases
+through the plan's text. Row T6 came from running the top-level tests on a
+prototype of that plan. The pick was not registered in the end. The rule's
+domain selects were moved ahead of the pool use instead, and the search for
+the next idle tracker was made for both outcomes of the pick. Rows T4 and T5
+hold for that change as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T4
+     - With T1 fixed, domains 1, 2 and 3 reserve 8, 16 and 24 and hold 8, 16
+       and 20, so 4 trackers are free for domain 3's 4 unused. Software
+       lowers domain 2 to 2, which leaves 14 of its trackers beyond its
+       reservation, and then raises domain 1 to 15. Both apply within a few
+       cycles. Domain 1 takes the 4 free trackers within its new
+       reservation, and domain 3, which never changed its register, finds
+       no free tracker until domain 2's trackers retire.
+     - isolation break (bounded by other domains' tracker lifetimes)
+     - Fixed. An increase is applied only if the free count stays at or
+       above the unused total after it, and from the cycle after any
+       register rises until its change is applied, no domain takes a tracker
+       beyond its reservation. The interface specification states the wait
+       of a raise.
+     - ``unit/home_resv`` (the sequence of this row, a check every cycle
+       that the free trackers cover the unused reservations of domains whose
+       registers did not change, and an assertion on the counts)
+   * - T5
+     - The queue selects the rule's terms for each entry by its domain, and
+       no check compares that select with the rule of ``rl_home_resv``. A
+       select with the pool and kept terms swapped lets a domain over its
+       reservation take the tracker that another domain's unused reservation
+       needs, while every check of the rule by domain passes.
+     - minor (verification gap)
+     - Fixed. An assertion at the end of ``rl_home_queue`` compares each
+       valid entry's rule with the rule of its domain every cycle.
+     - ``unit/home`` and every top-level test
+   * - T6
+     - With the pick registered, a request gets its tracker a cycle later.
+       ``all_hit_mix`` measured 3,494 lookups of 3,500 (0.874). Reads held
+       most trackers while they waited to issue, and the write-backs came too
+       late to fill every slot between them. Counting a retirement of a tracker
+       beyond its domain's reservation in the rule of its own cycle restored
+       0.875, but ``miss_rate`` then fell to 0.375. The fills' reads of the
+       line buffer at P4 then took the cycles in which the line-out engine
+       could read, and a miss waited 22 cycles on average to send its line,
+       against 7 before.
+     - target missed
+     - The pick was not registered. The allocation path was shortened
+       without a new stage, so the allocation timing is as before.
+     - ``all_hit_mix``, ``miss_rate``
+
+Issue hold
+----------
+
+The lookup at P4 took the tag, filter and replacement writes of the pass at
+P5, which its own decode had chosen a cycle before, so the action decode
+closed a loop on itself through the compare. The change holds a domain's pass
+at issue for one cycle after a pass of the same domain, so that the lookup at
+P4 never needs a write of the pass at P5. The proposal held only passes of the
+same domain and chunk offset. It was reviewed before its RTL was written, by
+working same-set cases through the documents and the proposal, and the rows
+below are the reviewer's cases. The domain-only rule and the fixes below are
+the design that was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - With a hold on the domain and chunk offset, domain A's two
+       write-backs at one offset are issued two cycles apart and at
+       different offsets one cycle apart. A write-back of domain B that
+       waits beside them issues a cycle earlier or later accordingly, so B
+       sees four set-index bits of A's lines in its own completion times.
+     - timing channel
+     - The hold compares the domain alone, so no address takes part in the
+       issue order. Issue slots are shared round robin, as before, and the
+       interface specification lists them, with the hold, among the limits
+       of isolation. A domain alone issues at most 4 passes a frame.
+     - ``all_hit_mix`` (four domains, 0.875 kept), ``miss_rate``. Tag
+       pipeline assertion that no two passes of one domain are at P4 and P5,
+       and the home's assertion on issue.
+   * - H2
+     - A tracker that the hold leaves out loses its round-robin turn. When
+       a tracker of the same domain just ahead of it gets a new pass each
+       time the pointer comes round, it is held every time, so the flush
+       bound, by which each grant waits behind at most one grant of each
+       other tracker, fails.
+     - bound missed, starvation
+     - A held pass keeps its turn. The arbiter finds the first pass in
+       round-robin order among the allowed and the held passes beside the
+       grant, and when that is a held pass, the pointer stops at it instead
+       of moving past the grant.
+     - Home assertion that compares the turn with a serial reference.
+       ``flush_request_storm``. A unit test that replays the reviewer's
+       sequence is not written.
+   * - H3
+     - The LFSR step and the back-invalidation push of the pass at P5 still
+       fed the victim pick and the decode, so the loop from ``p5_action``
+       stayed.
+     - target missed
+     - With the domain hold, the pass at P5 is never of the pick's domain,
+       so the LFSR is read at P3, with the step of the pass then at P5, and
+       registered. A valid filter victim is decoded with and without a free
+       back-invalidation entry, and ``binv_avail`` selects between them at
+       the very end.
+     - ``make synth`` (see Synthesis). Repl assertions on the LFSR read and
+       on steps at P5.
+   * - H4
+     - The proposal compared 4 address bits, but the proof build's chunk
+       offset has one bit. Two lines of one domain in one physical set
+       passed the hold there and took the same way.
+     - data loss (proof build)
+     - No address is compared any more.
+     - ``lookup_ni.sby``, ``dv/unit/lookup_ni`` with the hold in the harness
+   * - H5
+     - The proposed P3 tracker check compared the row without the entry
+       writes of the pass at P5. A way that an owner write-back empties two
+       cycles ahead of a read miss was still seen with the write-back's line
+       and its active tracker, so the emptied way was busy and the read
+       took a valid victim or was turned back.
+     - minor
+     - The P3 check was dropped. The filter compares its P4 lookup row,
+       which takes the P3 and P6 forwards and the migration row write from
+       registers, with every active tracker beside the victim pick, and an
+       emptied way is invalid there.
+     - Tag pipeline unit testbench (filter entry removed two cycles ahead
+       of a lookup). The filter's assertion that its busy bits equal a full
+       compare of the forwarded row.
+   * - H6
+     - The one same-set case that the rule allows, two domains in adjacent
+       cycles, depends on the LLC tag row and the PLRU row carried to P5
+       with the write of the pass at P5, and no model or test checked it.
+     - minor (verification gap)
+     - The carried rows keep the full forward. The unit test checks the
+       other domain's dirty bit and PLRU row after both whole-row writes.
+       Two copies of the RTL, one without the carried forward of the LLC tag
+       row and one without that of the PLRU row, both fail that case.
+     - Tag pipeline unit testbench (adjacent passes of two domains on one
+       set), run in the simulator on both copies by hand, which are not rows
+       of the drawn mutant table. The pipeline model is updated separately.

@@ -19,7 +19,8 @@ verifier in ``build/murphi`` (set ``BUILD`` to move it) for two threads (set
 ``THREADS``), compiles it with ``-O2 -mcx16`` and runs it. Each run prints its
 state count, its wall time and rumur's verdict. The target fails if a
 verifier finds an error, gives no verdict, or runs past ``RUN_TIMEOUT``
-seconds. The limit is 300 by default, because a model that needs more than
+seconds. It then runs the pipeline model's own mutants (see `Mutants of the
+pipeline model`_) and fails if any of them ends without its error. The limit is 300 by default, because a model that needs more than
 five minutes must be cut down further. The full log, with the error trace of
 a failure, is in ``build/murphi/<model>.log``.
 
@@ -30,7 +31,7 @@ property true only because its case can no longer happen. A pipeline run
 without the feature counts that cover as reached at once. The log lists how
 often each cover was reached.
 
-The pipeline model runs four times. The makefile makes each run from
+The pipeline model runs six times. The makefile makes each run from
 ``rl_pipeline.m`` by changing its constants.
 
 .. list-table:: Pipeline runs
@@ -40,69 +41,133 @@ The pipeline model runs four times. The makefile makes each run from
      - Lines
      - Migrations
      - Filter
+     - Write queue
      - Checks mainly
    * - ``rl_pipeline``
      - 2
      - 1
      - not modelled
+     - 2 entries
      - the migration window against home passes
    * - ``rl_pipeline_three``
      - 3
      - 0
      - not modelled
+     - 2 entries
      - three home passes in flight in one set
    * - ``rl_pipeline_filter``
      - 2
      - 0
      - one way
+     - 2 entries
      - filter victims and back-invalidation order
    * - ``rl_pipeline_filter_window``
      - 2
      - 1
      - one way
+     - 2 entries
      - back-invalidations against the window, with no write-backs
+   * - ``rl_pipeline_queue``
+     - 3
+     - 0
+     - not modelled
+     - 1 entry
+     - the write-queue booking and the corrected write-back's margin
+   * - ``rl_pipeline_other``
+     - 2
+     - 0
+     - not modelled
+     - 2 entries
+     - the tag row carried to P5 beside another domain's pass
 
-.. list-table:: Results of ``make model`` with two threads, on the 8-core machine shared with other jobs (load average 32 to 66)
+.. list-table:: Results of ``make model`` on the 8-core machine shared with other jobs (load average 20 to 27). States and rules are those of the default two-thread run. The last column is the check time of the same target with ``THREADS=1``.
    :header-rows: 1
 
    * - Run
      - States
      - Rules fired
-     - Check time
+     - Check time, two threads
+     - Check time, one thread
      - Result
    * - ``rl_protocol``
      - 645,705
      - 2,937,593
-     - 77 s
+     - 54 s
+     - 49 s
      - no error
    * - ``rl_pipeline``
-     - 218,738
-     - 402,753
-     - 14 s
+     - 203,019
+     - 391,365
+     - 11 s
+     - 10 s
      - no error
    * - ``rl_pipeline_three``
-     - 367,405
-     - 1,266,469
-     - 67 s
+     - 287,703
+     - 1,077,458
+     - 41 s
+     - 35 s
      - no error
    * - ``rl_pipeline_filter``
-     - 90,199
-     - 205,412
-     - 12 s
+     - 89,711
+     - 228,651
+     - 8 s
+     - 7 s
      - no error
    * - ``rl_pipeline_filter_window``
-     - 392,046
-     - 713,967
-     - 34 s
+     - 357,820
+     - 684,495
+     - 14 s
+     - 12 s
      - no error
+   * - ``rl_pipeline_queue``
+     - 181,126
+     - 691,962
+     - 19 s
+     - 20 s
+     - no error
+   * - ``rl_pipeline_other``
+     - 431,622
+     - 1,442,884
+     - 39 s
+     - 35 s
+     - no error
+   * - ``rl_pipeline_queue_unbooked`` (mutant)
+     - 177,164
+     - 598,600
+     - 21 s
+     - 18 s
+     - write queue overflow, as required
+   * - ``rl_pipeline_queue_no_margin`` (mutant)
+     - 56,948
+     - 169,235
+     - 6 s
+     - 4 s
+     - write queue overflow, as required
+   * - ``rl_pipeline_unheld`` (mutant)
+     - 10,491
+     - 18,449
+     - under 1 s
+     - 1 s
+     - read hit returns a stale value, as required
+   * - ``rl_pipeline_other_uncarried`` (mutant)
+     - 6,085
+     - 14,077
+     - under 1 s
+     - 1 s
+     - another domain's way keeps its last write, as required
 
-Check times follow the machine's load. The pipeline runs reach fewer states
-than before the busy-way mask was removed (483,801 for ``rl_pipeline_three``),
-because a logged write no longer carries an allocation flag and the victim
-pick changed. Most of the message model's time goes on its liveness proof,
-which rumur runs on one thread after the search. The whole target took 7 to
-10 minutes from an empty build folder, most of it in generating and compiling
-the verifiers.
+Check times follow the machine's load, and a mutant's state count varies a
+little from run to run because two threads search in parallel and stop at the
+first error. With one thread the search is breadth first, and the mutants
+stop after 182,027, 49,360, 8,420 and 7,581 states on their shortest
+counterexamples. The issue hold of rule 13 cuts the pipeline runs' states
+(from 396,615 to 287,703 for ``rl_pipeline_three``). An idle P5 that may
+leave the write queue undrained in any cycle, and not only while the blocks
+are closed, added a few (367,405 to 396,615 for ``rl_pipeline_three`` before
+the hold). Most of the message model's time goes on its liveness proof, which
+rumur runs on one thread after the search. The whole target took 14 min 51 s
+with two threads and 12 min 41 s with one, from an empty build folder, most of
+it in generating and compiling the verifiers.
 
 Message model
 -------------
@@ -270,8 +335,8 @@ migration engine.
      - Work in the model
    * - P0
      - a ready tracker or back-invalidation entry issues a pass, or the slot
-       stays empty. Two passes that book data-out cycles never issue back to
-       back. A fill or write-back issues only with a write-queue entry booked
+       stays empty. No home pass issues in the cycle after a home pass (rule
+       13). A fill or write-back issues only with a write-queue entry booked
        for it.
    * - P1
      - chunk map read. In slot 7 the close and the commit change the map and
@@ -280,7 +345,8 @@ migration engine.
      - tag and filter rows and the closed blocks read. A row written at P5 in
        the same cycle reads old.
    * - P3, P4
-     - bypass from the three older passes, compare, victim pick,
+     - bypass from the three older passes (at P4 from a slot-7 operation
+       only, if the older pass is at P5), compare, victim pick,
        back-invalidation availability, action decode
    * - P5
      - tag and filter writes, one data RAM access or a write-queue push, a
@@ -290,13 +356,21 @@ migration engine.
 The rows are one LLC set of two ways in each of two blocks (source and
 destination of a migration), each with a foreign clean line in way 0, and one
 filter set of one way, which only ``rl_pipeline_filter`` models. The data
-array, a write queue of two entries, one back-invalidation entry and memory
-complete the state. The passes are a read
+array, a write queue of two entries (one in ``rl_pipeline_queue``), one
+back-invalidation entry and memory complete the state. The passes are a read
 (first pass of a read), a fill, a write-back data pass, a filter update, a
 back-invalidation data pass and the migration operations (close, source row
 read, destination row read, move read and move write for each way, commit).
-A read hit may queue a corrected write-back. While the blocks are closed, an
-idle P5 may leave the write queue undrained, as another domain's passes would.
+A read hit may queue a corrected write-back. An idle P5 may leave the write
+queue undrained in any cycle, as another domain's passes would by taking the
+data RAM port.
+
+In ``rl_pipeline_other`` a pass of another domain may also issue in any slot
+that no home pass takes, one pass at a time. It owns a third way of set A,
+of which the model keeps only the dirty bit. It reads the row at P2 and
+writes the whole row at P5, setting or clearing its own way's dirty bit. A
+home pass that writes the tag row of set A writes that way as well, with the
+value that it carried from P4.
 
 Data is tracked as current or stale per copy, and each data RAM cell records
 whose line it holds, so a cell of the wrong line is never taken as current.
@@ -312,7 +386,8 @@ hit, a dirty victim, a moved line and a memory read must all return current
 data, and a dirty victim whose write is still queued is read from the queue. A
 queued write must land on a way that still holds its line, and a push must
 find a free entry. A pass that sleeps on a closed block must have a commit
-still to come. The filter invariants can fail only in the two filter
+still to come. The other domain's way must hold the value of that domain's
+last write. The filter invariants can fail only in the two filter
 runs.
 
 Reductions
@@ -360,15 +435,18 @@ Cores, snoops and messages, which the message model checks. A private copy is
 one bit per line. The pipeline model has no liveness property, because rumur's
 proof took too long at this size, and the stutter check never fires because
 every cycle advances the slot counter. Progress is checked only as the
-invariant on sleeping passes. Also left out are the filter window, MIGRATE
-with release, owner writes from the register port (settled decision 3),
+invariant on sleeping passes. Other domains appear as passes that take the
+data RAM port, and in ``rl_pipeline_other`` as one pass at a time with a tag
+way of its own. Their lookups and filter entries are left out, and so is the
+PLRU row, which every pass writes whole. Also left out are the filter window,
+MIGRATE with release, owner writes from the register port (settled decision 3),
 uncorrectable marks (settled decision 4), initialization, the write queue's
 age limit and bubble, and the pull of a WRITEBACK, which comes before its one
 pass and is modelled as data that the tracker already holds. PLRU and LFSR
 become a free choice of victim. Memory answers a miss at once, and a fill
 issues any number of cycles later. The two-line runs have at most two home
 passes in flight, and with a migration three passes collide only with the
-migration operation in slot 7. The three-line run has no migration.
+migration operation in slot 7. The three-line runs have no migration.
 
 Rules
 -----
@@ -406,12 +484,26 @@ follows them.
    blocks are still closed when its result leaves P5. Otherwise it is replayed
    at once.
 #. The bypass covers three older writers, because a 1R1W RAM read in the
-   cycle of a write of the same row may return the old row.
+   cycle of a write of the same row may return the old row. The lookup at P4
+   takes the write at P5 only from a slot-7 operation (rule 13).
 #. Snoop data on the data-in link may arrive before its DATA response, and
    the home accepts them in either order.
 #. A read's snoop data may be granted before its LLC write. The tracker
    retires only after the write, and the write waits while the block is
    closed.
+#. Two passes of one domain are never issued in adjacent cycles, so the
+   lookup of a pass at P4 never meets a write of its own domain at P5, and it
+   takes no write from a home pass there. Another domain's pass at P5 writes
+   only that domain's ways. The model's home passes share one domain, so no
+   home pass issues in the cycle after a home pass.
+   The second half of rule 3, a first pass whose line the pass at P5 pushes
+   for back-invalidation, can then no longer arise. The row that a pass
+   carries to P5 still takes every write at P5, because the tag row is
+   written whole and a pass of another domain may be one cycle ahead on the
+   same set (case 15).
+
+Rule 13 comes with the tag pipeline change that removes the forward from a
+pass at P5 to the lookup at P4 of the next pass of its domain.
 
 A read hit and a dirty victim read take the line from the write queue when
 its write is still queued, and the window's move read takes and cancels it
@@ -431,9 +523,9 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7, 11,
-12 and 13 have no top-level test yet, and case 7 needs a data error injected
-behind the ports.
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 10. Cases 7 and
+11 to 15 have no top-level test yet, and case 7 needs a data error
+injected behind the ports.
 
 1. BACK_INV overtakes a grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -496,7 +588,7 @@ BACK_INV after WB_DONE, and gets NO_COPY, so A's data is lost. For a read,
 this is case 2. Rule 3 fixes it, and ``first_pass_binv_push.txt`` tests it.
 
 7. Victim read beside a corrected write-back
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A set holds a dirty line in way 0. A read hit on way 0 is at P5 and queues a
 corrected write-back, while a fill of the same set is at P4. The fill picks
@@ -566,6 +658,27 @@ write-back's pass finds no filter entry and drops the only current copy. Core
 0 then reads the old value from memory. The last sentence of rule 7 fixes it,
 and ``wb_pulled_binv.txt`` tests it.
 
+14. Adjacent passes without the issue hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lookup at P4 takes no write of a home pass at P5, and the issue hold is
+removed. Line A is clean in way 1 of the set. B's fill picks way 1 over A, and
+A's read issues in the next cycle. The read is at P4 while the fill writes the
+tag at P5, so it still finds A in way 1, and at P5 it reads B's data as A's.
+Rule 13 fixes it, and ``adjacent_pass_same_set.txt`` tests it.
+
+15. Whole-row write without the carried forward
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row that a pass carries to P5 no longer takes the write of the pass at
+P5. Another domain's write-back hit issues, and A's fill issues in the next
+cycle, which the hold allows because the two passes belong to different
+domains. The write-back sets its way dirty at P5 while the fill is at P4, and
+in the next cycle the fill writes the whole row back with that way clean. The
+other domain's line would then be dropped without a write-back at its next
+eviction. The last sentence of rule 13 fixes it, and
+``adjacent_other_domain_row.txt`` tests it.
+
 Checks of the models
 --------------------
 
@@ -590,10 +703,9 @@ in turn from a copy of the model, and the run named found the fault.
    * - memory read waits for a queued write
      - ``rl_protocol``
      - a private copy lost the latest value
-   * - rule 3, a first pass turned back by a push of its line (case 6)
+   * - rule 3, a first pass turned back by an entry or a push of its line
      - ``rl_pipeline_filter``, ``rl_pipeline_filter_window``
-     - write-back completes while its line waits for back-invalidation, and
-       with no write-backs, a first pass completes while its line waits
+     - a first pass completes while its line waits for back-invalidation
    * - rule 9, a pass turned back after the commit replays (case 8)
      - ``rl_pipeline``
      - a pass turned back by a closed block has no commit coming
@@ -610,22 +722,133 @@ in turn from a copy of the model, and the run named found the fault.
      - ``rl_pipeline_three``
      - read of an undefined value, the data cell that the queued write hides
 
-Two further removals found nothing at the model's size: issuing a fill or a
-write-back without its write-queue booking, and queuing a corrected write-back
-without the entry it leaves for a booking of the same cycle. Both ran
-``rl_pipeline_three`` to the end with no error (397,523 and 392,092 states),
-so the model at this size does not show either rule to be needed. The tag
-pipeline's assertions check both rules in every simulation instead.
+Removing only the second half of rule 3 (case 6) found nothing in either
+filter run (89,711 and 357,820 states, as many as the model as written),
+because rule 13 keeps a home pass at P4 away from a home pass at P5. Before
+rule 13 it gave case 6, and ``rl_pipeline_filter`` reported that a write-back
+completes while its line waits for back-invalidation. The rows for rules 3, 8,
+9 and 10 and for settled decision 1 were run again with the issue hold and
+with an idle P5 that may leave the queue undrained in any cycle. The rows for
+the message model were not, because that model did not change.
 
 For the first row the home also ignored a CompAck that finds no tracker,
 because otherwise the early retirement shows first as a CompAck with no
 tracker. For the second row the owner test still decided whether the filter
 entry is dropped.
 
-These runs are not part of ``make model``, which runs only the models as
-written. Six faults in the models themselves were fixed while writing them,
+These runs are not part of ``make model``. Six faults in the models themselves were fixed while writing them,
 and none of them was a fault of the design. Snoop data arriving before its
 response was first an error. Memory writes had no capacity limit. A data copy
 was tracked without the line it belonged to. The write queue always drained at
 once, so the window's forward was never exercised. A guard read the wrong
 stage. The filter victim pick indexed past the last way of a one-way set.
+
+Mutants of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two halves of rule 8 that keep a fill whatever other domains do, and the
+issue hold of rule 13, are checked on every ``make model``. The makefile
+copies the run's model, changes one line of the copy with ``sed``, checks
+that the copy differs, and runs it. A mutant passes only if its verifier
+stops with one error and that error is the one in the table. Any other end, a
+clean run or a time-out included, fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Change in the copy
+     - Error reported
+   * - ``rl_pipeline_queue_unbooked``
+     - ``books_room`` is false for every pass, so a fill or a write-back
+       issues without booking a write-queue entry and is not counted as a
+       claim
+     - write queue overflow
+   * - ``rl_pipeline_queue_no_margin``
+     - a corrected write-back is queued while one entry is free after the
+       claims, instead of two
+     - write queue overflow
+   * - ``rl_pipeline_unheld``
+     - a copy of ``rl_pipeline`` in which a home pass may issue in the cycle
+       after a home pass
+     - read hit returns a stale value (case 14)
+   * - ``rl_pipeline_other_uncarried``
+     - a copy of ``rl_pipeline_other`` in which the row carried to P5 takes no
+       write at P5
+     - another domain's way keeps its last write (case 15)
+
+The queue size is what lets these faults show. A pass's write of a way
+cancels an older queued write of the same way, so a set of two ways never
+holds more than two queued writes, and a two-entry queue cannot overflow
+whatever the bookings do. ``rl_pipeline_three`` with either rule removed ran
+to the end without an overflow (309,683 and 299,523 states with one thread).
+The unbooked copy then reported only that no pass waited for a booking,
+because no pass books. One entry is the smallest queue, and it needs three
+lines. A push that finds the other way's write still queued must place a line
+that is in neither way over a dirty victim, and both ways then hold lines of
+the chunk. With two lines, one entry and a migration, both mutants ran to the
+end with no error (190,139 and 181,844 states).
+
+The margin mutant also needs an idle P5 that leaves the queue undrained. When
+an idle P5 could skip the drain only while the blocks were closed, the margin
+mutant of ``rl_pipeline_queue`` ran to the end without an overflow (190,213
+states), because the queue then drains in one of the four cycles before the
+booked pass reaches P5, and three lines give too few passes to fill those P5
+slots. Another domain's
+passes can take the data RAM port in any cycle, so the model now lets every
+idle P5 skip the drain.
+
+With one entry no corrected write-back is ever queued, because it must leave
+an entry for a booking of the same cycle. ``rl_pipeline_queue`` therefore
+does not check the corrected write itself, which the two-entry runs do, and
+its cover of a victim read that takes a queued write is counted as reached.
+
+With one thread (``THREADS=1``) rumur gives the shortest counterexamples,
+which follow. Lines A, B and C are the model's three lines, and way 0 starts
+with a foreign clean line.
+
+Unbooked fill
+    C and B are read and miss, and C is filled into way 1. A is read and
+    misses, C is written back (a hit, so way 1 turns dirty), and B's fill
+    replaces the foreign line in way 0. A's fill picks way 1, reads C as a
+    dirty victim and queues its own write in the one entry. C is read again
+    and misses. B is written back, a hit that writes way 0 at once and makes
+    it dirty. The idle P5 slots that follow leave A's write queued.
+    C's fill issues although nothing is free for it, picks way 0, reads B as
+    a dirty victim, and its push finds the queue full. With the booking, C's
+    fill waits until A's write drains.
+
+Corrected write-back without the margin
+    C and B are filled into ways 1 and 0. A's read misses, and C is written
+    back, so way 1 is dirty. B is read again and hits. At P4 the queue is
+    empty and nothing is booked, so the read queues a corrected write-back of
+    way 0. A's fill issues in the same cycle and counts the one entry as free,
+    because the read's decision is not yet a claim. The next four P5 slots
+    are idle and leave the corrected write queued. A's fill picks way 1, reads
+    C as a dirty victim, and its push finds the queue full. With the margin,
+    the corrected write-back is not queued while it would take the last
+    entry.
+
+The unheld mutant needs no change of size. Its shortest counterexample is
+case 14, found after 8,420 states with one thread. The uncarried mutant needs
+the other domain's pass of ``rl_pipeline_other``, because the home passes
+alone are never one cycle apart. Its shortest counterexample is case 15, found
+after 7,581 states with one thread.
+
+``rl_pipeline_other`` is cut down twice. The other domain has one pass in
+flight at a time, because with a pass allowed in every free slot the run was
+stopped after 169 s at 900,000 states with 198,322 more queued. It has no
+migration, because with one the run was stopped after 280 s at 3,170,000
+states with the queue still growing. The writes of the window are therefore
+not checked against another domain's carried row, and neither is the slot-7
+forward below.
+
+The forward that rule 13 keeps, from a slot-7 operation at P5 to the lookup
+of a home pass at P4, cannot be checked at this size. With it removed,
+``rl_pipeline`` and ``rl_pipeline_filter_window`` ran to the end with no error
+and with as many states as the model as written (203,019 and 357,820). Every
+slot-7 operation that writes a tag (a move read or a move write) runs while
+the blocks are closed, so the home pass beside it has been turned back at P2
+and uses nothing from its lookup. The forward matters to a flush, which sweeps
+open blocks, and the model has no flush. The tag pipeline's own checks must
+cover it.

@@ -469,6 +469,12 @@ write every two cycles or one write-queue drain in each free P5, which fits in
 the 4 cycles a tracker that the pass-issue term allows, so the terms are
 unchanged.
 
+A pass is also held for a cycle after a pass of its own domain, and it keeps
+its round-robin turn (Microarchitecture, Home and pipeline). When the passes
+ahead of a noted tracker all belong to the flushed domain, that domain issues
+one pass every two cycles, so one tracker pass and one back-invalidation pass
+take at most 4 cycles, which the pass-issue term already allows.
+
 A tracker's chain is the sum of two issues, the snoop round, the memory read,
 the write-back buffer entry and the completion. For ``flush_under_traffic``
 and ``flush_request_storm`` the flushed domain owns two blocks of each array
@@ -551,6 +557,228 @@ Flush, credit loop and owner range tests
        names no domain past its 64, so there only the accepted writes are
        checked.
 
+Tracker timing tests
+--------------------
+
+These tests measure the invalidation time and the reservation change of the
+interface specification (Invalidation time, Trackers and reservations) and
+check that a reservation holds while the others change. Every request of
+them is checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``invalidate_all_sharers``
+     - every core of the build reads one line, so that each holds it S, and
+       core 0 sends UPGRADE. Then the line is written back, shared by every
+       core again, dropped silently by core 0, and core 0 sends RD_UNIQUE,
+       whose data comes from the LLC. The cores answer each snoop in the
+       next cycle (d = 1). Each request must send one SNP_INV to each of the
+       other k cores and get one answer from each, its snoops must leave at
+       least one every two cycles, and its grant (GRANT, or beat 0 of the
+       data) must follow its flit on the request link within
+       36 + 2 (k - 1) + d cycles.
+   * - ``reservation_change_latency``
+     - domain 3 has a reservation of 8, and domain 1 sends 44 read misses
+       that memory answers after 6,000 cycles, so 40 take trackers and 4
+       wait, which the mesh stop sees as 12 request credits held. One read
+       of domain 2, whose reservation is 0, waits as well. ``RESERVE[2]`` is
+       then raised to 1, and exactly one request credit must come back
+       within 8 cycles of the write's PREADY, with domain 2's read issued.
+       ``RESERVE[3]`` is then lowered to 0, and domain 1's four waiting
+       reads must take trackers, the first credit within 8 cycles.
+   * - ``reservation_hold``
+     - domain 3 keeps a reservation of 8 and at most 6 requests open, and
+       sends RD_UNIQUE of its own lines, which hit, and WRITEBACK of lines
+       granted at least 64 cycles before. Domain 1 keeps 40 read misses open
+       with a 600-cycle memory, and domain 2 reads its own lines, which hit,
+       with 8 requests open. The reservations of domains 1, 2 and the idle
+       domain 4 are then changed 40 times through the register port, each
+       lowering written before the raise that it pays for: a part of one
+       domain's reservation moved to another, every spare tracker given to
+       domain 4 and taken back, and the sequence of row T1 of the design
+       review (domain 2 raised to every spare tracker, a burst of domain 2's
+       read misses, and while they take trackers domain 2 lowered twice and
+       domain 1 raised by what domain 2 gave up). Every WRITEBACK and read of
+       domain 3 must wait no longer than the bound below, and domain 1 must
+       wait more than 100 cycles on average for its first issue, which shows
+       that the pool was exhausted.
+
+Each WRITEBACK of domain 3 in ``reservation_hold`` is measured from its flit
+on the request link to its WB_PULL on the completion link, and each read
+from its flit to its first issue. The bound is derived from the interface
+specification as follows:
+
+#. The request enters the 16-entry request queue. Domain 3 holds fewer
+   trackers than its reservation, so a tracker is free for it whatever the
+   other reservations are, and the request is eligible from its arrival.
+   The queue hands out one tracker a cycle, oldest eligible request first,
+   so at most the 15 older requests of the queue go first.
+#. A write-back's tracker then sends WB_PULL. The completion link is granted
+   round-robin among the trackers (Interface specification, FLUSH_DOMAIN),
+   and in this test only domain 3's own write-backs use it, because domains
+   1 and 2 send only reads, whose grants travel with their data. At most 5
+   other requests of domain 3 are open, so at most 5 completions go first.
+#. A read's tracker issues its first pass. The issue slots are granted
+   round-robin among the trackers as well, so the pass waits at most
+   4 x 47 + 8 = 196 cycles, the pass-issue term of the flush bound above.
+#. The rest is the latency of the same request on the idle block, which the
+   test measures first with domain 3 alone and one request at a time (W0 for
+   the WRITEBACK, R0 for the read).
+
+The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 196 for a
+read.
+
+.. list-table:: Tracker timing figures (simulator and Verilator)
+   :header-rows: 1
+
+   * - Figure
+     - Bound
+     - Large
+     - Small
+   * - ``invalidate_all_sharers``: UPGRADE, request to GRANT
+     - 97 large, 49 small
+     - 88
+     - 39
+   * - ``invalidate_all_sharers``: RD_UNIQUE, request to beat 0
+     - 97 large, 49 small
+     - 87
+     - 40
+   * - ``invalidate_all_sharers``: first to last snoop
+     - 2 (k - 1)
+     - 60
+     - 12
+   * - ``reservation_change_latency``: raise, PREADY to the credit
+     - 8
+     - 5
+     - 5
+   * - ``reservation_change_latency``: lowering, PREADY to the credit
+     - 8
+     - 5
+     - 5
+   * - ``reservation_hold``: longest WRITEBACK wait of domain 3
+     - W0 + 20 = 28
+     - 21
+     - 19
+   * - ``reservation_hold``: longest read wait of domain 3
+     - R0 + 211 = 216
+     - 79
+     - 82
+
+The step bounds of the invalidation time and the 8 cycles of a reservation
+change were written into the interface specification 3 cycles above the
+figures first measured, which the table repeats. W0 is 8 cycles and R0 is 5
+on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
+for its first issue on the large build and 190 on the small build. With
+domain 3's reservation set to 0 in a copy of the test, its write-backs waited
+up to 170 cycles on the small build and the test failed, so the check sees a
+domain that gets no reserved tracker. The test does not show whether the T1
+sequence opened the window of row T1, because the reservations in use cannot
+be seen at the ports, and the longest wait of domain 3 stayed 7 cycles below
+its bound on the large build and 9 on the small build.
+
+Same-set pipeline tests
+-----------------------
+
+These tests send passes of one physical LLC set into the tag pipeline in
+consecutive cycles, so that the write of one pass at P5 meets the lookup of
+the next at P4. The testbench counts such pairs from the observation port,
+which names the requester of every pass, by the kinds of the two passes. The
+reference model checks every grant, the mesh stop model checks that every
+read hit returns its first beat 9 cycles after its issue, and every line is
+read back at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``same_set_back_to_back``
+     - domain 1 owns two columns of chunk 0 (8 ways), and every core sends
+       random reads, upgrades, write-backs, silent drops and stores on lines
+       of one set: 1,500 requests on 8 lines, 1,500 on 12 lines, and 1,500
+       on 16 lines of which each core takes only its own unique and writes
+       them back. There must be at least 100 read hits and 50 memory reads,
+       and at least 20 pairs each of a read and a write-back, of a fill with
+       another pass and of a fill and a write-back, and at least 5 each of a
+       snoop-data pass (RD_SHARED of a modified line, which writes the
+       filter and the LLC) and of an UPGRADE with another pass.
+   * - ``same_set_folded_chunks``
+     - logical chunks 0 and 1 of domain 1 are both mapped to chunk 0 in both
+       arrays, and lines of the two with the same tag and chunk offset are
+       used. The second chunk's line must miss after the first chunk's is
+       placed, and 16 reads of the two, sent in pairs back to back, must all
+       hit. Even cores then work on 6 lines of logical chunk 0 and odd cores
+       on the 6 lines of logical chunk 1 with the same tags (3,000
+       requests), with at least 100 pairs of passes of the two logical
+       chunks back to back and at least 100 read hits.
+   * - ``same_set_two_domains``
+     - domains A and B own different columns of chunk 0, and all lines of
+       both lie in one physical set (A has 4 ways and 8 lines, B 8 ways and
+       12 lines). A's fixed trace of 300 steps, one request at a time as in
+       ``noninterference``, runs alone and then while B's cores send
+       requests on B's lines at 70 % of cycles. A's outcome of every request,
+       its memory reads in order and the lines it wrote to memory must be
+       the same in both runs, with at least 100 pairs of A's and B's passes
+       back to back and at least 100 read hits.
+   * - ``same_set_own_window``
+     - domain 1 owns columns 0 and 1 of chunk 0 and column 0 of chunk 1. 32
+       lines of logical chunk 0, half of them dirty, are moved from column 0
+       to column 1 by an LLC MIGRATE while every core sends random requests
+       on three lines at each offset of logical chunk 1 in chunk 1. The
+       window must hold for 1,296 cycles, at least 200 passes of domain 1
+       must enter the pipeline during it, at least 50 of its reads must be
+       hits during it, each at exactly 9 cycles, and no pass of logical
+       chunk 1 may be issued twice. The moved lines must hit afterwards
+       without a memory read.
+
+The figures below are the same in the simulator and in Verilator, because
+the stimulus comes from the tests' own generators.
+
+.. list-table:: Same-set figures
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - At least
+     - Large
+     - Small
+   * - ``same_set_back_to_back``
+     - pairs of a read and a write-back
+     - 20
+     - 793
+     - 877
+   * - ``same_set_back_to_back``
+     - pairs of a fill and a write-back
+     - 20
+     - 46
+     - 56
+   * - ``same_set_folded_chunks``
+     - pairs of the two logical chunks
+     - 100
+     - 1,766
+     - 3,350
+   * - ``same_set_two_domains``
+     - pairs of A and B
+     - 100
+     - 324
+     - 387
+   * - ``same_set_two_domains``
+     - A's requests in its 300 steps, alone and beside B, every outcome
+       equal
+     - equal
+     - 164 and 164
+     - 156 and 156
+   * - ``same_set_own_window``
+     - passes of domain 1 during its window, read hits among them
+     - 200, 50
+     - 914, 152
+     - 902, 166
+
+Every read hit of the four tests returned its first beat after 9 cycles.
+
 Fill retention tests
 --------------------
 
@@ -578,7 +806,12 @@ off for the rest of the test, because they can make ways unusable.
        dirty victim. Each request waits for its completion. The sequence runs
        alone, and again while domain B keeps the write-back buffer full with
        its own dirty victims and write-backs, with write responses 2,000
-       cycles late and AXI ready held low 40 % of the time. A's outcome of
+       cycles late and AXI ready held low 40 % of the time. B's pool is four
+       times its 64 ways, each of B's cores takes RD_UNIQUE only of its own
+       share of the pool, so no read of B is served by a snoop, and a core
+       writes a modified line back before it holds a third. B keeps at most
+       24 requests open, because its passes that wait for room share the room
+       with A's. A's outcome of
        every request (state, version and memory reads), its memory reads in
        order and the lines and versions it wrote to memory must be the same
        in both runs, and at least 10 of A's fills must arrive while 15
@@ -642,10 +875,12 @@ off for the rest of the test, because they can make ways unusable.
        the loaded run after the commit.
 
 The first three tests pass now that a pass that can place a line books its
-buffer room at issue. On the large build, ``noninterference_full_buffers``
-finds A's 120 steps equal alone and beside B, but its own stress check sees
-only 8 of the 10 fills that it requires to complete while 15 writes are open,
-so the large run is listed in ``dv/tests/known_failures.txt``.
+buffer room at issue. ``noninterference_full_buffers`` finds A's 120 steps
+equal alone and beside B on both builds, and 35 of A's 71 fills on the large
+build and 36 on the small build complete while 15 writes are open, in the
+simulator and in Verilator (seed 72). Before B read only its own share of the pool, most of B's reads on
+the large build were served by snoops of B's other cores, and only 8 fills
+met a full buffer there.
 ``fill_retry_window`` guards the hold time when a fill waits for room. The port
 shows at most 15 writes open when the 16-entry write-back buffer is full, as
 ``wbb_full`` also finds, so the tests take 15 open writes as a full buffer.
