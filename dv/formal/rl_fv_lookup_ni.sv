@@ -117,11 +117,6 @@ module rl_fv_lookup_ni
     end
   end
 
-  // The filter compares its victim with the trackers at P3 and with those started since at P4
-  logic a_tracker_seen;
-
-  assign a_tracker_seen = a_stage_q[3] || a_stage_q[4];
-
   // Observations of each copy
   logic         [Copies-1:0] result_valid;
   pipe_result_t [Copies-1:0] result;
@@ -162,8 +157,8 @@ module rl_fv_lookup_ni
     assign mig_op = setup_q ? setup_op_i : b_mig_op_i[copy];
     assign binv_avail = a_stage_q[4] ? a_binv_avail_i : b_binv_avail_i[copy];
     assign wbb_free = wbb_free_i[copy];
-    assign tracker_active = a_tracker_seen ? a_tracker_active_i : b_tracker_active_i[copy];
-    assign tracker_addr = a_tracker_seen ? a_tracker_addr_i : b_tracker_addr_i[copy];
+    assign tracker_active = a_stage_q[4] ? a_tracker_active_i : b_tracker_active_i[copy];
+    assign tracker_addr = a_stage_q[4] ? a_tracker_addr_i : b_tracker_addr_i[copy];
     assign lbuf_data = CutData ? line_t'(cut_i[copy]) : (a_stage_q[5] ? a_data_i : b_data_i[copy]);
     assign mig_line = CutData ? '{poison: b_mig_line_i[copy].poison, data: line_t'(cut_i[copy])}
         : b_mig_line_i[copy];
@@ -697,7 +692,7 @@ module rl_fv_lookup_ni
   always_comb begin
     assume (!start_q || (invariant && (&idle) && narrow_rows && (&llc_coded) && (&sf_coded)));
     assume (!start_q || bare);
-    assume (!start_q || (!setup_q && (a_stage_q == '0)));
+    assume (!start_q || (!setup_q && (a_stage_q == '0) && (last_valid_q == '0)));
   end
 
   assert property (@(posedge clk_i) !rst_ni || invariant);
