@@ -51,9 +51,9 @@ Proofs
    * - ``lookup_ni.sby``
      - non-interference of the lookup path and the filter
      - ``rl_fv_lookup_ni``, ``rl_check_lookup_ni``
-     - smtbmc (yices)
-     - bounded to 33 steps
-     - 13 min 17 s
+     - smtbmc (bitwuzla)
+     - bounded to 9 steps from any state that meets the invariant
+     - 9 min 0 s
    * - ``repl_ni.sby``
      - non-interference of victim picks
      - ``rl_fv_repl_ni``, ``rl_check_repl``
@@ -109,7 +109,7 @@ constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
 own figures. A step is one clock cycle from reset, or from the start state in
-the ownership jobs.
+the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -148,26 +148,102 @@ cut module takes its answers from the low bits of the written line, which the
 harness drives with that free value (``cut_i``). Line data therefore take no
 part in the proof.
 
-A run has two phases:
+The proof does not start from reset. Both copies start after their
+initialization sweeps from one free state of A, so that A's lines are already
+in place and the first pass of A can hit, miss or evict a valid line in either
+array. In each slot either a pass of A enters both copies, the same in each,
+or copy 1 takes a free pass of a domain other than A, or nothing enters. A
+pass of A enters only in a slot where both copies are ready. As in the home,
+no pass enters a copy in the cycle after a pass of its own domain entered it.
+Copy 1's migration slot takes a free operation of B.
 
-* The setup. From reset until a free point after the sweeps, each copy's
-  migration slot takes the same free operation: an owner write, a commit or a
-  register-port table access, with any owner below ``NumDomains``. Any table
-  layout that the translation unit accepts can therefore be built, with A and
-  B in any slots and any blocks of both arrays. No pass enters.
-* The traffic. In each slot either a pass of A enters both copies, the same
-  in each, or each copy takes its own free pass of a domain other than A, or
-  nothing enters. A pass of A enters only in a slot where both copies are
-  ready. As in the home, no pass enters a copy in the cycle after a pass of
-  its own domain entered it. Each copy's migration slot takes its own free
-  operation of B.
+Copy 0 is the reference. It holds A's state and nothing of B, and it takes no
+pass and no slot operation of B. Copy 1 starts with any state of B and takes
+any traffic of B. Every behaviour of B is therefore compared with the same
+reference, and because equality is transitive, any two behaviours of B give A
+the same outcomes.
+
+The start state
+^^^^^^^^^^^^^^^
+
+At step 0 the harness assumes the following of the two copies. The state of A
+and of B is free otherwise, so A's lines can be valid, dirty, shared or marked
+uncorrectable, and A's replacement bits and LFSRs can take any value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Both copies
+     - Copy 0
+     - Copy 1
+   * - blocks and slot of A
+     - the same, in any blocks of both arrays and any slot
+     -
+     -
+   * - A's map entries, closing bit, closed blocks, marks and LFSRs
+     - the same
+     -
+     -
+   * - A's columns of the tag, filter and replacement rows
+     - the same
+     -
+     -
+   * - other blocks
+     -
+     - free, not closed
+     - free or held by B
+   * - other slots and their map entries
+     -
+     - cleared
+     - free
+   * - B's closing bit and marks
+     -
+     - cleared
+     - free
+   * - ways and replacement bits outside A's blocks
+     -
+     - zero, as the sweep leaves them
+     - free
+   * - stored tag and filter entries
+     - code words, clean or with the uncorrectable mark that a move writes
+     -
+     -
+   * - stored tags
+     - narrowed to two bits, as the passes' tags are
+     -
+     -
+   * - frame slot
+     - the same, free
+     -
+     -
+   * - passes, slot operations and row writes in flight
+     - none
+     -
+     -
+
+Every valid CAM entry and every owned block names a domain below
+``NumDomains``, and no domain sits in two slots. A single-bit upset of a
+stored entry is not in the start state, because the proof build has no way to
+make one.
+
+The stages are empty because the harness names the stage registers that start
+a write or an output (the pass and slot-operation valid bits of P1 to P7, the
+table access at P1, the row-write flags at P5 and P6 and the data-out valid at
+P8) and assumes them clear, as well as its own record of the passes of the
+last cycle. The stage registers are internal registers of the tag pipeline
+and its units, so a change to the pipeline's stages needs the list checked
+again.
+
+Traffic
+^^^^^^^
 
 A pass that can place a line in the LLC (``books_room`` set) enters a copy
 only while that copy's tag pipeline asserts ``room_o``, as the home issues it.
 A pass of A that books room enters only where both copies assert it. Room
 depends on the write queue and the write-back buffer, which B's passes fill
-differently in the two copies, so these can delay A's pass but not change
-what it finds. The property covers outcomes, not timing.
+in copy 1 only, so these can delay A's pass but not change what it finds. The
+property covers outcomes, not timing.
 
 An operation of B may be a close, open, row read, move read, move write, row
 write, commit, owner write, domain close or domain clear, each with a
@@ -206,10 +282,10 @@ follows:
      - For B's passes
    * - active trackers and their lines (P4)
      - free, the same in both copies
-     - free in each copy
+     - free in copy 1
    * - back-invalidation room (P4)
      - free, the same in both copies
-     - free in each copy
+     - free in copy 1
    * - write-back buffer free count
      - free in each copy, every cycle
      - free in each copy, every cycle
@@ -222,6 +298,9 @@ can still differ for A (see the interface specification, section Limits of
 isolation), so the proof assumes them equal. The write-back buffer and the
 write queue enter only through ``room_o`` and the bubbles, so they are left
 free in each copy and not assumed equal.
+
+Checks
+^^^^^^
 
 ``rl_check_lookup_ni`` asserts for every pass of A:
 
@@ -236,17 +315,17 @@ free in each copy and not assumed equal.
 
 Line data and poison at P7 and P8 are compared in the simulation form only.
 
-The harness also asserts a relational invariant:
+The harness also asserts at every step the part of the start state that must
+hold for good:
 
-* both copies run the same sweeps and frame count,
+* both copies have ended their sweeps and count the same frame slot,
 * every valid CAM entry and every owned block names a domain below
   ``NumDomains``, because a larger number would index A's LFSR and marks,
-* during the setup, both copies hold the same tables, arrays, replacement
-  rows, LFSRs and marks,
-* after the setup, both copies agree on which blocks and slots are A's, and
-  hold the same closed bits of A's blocks, A's map entries, A's closing bit,
-  A's marks and LFSRs in both arrays, and A's columns of the tag, filter and
-  replacement arrays.
+  and no domain sits in two slots,
+* both copies agree on which blocks and slots are A's, and hold the same
+  closed bits of A's blocks, A's map entries, A's closing bit, A's marks and
+  LFSRs in both arrays, and A's columns of the tag, filter and replacement
+  arrays.
 
 Results
 ^^^^^^^
@@ -254,7 +333,7 @@ Results
 The job has four tasks. ``make formal`` runs the default one (``equal``), and
 you run the others by name, for example::
 
-   sby -f -d build/formal/lookup_ni_deep dv/formal/lookup_ni.sby deep
+   sby -f -d build/formal/lookup_ni_cover dv/formal/lookup_ni.sby cover
 
 .. list-table::
    :header-rows: 1
@@ -264,93 +343,94 @@ you run the others by name, for example::
      - Result
      - Run time
    * - ``equal`` (default)
-     - bounded, 33 steps
+     - bounded, 9 steps
      - passed
-     - 13 min 17 s (12 min 11 s of processor time)
+     - 9 min 0 s (7 min 34 s of processor time)
    * - ``deep``
-     - bounded, 37 steps
-     - not finished: steps 0 to 32 passed, step 33 still open
-     - stopped after 23 min 23 s
+     - bounded, 10 steps
+     - passed, as the base case of the ``induction`` run
+     - 26 min 7 s, beside the induction step
    * - ``cover``
-     - cover, 40 steps
+     - cover, 10 steps
      - every cover statement reached
-     - 10 min 26 s (3 min 37 s of processor time)
+     - 2 min 15 s (1 min 42 s of processor time)
    * - ``induction``
      - k-induction, depth 10
-     - not run on the present RTL (see below)
-     - not run
+     - induction counterexample, so undecided
+     - 19 min 35 s to the counterexample
 
-The times are wall-clock times on the shared machine of eight cores. The
-``equal`` run was made with ``make formal FORMAL_JOBS=1`` at a load average of
-3 to 25. At 32 steps the same task passed in 10 min 19 s. The ``deep`` and
-``cover`` runs were made side by side at a load average of 15 to 75. A step is
-one clock cycle from reset. The tool reports an assertion or a cover statement
-one step after the cycle it describes, because it samples the expression at
-the clock edge, and a bound of N steps checks every assertion up to step N-1.
+The times are wall-clock times on the shared machine of eight cores at a load
+average of 30 to 35. The ``equal`` run was made by the runner of
+``make formal`` with one job. In it, steps 0 to 5 took 10 to 18 s each, step 6
+took 1 min 1 s, step 7 1 min 26 s and step 8 5 min 6 s. In the base case of
+the ``induction`` run, which checks the ``deep`` bound, steps 8 and 9 took
+9 min 51 s and 9 min 13 s, so a tenth step would double the time of the job.
+The depth of ``equal`` is therefore the largest that finishes in about 15
+minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test
+suite) keeps a margin. It takes in the first pass of A, which can hit, fill or
+evict a valid line in either array (step 6), the next pass of A, which the
+issue hold keeps two cycles behind it (step 8), a pass of B between them in
+copy 1, and the victim write-back of the first eviction at P7 (step 8). The
+``deep`` task is kept for runs outside CI, and ``make formal`` does not run
+it.
 
-The depth of ``equal`` is the largest that finishes in about 15 minutes, so
-that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test suite)
-keeps a margin of two. It takes in the LLC fill (step 31) and the hits in both
-arrays (step 32). The evictions of valid lines at step 33 fall one step
-outside it. In the ``deep`` run, steps 29 to 32 took 1 min 4 s, 59 s, 1 min 57
-s and 4 min 19 s, and step 33 had not finished after 3 min 8 s when the run
-was stopped. The ``deep`` task is kept for runs outside CI, and
-``make formal`` does not run it. Its bound of 37 steps takes in the P7 victim
-write-back of the first LLC eviction of a valid line of A.
+The bounded tasks use smtbmc with bitwuzla. With yices, an earlier form of
+this harness had not finished step 6 after ten minutes, where bitwuzla took
+about a minute. The cover task uses yices, which reaches every cover statement
+in about two minutes.
 
-The cover task reaches these statements (a pass of A at P5):
+The cover task reaches these statements, each for a pass of A:
 
 .. list-table::
    :header-rows: 1
 
    * - Cover statement
      - Reached at step
-   * - LLC fill into a victim way
-     - 31
-   * - LLC hit
-     - 32
-   * - filter hit
-     - 32
-   * - LLC fill that evicts a valid line
-     - 33
-   * - filter allocation that evicts a valid entry
-     - 33
+   * - LLC fill into a victim way (P5)
+     - 6
+   * - LLC hit (P5)
+     - 6
+   * - LLC fill that evicts a valid line (P5)
+     - 6
+   * - filter hit (P5)
+     - 6
+   * - filter allocation that evicts a valid entry (P5)
+     - 6
+   * - filter victim push (P5)
+     - 6
+   * - victim write-back (P7)
+     - 8
 
-The LLC eviction is reached three steps earlier than when the victim pick
-used the busy-way mask (step 36), because the pick no longer skips the ways
-that the four older passes allocated.
+A step is one clock cycle from the start state. The tool reports an assertion
+or a cover statement one step after the cycle it describes, because it samples
+the expression at the clock edge, and a bound of N steps checks every
+assertion up to step N-1. The first pass of A can enter at step 0 and reaches
+P5 in the cycle of step 5, so step 6 is the first at which its lookup is
+compared.
 
-The proof is not unbounded. Two attempts were made, both on the RTL before
-fills booked their buffer room at issue (with the write queue assumed to
-answer A alike in both copies), and neither was repeated on the present RTL:
-
-* k-induction of depth 10 with the SMT engine, on the invariant without the
-  rule on table domains, ended in an induction counterexample. A CAM entry of
-  copy 1 named domain 32, which the register port never writes, and a pass of
-  that domain stepped A's LFSR, because the replacement unit indexes its LFSRs
-  with the low bits of the domain. The rule was added to the invariant.
-* With the rule, k-induction of depth 10 was undecided after 48 minutes, and
-  one of depth 12 was stopped after 35 minutes, three steps short of its end.
-  abc pdr, on the harness before the rule was added, had not converged after
-  5 minutes 13 seconds of engine time (frame 15) when it was stopped.
-
-The ``induction`` task holds the depth-10 form, so that it can be repeated on
-a less loaded machine.
+The proof is not unbounded. The ``induction`` task (k-induction of depth 10
+with the SMT engine) was run once from this start state and ended in an
+induction counterexample after 19 min 35 s, so it is undecided, and the
+counterexample was not examined further. abc pdr was not tried on this
+harness.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the
-real data array, so it also compares A's lines. It writes the tables with
-owner and register-port table writes (A owns column 0 and B column 1 of every
-chunk in both arrays, and B's map is rotated by one chunk) and then sends
-passes of every kind for A and for B, while B's migration slot takes table
-reads, map writes, row reads, closes and opens of B's own blocks. Each copy
-has a write-back buffer model that takes an entry for every victim write-back
-and frees one at random, so B's victims fill each copy's buffer and write
-queue differently. The trackers start at most one a cycle, on a line that no
-other active tracker holds, and are the same in both copies, because the
-filter's tracker checks expect that. The checker stays on for the whole of
-each of the 20 rounds of 2,000 cycles, and the testbench fails when fewer
-than 200 hits of A or no line of A were compared.
+real data array, so it also compares A's lines. It starts from reset and
+builds its tables through the harness's setup port, which holds the passes
+back and gives both copies the same migration-slot operation, and which the
+proof does not use. It writes the tables with owner and register-port table
+writes (A owns column 0 and B column 1 of every chunk in both arrays, and B's
+map is rotated by one chunk) and then sends passes of every kind for A and for
+B to both copies, while B's migration slot takes table reads, map writes, row
+reads, closes and opens of B's own blocks. Each copy has a write-back buffer
+model that takes an entry for every victim write-back and frees one at random,
+so B's victims fill each copy's buffer and write queue differently. The
+trackers start at most one a cycle, on a line that no other active tracker
+holds, and are the same in both copies, because the filter's tracker checks
+expect that. The checker stays on for the whole of each of the 20 rounds of
+2,000 cycles, and the testbench fails when fewer than 200 hits of A or no
+line of A were compared.
 
 Constant window
 ~~~~~~~~~~~~~~~

@@ -8,7 +8,7 @@ induction
 equal: mode bmc
 equal: depth 9
 deep: mode bmc
-deep: depth 12
+deep: depth 10
 cover: mode cover
 cover: depth 10
 induction: mode prove
