@@ -410,9 +410,7 @@ compared.
 
 The proof is not unbounded. The ``induction`` task (k-induction of depth 10
 with the SMT engine) was run once from this start state and ended in an
-induction counterexample after 19 min 35 s, so it is undecided, and the
-counterexample was not examined further. abc pdr was not tried on this
-harness.
+induction counterexample after 19 min 35 s, so it is undecided.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the
