@@ -410,7 +410,13 @@ compared.
 
 The proof is not unbounded. The ``induction`` task (k-induction of depth 10
 with the SMT engine) was run once from this start state and ended in an
-induction counterexample after 19 min 35 s, so it is undecided.
+induction counterexample after 19 min 35 s, so it is undecided. In the
+counterexample, a scrub write of B at P5 in copy 1 forwards a row to A's read
+at P3 that the free start state left in flight, with the stored code word but
+a clear uncorrectable flag on one of A's ways, so A's mark at P4 differs
+between the copies while the stored rows stay equal. No run from the start
+state reaches this. An unbounded proof would need invariants on the rows
+carried from P3 to P6 inside the pipeline.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the
