@@ -362,8 +362,24 @@ module rl_mesh_port
   assign fwd_ready_o = fwd_start;
   assign line_start = dout_valid_i || fwd_start;
 
-  // Offer a booking only while two credits stay free after a forward starts
-  assign can_book_o = fwd_start ? (dout_unreserved >= TwoLineCredits) :
+  // A waiting forwarded line needs two free link cycles that no later booking can take. A
+  // booking made now holds the cycles 9 and 10 ahead, so a free pair up to 8 ahead is safe.
+  // The cycle just ahead also counts as taken while beat 1 of a line is still to go.
+  logic [BookFirst-1:1] link_taken;
+  logic                 fwd_gap;
+
+  always_comb begin
+    link_taken = booked[BookFirst-1:1];
+    link_taken[1] = booked[1] || second_beat_pending;
+    fwd_gap = 1'b0;
+    for (int unsigned k = 1; k + 1 < BookFirst; k++) begin
+      if (!link_taken[k] && !link_taken[k+1]) fwd_gap = 1'b1;
+    end
+  end
+
+  // Offer a booking only while two credits stay free for a waiting forward, and only once a
+  // safe gap for it lies ahead
+  assign can_book_o = fwd_valid_i ? (dout_unreserved >= TwoLineCredits) && fwd_gap :
       (dout_unreserved >= LineCredits);
 
   // Shift the link-cycle bookings, add the new one and drop a released one
@@ -508,9 +524,9 @@ module rl_mesh_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> fwd_i.state != MesiI)
   else $error("rl_mesh_port: forwarded line granted I");
 
-  // Bookings come from the home only with two free credits and never in adjacent cycles
+  // Bookings come from the home only when offered and never in adjacent cycles
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_i |-> can_book_o)
-  else $error("rl_mesh_port: booking without two free credits");
+  else $error("rl_mesh_port: booking that was not offered");
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_i |=> !book_i)
   else $error("rl_mesh_port: bookings in adjacent cycles");
 
@@ -522,6 +538,26 @@ module rl_mesh_port
   else $error("rl_mesh_port: line at P8 without a booking");
   assert property (@(posedge clk_i) disable iff (!rst_ni) dout_valid_i |-> !second_beat_pending)
   else $error("rl_mesh_port: booked line meets a second beat");
+
+  // A forwarded line starts within FwdWaitMax cycles once two credits are unreserved, because
+  // a booking offered before the line came holds link cycles at most BookFirst ahead
+  localparam int unsigned FwdWaitMax = BookFirst;
+
+  int unsigned fwd_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_wait <= 0;
+    end else if (fwd_valid_i && !fwd_start && (dout_unreserved >= LineCredits)) begin
+      fwd_wait <= fwd_wait + 1;
+    end else begin
+      fwd_wait <= 0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fwd_valid_i && fwd_wait >= FwdWaitMax |-> fwd_start)
+  else $error("rl_mesh_port: forwarded line waited %0d cycles with credits", fwd_wait);
 
   // A booked line arrives exactly at P8 unless released at P4
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_i ##4 !unbook_i |-> ##4 dout_valid_i)
