@@ -104,7 +104,6 @@ module rl_home
   logic       [    Trackers-1:0] check_req;
   logic       [    Trackers-1:0] check_gnt;
   logic       [    Trackers-1:0] issue_req;
-  logic       [    Trackers-1:0] issue_allowed;
   pipe_op_t   [    Trackers-1:0] issue_op;
   logic       [    Trackers-1:0] issue_gnt;
   logic       [    Trackers-1:0] result_here;
@@ -198,11 +197,11 @@ module rl_home
   assign alloc = pick_valid ? (Trackers'(1) << alloc_index) : '0;
 
   // Count a retirement in the reservations a cycle late, which only holds a tracker back
-  logic                  resv_retire;
-  logic [DomainBits-1:0] resv_retire_domain;
+  logic                        resv_retire;
+  logic       [DomainBits-1:0] resv_retire_domain;
   // Domain IDs are sized for the large build, and a smaller build uses only their low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  domain_id_t            retire_domain;
+  domain_id_t                  retire_domain;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rl_onehot_mux #(
@@ -228,7 +227,7 @@ module rl_home
 
   // Show the trackers to the migration engine, which waits for a flushed domain's own
   assign tracker_active_o = tracker_active;
-  assign tracker_addr_o = tracker_addr;
+  assign tracker_addr_o   = tracker_addr;
   assign tracker_domain_o = tracker_domain;
   assign tracker_retire_o = retire_gnt;
 
@@ -351,15 +350,15 @@ module rl_home
   // Pick a tracker in one cycle and query its line in the next, so that no path runs from a
   // tracker's phase through the arbiter and the buffer's compare back to the phases. The
   // picked tracker stays in its check phase until the answer comes with its grant.
-  logic [    Trackers-1:0] check_pick;
-  logic [    Trackers-1:0] check_pick_q;
-  logic                    check_valid;
-  logic                    check_valid_q;
-  line_addr_t              check_addr;
-  line_addr_t              check_addr_q;
+  logic       [    Trackers-1:0] check_pick;
+  logic       [    Trackers-1:0] check_pick_q;
+  logic                          check_valid;
+  logic                          check_valid_q;
+  line_addr_t                    check_addr;
+  line_addr_t                    check_addr_q;
   // The check uses the one-hot pick alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TrackerWidth-1:0] check_index;
+  logic       [TrackerWidth-1:0] check_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rl_home_arbiter #(
@@ -405,172 +404,24 @@ module rl_home
   // Issue arbiter
   // ---------------------------------------------------------------------------
 
-  logic                      booked_last;
-  logic                      binv_turn;
-  logic                      binv_selected;
-  logic       [Trackers-1:0] issue_grant;
-  logic                      issue_any;
-
-  logic                      reads_waiting;
-  logic                      writebacks_waiting;
-  logic                      last_read;
-  logic                      read_turn;
-  logic                      booking_open;
-
-  // Hold every pass of the domain whose pass issued in the last cycle. The tag pipeline's lookup
-  // at P4 then never needs the write of a pass of its own domain at P5. The domain is kept in a
-  // register of its own, loaded only at issue, so that the compares do not load the issue path.
-  logic                      held_valid;
-  domain_id_t                held_domain;
-  logic       [Trackers-1:0] issue_held;
-  logic       [Trackers-1:0] issue_open;
-  logic                      binv_open;
-
-  always_comb begin
-    for (int t = 0; t < Trackers; t++) begin
-      issue_held[t] = issue_req[t] && held_valid && (issue_op[t].domain == held_domain);
-    end
-  end
-
-  assign issue_open = issue_req & ~issue_held;
-  assign binv_open  = binv_op_valid_i && !(held_valid && (binv_op_i.domain == held_domain));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid  <= 1'b0;
-      held_domain <= '0;
-    end else begin
-      held_valid <= op_valid_o && op_ready_i;
-      if (op_valid_o && op_ready_i) begin
-        held_domain <= op_o.domain;
-      end
-    end
-  end
-
-  // Find booking passes and write-back passes that wait to issue
-  always_comb begin
-    reads_waiting      = 1'b0;
-    writebacks_waiting = 1'b0;
-    for (int t = 0; t < Trackers; t++) begin
-      if (issue_open[t] && issue_op[t].books_data) reads_waiting = 1'b1;
-      if (issue_open[t] && issue_op[t].kind == PopWriteback) writebacks_waiting = 1'b1;
-    end
-  end
-
-  // Give a cycle that could book to the other passes when the last tracker pass was a read
-  // and a write-back waits. Slot 7 never books, so reads alone would take every first slot of a
-  // frame and leave write-backs three slots in seven. Fills and snoop data keep yielding to
-  // reads, which start the misses. A write-back that waits for buffer room does not hold the
-  // reads back.
-  assign read_turn = !last_read || !(writebacks_waiting && room_i);
-  assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
-
-  // Give a cycle open to bookings to the booking passes alone. A booking pass needs two
-  // free data credits and no booking in the cycle before, so a cycle spent on another pass
-  // would leave the waiting read with a closed cycle next. A pass that can place a line waits
-  // for buffer room.
-  always_comb begin
-    for (int t = 0; t < Trackers; t++) begin
-      issue_allowed[t] = issue_open[t] && (room_i || !issue_op[t].books_room) &&
-          (issue_op[t].books_data ? (can_book_i && !booked_last && read_turn) : !booking_open);
-    end
-  end
-
-  // Grant round robin. A pass held for its domain keeps its turn: when the first held pass in
-  // round-robin order comes before the grant, the pointer stops at it instead of moving past the
-  // grant. Otherwise a pass of the domain just ahead of it could hold it back at every turn. The
-  // first held pass and the passes ahead of it are found from early signals, so the late grant
-  // only has to find no allowed pass among them. Both candidate pointers are registered with the
-  // choice between them, which is made in the next cycle, off the grant.
-  logic [Trackers-1:0] issue_pointer;
-  logic [Trackers-1:0] held_pointer_q;
-  logic [Trackers-1:0] grant_pointer_q;
-  logic                pointer_held_q;
-  logic [Trackers-1:0] issue_masked;
-  logic [Trackers-1:0] masked_first;
-  logic [Trackers-1:0] allowed_first;
-  logic [Trackers-1:0] masked_above;
-  logic [Trackers-1:0] allowed_above;
-  logic [Trackers-1:0] held_masked;
-  logic [Trackers-1:0] held_masked_first;
-  logic [Trackers-1:0] held_lowest;
-  logic [Trackers-1:0] held_first;
-  logic [Trackers-1:0] held_from;
-  logic [Trackers-1:0] held_ahead;
-  logic                held_turn;
-  logic                issue_advance;
-
-  assign issue_pointer = pointer_held_q ? held_pointer_q : grant_pointer_q;
-  assign issue_masked = issue_allowed & issue_pointer;
-  assign masked_first = rl_onehot#(Trackers)::lowest(issue_masked);
-  assign allowed_first = rl_onehot#(Trackers)::lowest(issue_allowed);
-  assign issue_grant = (issue_masked != '0) ? masked_first : allowed_first;
-  assign issue_any = (issue_allowed != '0);
-
-  // Find the first held pass and the passes ahead of it in round-robin order
-  assign held_masked = issue_held & issue_pointer;
-  assign held_masked_first = rl_onehot#(Trackers)::lowest(held_masked);
-  assign held_lowest = rl_onehot#(Trackers)::lowest(issue_held);
-  assign held_first = (held_masked != '0) ? held_masked_first : held_lowest;
-  assign held_from = held_first | rl_onehot#(Trackers)::above(held_first);
-  assign held_ahead = (held_masked != '0) ? (issue_pointer & ~held_from)
-      : (issue_pointer | ~held_from);
-  assign held_turn = (issue_held != '0) && ((issue_allowed & held_ahead) == '0);
-  assign issue_advance = op_ready_i && !binv_selected && issue_any;
-
-  // Take the bits above the grant as the bits above the lowest request that it came from
-  assign masked_above = rl_onehot#(Trackers)::above(issue_masked);
-  assign allowed_above = rl_onehot#(Trackers)::above(issue_allowed);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_pointer_q  <= '1;
-      grant_pointer_q <= '1;
-      pointer_held_q  <= 1'b0;
-    end else if (issue_advance) begin
-      held_pointer_q  <= held_from;
-      grant_pointer_q <= (issue_masked != '0) ? masked_above : allowed_above;
-      pointer_held_q  <= held_turn;
-    end
-  end
-
-  // Select the granted pass with the one-hot grant, which is shorter than a mux by index
-  pipe_op_t issue_selected;
-
-  rl_onehot_mux #(
-      .Count(Trackers),
-      .T    (pipe_op_t)
-  ) u_issue_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(issue_grant),
-      .data_i  (issue_op),
-      .data_o  (issue_selected)
+  rl_home_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_req_i    (issue_req),
+      .issue_op_i     (issue_op),
+      .issue_gnt_o    (issue_gnt),
+      .binv_op_valid_i(binv_op_valid_i),
+      .binv_op_i      (binv_op_i),
+      .binv_op_ready_o(binv_op_ready_o),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i),
+      .room_i         (room_i),
+      .op_o           (op_o),
+      .can_book_i     (can_book_i),
+      .book_o         (book_o)
   );
-
-  // Alternate with the back-invalidation buffer when both wait
-  assign binv_selected = binv_open && (binv_turn || !issue_any);
-  assign op_valid_o = binv_open || issue_any;
-  assign op_o = binv_selected ? binv_op_i : issue_selected;
-  assign binv_op_ready_o = op_ready_i && binv_selected;
-  assign issue_gnt = (op_ready_i && !binv_selected) ? issue_grant : '0;
-  assign book_o = op_valid_o && op_ready_i && op_o.books_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      booked_last <= 1'b0;
-      binv_turn   <= 1'b0;
-      last_read   <= 1'b0;
-    end else begin
-      booked_last <= book_o;
-      if (op_ready_i && op_valid_o) begin
-        binv_turn <= !binv_selected && binv_op_valid_i;
-      end
-      if (issue_gnt != '0) begin
-        last_read <= op_o.books_data;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Snoops, completions and memory reads
@@ -654,7 +505,7 @@ module rl_home
   logic                     lbuf_from_memory;
   line_t                    lbuf_data;
 
-  assign pipe_read = lbuf_rd_en_i && !lbuf_rd_id_i[HomeIdBinvBit];
+  assign pipe_read  = lbuf_rd_en_i && !lbuf_rd_id_i[HomeIdBinvBit];
   assign pipe_index = lbuf_rd_id_i[TrackerWidth-1:0];
 
   // Select the sources by one-hot masks, which never read past the last tracker
@@ -867,69 +718,6 @@ module rl_home
       wr_o
   ))
   else $error("rl_home: memory write dropped before it was taken");
-
-  // Never book in two adjacent cycles, and only with two free credits
-  assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)
-  else $error("rl_home: bookings in adjacent cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |-> can_book_i)
-  else $error("rl_home: booking without data credits");
-
-  // Issue a pass that can place a line only with buffer room booked for it
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   op_valid_o && op_ready_i && op_o.books_room |-> room_i)
-  else $error("rl_home: pass that can place a line issued without buffer room");
-
-  // Never issue two passes of one domain in adjacent cycles
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   op_valid_o && op_ready_i |-> !(held_valid && (op_o.domain == held_domain)))
-  else $error("rl_home: two passes of domain %0d issued in adjacent cycles", op_o.domain);
-
-  // Stop the pointer at the first held pass between the pointer and the grant, if there is one
-  logic [Trackers-1:0] passed_reference;
-  logic [Trackers-1:0] kept_reference;
-  logic [Trackers-1:0] kept_first_reference;
-
-  assign passed_reference = (issue_masked != '0)
-      ? (issue_pointer & ~(issue_grant | rl_onehot#(Trackers)::above(
-      issue_grant
-  ))) : (issue_pointer | ~(issue_grant | rl_onehot#(Trackers)::above(
-      issue_grant
-  )));
-  assign kept_reference = issue_held & passed_reference;
-  assign kept_first_reference = ((kept_reference & issue_pointer) != '0)
-      ? rl_onehot#(Trackers)::lowest(
-      kept_reference & issue_pointer
-  ) : rl_onehot#(Trackers)::lowest(
-      kept_reference
-  );
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_any |-> (held_turn == (kept_reference != '0))
-                   && (!held_turn || (held_first == kept_first_reference)))
-  else
-    $error(
-        "rl_home: turn differs from the first held pass %h that the grant went past",
-        kept_first_reference
-    );
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_advance |=> issue_pointer == $past(
-      kept_reference != '0 ? (kept_first_reference | rl_onehot#(Trackers)::above(
-          kept_first_reference
-      )) : rl_onehot#(Trackers)::above(
-          issue_grant
-      )
-  ))
-  else $error("rl_home: round-robin pointer differs from the reference");
-
-  // Grant one allowed pass at most, the first in round-robin order
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      issue_grant
-  ) && (issue_grant & ~issue_allowed) == '0 && (issue_any == (issue_grant != '0)))
-  else $error("rl_home: issue grant %h outside the allowed passes %h", issue_grant, issue_allowed);
-
-  // Spend a cycle open to bookings on a booking pass or the back-invalidation buffer
-  assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt != '0)
-                   |-> op_o.books_data)
-  else $error("rl_home: other pass issued while a booking could issue");
 
   // Allocate only an idle tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -74,13 +74,12 @@ module rl_migrate
   localparam int unsigned SfColumns = sf_columns(Cfg);
   localparam logic [2:0] SlotCount = 3'(MigrationSlot);
   localparam logic [2:0] CheckCount = 3'd2;
-  localparam owner_entry_t OwnerFree = '{free: 1'b1, domain: '0};
 
   typedef enum logic [4:0] {
     SeqIdle,
     SeqWaitBuffers,
-    SeqCheckSource,
-    SeqCheckDestination,
+    SeqSourceCheck,
+    SeqDestCheck,
     SeqMapRead,
     SeqWindow,
     SeqFlushClose,
@@ -115,7 +114,6 @@ module rl_migrate
   mig_op_t                       close_op_q;
   mig_op_t                       commit_op_q;
   logic                          map_read_sent_q;
-  logic                          owner_sent_q;
   logic                          settle_seen_q;
 
   // Flush scan position
@@ -147,28 +145,15 @@ module rl_migrate
   logic                          hold_blocked;
   logic                          rsp_to_port_q;
 
-  // Track what the registered slot operation carries
-  mig_op_t                       next_op;
-  logic                          next_from_window;
-  logic                          next_from_seq;
-  logic                          next_port_tbl;
-  logic                          next_engine_tbl;
-  mig_op_t                       op_q;
-  logic                          op_from_window_q;
-  logic                          op_from_seq_q;
-  logic                          op_port_tbl_q;
-  logic                          op_engine_tbl_q;
-  logic                          op_close_q;
-  logic                          op_commit_q;
+  // Slot operation
+  logic                          op_from_window;
+  logic                          op_from_seq;
+  logic                          op_port_tbl;
+  logic                          op_engine_tbl;
+  logic                          owner_sent;
   logic                          slot;
   logic                          seq_taken;
-
-  // Hold-time measurement
-  logic                          active_q;
-  logic                          active_sf_q;
-  logic                          commit_seen_q;
-  logic         [ HoldWidth-1:0] hold_count_q;
-  logic         [ HoldWidth-1:0] hold_last_q;
+  logic                          hold_active;
 
   // Eviction buffer
   logic                          evb_push;
@@ -178,8 +163,8 @@ module rl_migrate
   logic                          evb_empty;
 
   assign slot = (frame_count_i == SlotCount);
-  assign seq_taken = slot && op_from_seq_q;
-  assign window_slot_taken = slot && op_from_window_q;
+  assign seq_taken = slot && op_from_seq;
+  assign window_slot_taken = slot && op_from_window;
 
   // Check the command's rules and form its close and commit
   logic        resident;
@@ -241,7 +226,7 @@ module rl_migrate
   always_comb begin
     owner_query_sf_o    = cmd_q.sf;
     owner_query_chunk_o = cmd_q.src_chunk;
-    if (state_q == SeqCheckDestination) begin
+    if (state_q == SeqDestCheck) begin
       owner_query_chunk_o = cmd_q.dst_chunk;
     end else if (state_q == SeqScanLoad) begin
       owner_query_sf_o    = scan_sf;
@@ -290,7 +275,6 @@ module rl_migrate
       close_op_q          <= '0;
       commit_op_q         <= '0;
       map_read_sent_q     <= 1'b0;
-      owner_sent_q        <= 1'b0;
       settle_seen_q       <= 1'b0;
       scan_chunk_q        <= '0;
       scan_columns_q      <= '0;
@@ -306,8 +290,7 @@ module rl_migrate
       unique case (state_q)
         SeqIdle: begin
           if (hold_q.valid && hold_owner_write) begin
-            owner_sent_q <= 1'b0;
-            state_q      <= SeqOwnerClose;
+            state_q <= SeqOwnerClose;
           end else if (cmd_valid_i && init_done_i) begin
             cmd_q   <= cmd_i;
             state_q <= SeqWaitBuffers;
@@ -318,15 +301,15 @@ module rl_migrate
         // CAM and owner flip-flops before they are read. Wait for the last window's hold to end
         // too, or a close in its final slot would join the two holds into one.
         SeqWaitBuffers: begin
-          if (buffers_free && !active_q && (frame_count_i == CheckCount)) begin
-            state_q <= SeqCheckSource;
+          if (buffers_free && !hold_active && (frame_count_i == CheckCount)) begin
+            state_q <= SeqSourceCheck;
           end
         end
-        SeqCheckSource: begin
+        SeqSourceCheck: begin
           src_owners_q <= owner_query_row_i;
-          state_q      <= SeqCheckDestination;
+          state_q      <= SeqDestCheck;
         end
-        SeqCheckDestination: begin
+        SeqDestCheck: begin
           resident_q  <= resident;
           home_slot_q <= home_slot;
           close_op_q  <= close_op;
@@ -351,7 +334,7 @@ module rl_migrate
           window_dst_column_q <= cmd_q.dst_column;
         end
         SeqMapRead: begin
-          if (slot && op_engine_tbl_q) begin
+          if (slot && op_engine_tbl) begin
             map_read_sent_q <= 1'b1;
           end
           if (map_read_sent_q && tbl_rsp_i.valid && !rsp_to_port_q) begin
@@ -466,10 +449,7 @@ module rl_migrate
           end
         end
         SeqOwnerWrite: begin
-          if (seq_taken) begin
-            owner_sent_q <= 1'b1;
-          end
-          if (owner_sent_q && tbl_rsp_i.valid) begin
+          if (owner_sent && tbl_rsp_i.valid) begin
             state_q <= SeqIdle;
           end
         end
@@ -528,99 +508,49 @@ module rl_migrate
     end
   end
 
-  // Choose the next slot operation
-  always_comb begin
-    next_op          = '0;
-    next_from_window = 1'b0;
-    next_from_seq    = 1'b0;
-    next_port_tbl    = 1'b0;
-    next_engine_tbl  = 1'b0;
-    if (window_busy) begin
-      next_op          = window_op;
-      next_from_window = 1'b1;
-    end else begin
-      unique case (state_q)
-        SeqOwnerClose: begin
-          next_op.valid   = 1'b1;
-          next_op.kind    = MigClose;
-          next_op.sf      = (hold_q.sel == TblSfOwner);
-          next_op.block_a = '{sf: next_op.sf, pchunk: hold_q.index, column: hold_q.column};
-          next_from_seq   = 1'b1;
-        end
-        SeqOwnerWrite: begin
-          next_op.valid   = !owner_sent_q;
-          next_op.kind    = MigOwnerWrite;
-          next_op.sf      = (hold_q.sel == TblSfOwner);
-          next_op.block_a = '{sf: next_op.sf, pchunk: hold_q.index, column: hold_q.column};
-          next_op.owner_a = owner_entry_t'(hold_q.wdata[$bits(owner_entry_t)-1:0]);
-          next_from_seq   = !owner_sent_q;
-        end
-        SeqFlushClose: begin
-          next_op.valid  = 1'b1;
-          next_op.kind   = MigDomainClose;
-          next_op.domain = cmd_q.domain;
-          next_from_seq  = 1'b1;
-        end
-        SeqFree: begin
-          next_op.valid       = 1'b1;
-          next_op.kind        = MigCommit;
-          next_op.sf          = scan_sf;
-          next_op.domain      = cmd_q.domain;
-          next_op.block_a     = '{sf: scan_sf, pchunk: scan_chunk_q, column: scan_column_q};
-          next_op.owner_a     = OwnerFree;
-          next_op.clear_occ_a = 1'b1;
-          next_from_seq       = 1'b1;
-        end
-        SeqFlushClear: begin
-          next_op.valid  = 1'b1;
-          next_op.kind   = MigDomainClear;
-          next_op.domain = cmd_q.domain;
-          next_from_seq  = 1'b1;
-        end
-        default: ;
-      endcase
-    end
+  // Choose, register and time the slot operation
+  rl_migrate_slot #(
+      .Cfg(Cfg)
+  ) u_slot (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_i),
+      .slot_i            (slot),
+      .window_busy_i     (window_busy),
+      .window_op_i       (window_op),
+      .window_op_close_i (window_op_close),
+      .window_op_commit_i(window_op_commit),
+      .window_sweep_i    (window_sweep_q),
+      .window_sf_i       (window_sf_q),
+      .owner_start_i     ((state_q == SeqIdle) && hold_q.valid && hold_owner_write),
+      .owner_close_i     (state_q == SeqOwnerClose),
+      .owner_write_i     (state_q == SeqOwnerWrite),
+      .flush_close_i     (state_q == SeqFlushClose),
+      .free_i            (state_q == SeqFree),
+      .flush_clear_i     (state_q == SeqFlushClear),
+      .map_read_i        ((state_q == SeqMapRead) && !map_read_sent_q),
+      .cmd_domain_i      (cmd_q.domain),
+      .cmd_sf_i          (cmd_q.sf),
+      .cmd_lchunk_i      (cmd_q.lchunk),
+      .home_slot_i       (home_slot_q),
+      .scan_sf_i         (scan_sf),
+      .scan_chunk_i      (scan_chunk_q),
+      .scan_column_i     (scan_column_q),
+      .hold_i            (hold_q),
+      .hold_owner_write_i(hold_owner_write),
+      .hold_blocked_i    (hold_blocked),
+      .op_o              (mig_op_o),
+      .from_window_o     (op_from_window),
+      .from_seq_o        (op_from_seq),
+      .port_tbl_o        (op_port_tbl),
+      .engine_tbl_o      (op_engine_tbl),
+      .owner_sent_o      (owner_sent),
+      .active_o          (hold_active),
+      .active_sf_o       (window_sf_o),
+      .hold_cycles_o     (hold_cycles_o)
+  );
 
-    // Keep register-port map accesses out of a commit that writes the map, because the map RAM
-    // has one port, and keep every access out of an owner write, which answers on the same
-    // response.
-    if ((state_q == SeqMapRead) && !map_read_sent_q) begin
-      next_op.tbl.valid = 1'b1;
-      next_op.tbl.sel   = cmd_q.sf ? TblSfMap : TblLlcMap;
-      next_op.tbl.slot  = home_slot_q;
-      next_op.tbl.index = cmd_q.lchunk;
-      next_engine_tbl   = 1'b1;
-    end else if (hold_q.valid && !hold_owner_write && !hold_blocked && init_done_i &&
-                 !(next_op.valid && (next_op.kind == MigOwnerWrite)) &&
-                 !(next_op.valid && (next_op.kind == MigCommit) && next_op.map_write &&
-                   ((hold_q.sel == TblLlcMap) || (hold_q.sel == TblSfMap)))) begin
-      next_op.tbl   = hold_q;
-      next_port_tbl = 1'b1;
-    end
-  end
-
-  // Register the slot operation every cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_q             <= '0;
-      op_from_window_q <= 1'b0;
-      op_from_seq_q    <= 1'b0;
-      op_port_tbl_q    <= 1'b0;
-      op_engine_tbl_q  <= 1'b0;
-      op_close_q       <= 1'b0;
-      op_commit_q      <= 1'b0;
-    end else begin
-      op_q             <= next_op;
-      op_from_window_q <= next_from_window;
-      op_from_seq_q    <= next_from_seq;
-      op_port_tbl_q    <= next_port_tbl;
-      op_engine_tbl_q  <= next_engine_tbl;
-      op_close_q       <= next_from_window && window_op_close && !window_sweep_q;
-      op_commit_q      <= next_from_window && window_op_commit && !window_sweep_q;
-    end
-  end
-
-  assign mig_op_o = op_q;
+  assign window_active_o = hold_active;
 
   // Take and answer register-port requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -630,10 +560,10 @@ module rl_migrate
     end else begin
       if (tbl_ready_o && tbl_req_i.valid) begin
         hold_q <= tbl_req_i;
-      end else if ((slot && op_port_tbl_q) || (seq_taken && (state_q == SeqOwnerWrite))) begin
+      end else if ((slot && op_port_tbl) || (seq_taken && (state_q == SeqOwnerWrite))) begin
         hold_q.valid <= 1'b0;
       end
-      if ((slot && op_port_tbl_q) || (seq_taken && (state_q == SeqOwnerWrite))) begin
+      if ((slot && op_port_tbl) || (seq_taken && (state_q == SeqOwnerWrite))) begin
         rsp_to_port_q <= 1'b1;
       end else if (tbl_rsp_i.valid) begin
         rsp_to_port_q <= 1'b0;
@@ -703,35 +633,6 @@ module rl_migrate
       .empty_o      (evb_empty)
   );
 
-  // Measure the hold time from the close slot to the end of the commit frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      active_sf_q   <= 1'b0;
-      commit_seen_q <= 1'b0;
-      hold_count_q  <= '0;
-      hold_last_q   <= '0;
-    end else if (slot && op_close_q) begin
-      active_q      <= 1'b1;
-      active_sf_q   <= window_sf_q;
-      commit_seen_q <= 1'b0;
-      hold_count_q  <= HoldWidth'(1);
-    end else if (active_q && slot && commit_seen_q) begin
-      active_q      <= 1'b0;
-      commit_seen_q <= 1'b0;
-      hold_last_q   <= hold_count_q;
-    end else if (active_q) begin
-      hold_count_q <= hold_count_q + 1'b1;
-      if (slot && op_commit_q) begin
-        commit_seen_q <= 1'b1;
-      end
-    end
-  end
-
-  assign window_active_o = active_q;
-  assign window_sf_o     = active_sf_q;
-  assign hold_cycles_o   = hold_last_q;
-
   // Log a rejected command
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -762,7 +663,7 @@ module rl_migrate
   else $error("rl_migrate: table request withdrawn");
 
   // Only one table response outstanding
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot && op_port_tbl_q |-> !rsp_to_port_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot && op_port_tbl |-> !rsp_to_port_q)
   else $error("rl_migrate: second table access before the first answered");
 
   // Window and buffer preconditions
@@ -776,25 +677,11 @@ module rl_migrate
   ) == 3'(MigrationSlot - 1))
   else $error("rl_migrate: frame count out of step");
 
-  // Hold time equals the build's window constant
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active_q && slot && commit_seen_q |->
-                   int'(hold_count_q) == FrameSlots * (active_sf_q ? sf_window_slots(
-      Cfg
-  ) : llc_window_slots(
-      Cfg
-  )))
-  else $error("rl_migrate: hold time %0d cycles", hold_count_q);
-
   // A flushed domain with no tracker left has an empty snapshot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (state_q == SeqFlushWait) && (int'(cmd_q.domain) < Cfg.NumDomains)
                    && !domain_busy_i[cmd_q.domain[DomainWidth-1:0]] |=> (flush_wait_q == '0))
   else $error("rl_migrate: flush still waits for a tracker of a domain that holds none");
-
-  // A close never lands in the last slot of the previous hold
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot && op_close_q |-> !active_q)
-  else $error("rl_migrate: window closed before the previous hold ended");
 
   // verilator lint_on SYNCASYNCNET
 `endif

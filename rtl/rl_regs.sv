@@ -132,21 +132,7 @@ module rl_regs
     RegSnap
   } reg_e;
 
-  typedef enum logic [1:0] {
-    ApbIdle,
-    ApbTable,
-    ApbSnap
-  } apb_state_e;
-
-  typedef struct packed {
-    tbl_sel_e    sel;
-    slot_id_t    slot;
-    chunk_idx_t  index;
-    column_idx_t column;
-  } tbl_index_t;
-
   // Bus state
-  apb_state_e                                             state_q;
   logic                                                   pready_q;
   logic                                                   pslverr_q;
   logic        [     ApbDataWidth-1:0]                    prdata_q;
@@ -177,10 +163,6 @@ module rl_regs
   // Registers
   logic        [          IrqBits-1:0]                    irq_status_q;
   logic        [          IrqBits-1:0]                    irq_enable_q;
-  tbl_index_t                                             tbl_index_q;
-  logic        [                 15:0]                    tbl_data_q;
-  logic                                                   tbl_write_q;
-  logic                                                   tbl_sent_q;
   logic        [     ApbDataWidth-1:0]                    cmd_ctrl_q;
   logic        [     ApbDataWidth-1:0]                    cmd_src_q;
   logic        [     ApbDataWidth-1:0]                    cmd_dst_q;
@@ -191,9 +173,16 @@ module rl_regs
   logic        [   Cfg.NumDomains-1:0][ ReserveWidth-1:0] reserve_q;
   logic        [  ReserveSumWidth-1:0]                    reserve_sum_q;
   logic        [     ReserveWidth-1:0]                    reserve_old_q;
-  logic                                                   snap_sent_q;
-  logic        [      DomainWidth-1:0]                    reg_domain_snap_q;
-  logic        [CounterIndexWidth-1:0]                    reg_counter_snap_q;
+
+  // Forwarded accesses
+  logic                                                   forward_idle;
+  logic                                                   index_refused;
+  logic                                                   owner_refused;
+  logic        [     ApbDataWidth-1:0]                    index_rdata;
+  logic        [     ApbDataWidth-1:0]                    data_rdata;
+  logic                                                   table_done;
+  logic                                                   table_refused;
+  logic                                                   snap_done;
 
   // Command queue
   logic                                                   cmd_push;
@@ -230,13 +219,12 @@ module rl_regs
   logic        [       ErrIndexes-1:0]                    err_logged_all;
   err_event_t  [       ErrIndexes-1:0]                    err_first_all;
 
-  assign offset = {apb_req_i.paddr[ApbAddrWidth-1:2], 2'b00};
+  assign offset  = {apb_req_i.paddr[ApbAddrWidth-1:2], 2'b00};
 
   // Register the access in its first cycle and answer it from the registers in a later one, so
   // that no rule check or register write waits on the port's late inputs. Every access gains
   // a wait state.
-  assign capture = apb_req_i.psel && apb_req_i.penable && !pready_q && !access &&
-      (state_q == ApbIdle);
+  assign capture = apb_req_i.psel && apb_req_i.penable && !pready_q && !access && forward_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,21 +344,6 @@ module rl_regs
   assign reserve_ok = (reserve_new_sum <= ReserveSumWidth'(Cfg.NumTrackers));
 
   // Answer reads and plain writes in one cycle, start table and snapshot accesses
-  tbl_index_t index_write;
-  assign index_write = '{
-          sel: tbl_sel_e'(wdata[2:0]),
-          slot: slot_id_t'(wdata[7:4]),
-          index: chunk_idx_t'(wdata[14:8]),
-          column: column_idx_t'(wdata[17:16])
-      };
-
-  // Check that an owner write names a domain of the build
-  owner_entry_t owner_write;
-  logic         owner_out_of_range;
-  assign owner_write = owner_entry_t'(wdata[$bits(owner_entry_t)-1:0]);
-  assign owner_out_of_range = ((tbl_index_q.sel == TblLlcOwner) || (tbl_index_q.sel == TblSfOwner))
-      && !owner_write.free && (int'(owner_write.domain) >= Cfg.NumDomains);
-
   logic needs_init;
   assign needs_init = (decoded == RegTblIndex && write) || (decoded == RegTblData && write)
                    || (decoded == RegCmdCtrl && write) || (decoded == RegSnap && !write);
@@ -397,11 +370,8 @@ module rl_regs
       RegHold: respond_data = 32'(hold_cycles_i);
       RegIrqStatus: respond_data = 32'(irq_status_q);
       RegIrqEnable: respond_data = 32'(irq_enable_q);
-      RegTblIndex:
-      respond_data = {
-        14'd0, tbl_index_q.column, 1'b0, tbl_index_q.index, tbl_index_q.slot, 1'b0, tbl_index_q.sel
-      };
-      RegTblData: respond_data = 32'(tbl_data_q);
+      RegTblIndex: respond_data = index_rdata;
+      RegTblData: respond_data = data_rdata;
       RegCmdCtrl: respond_data = cmd_ctrl_q;
       RegCmdSrc: respond_data = cmd_src_q;
       RegCmdDst: respond_data = cmd_dst_q;
@@ -444,8 +414,8 @@ module rl_regs
       unique case (decoded)
         RegIrqStatus, RegIrqEnable, RegCmdSrc, RegCmdDst, RegProfCtrl, RegErrMask, RegBudget:
         respond_error = 1'b0;
-        RegTblIndex: respond_error = (int'(wdata[2:0]) > int'(TblSfOwner));
-        RegTblData: respond_error = owner_out_of_range;
+        RegTblIndex: respond_error = index_refused;
+        RegTblData: respond_error = owner_refused;
         RegCmdCtrl: respond_error = cmd_full || (wdata[1:0] == 2'd3);
         RegProfInterval: respond_error = (wdata < MinInterval);
         RegErr: respond_error = (reg_word != 2'd0);
@@ -466,15 +436,10 @@ module rl_regs
   // Run the bus and the register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= ApbIdle;
       pready_q        <= 1'b0;
       pslverr_q       <= 1'b0;
       prdata_q        <= '0;
       irq_enable_q    <= '0;
-      tbl_index_q     <= '{sel: TblCam, default: '0};
-      tbl_data_q      <= '0;
-      tbl_write_q     <= 1'b0;
-      tbl_sent_q      <= 1'b0;
       cmd_ctrl_q      <= '0;
       cmd_src_q       <= '0;
       cmd_dst_q       <= '0;
@@ -483,7 +448,6 @@ module rl_regs
       err_mask_q      <= '1;
       reserve_q       <= '0;
       reserve_sum_q   <= '0;
-      snap_sent_q     <= 1'b0;
     end else begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
@@ -511,79 +475,53 @@ module rl_regs
         endcase
       end
 
-      unique case (state_q)
-        ApbIdle: begin
-          if (access && !waiting && write && (decoded == RegTblIndex) && !respond_error) begin
-            tbl_index_q <= index_write;
-            tbl_write_q <= 1'b0;
-            tbl_sent_q  <= 1'b0;
-            state_q     <= ApbTable;
-          end else if (access && !waiting && write && (decoded == RegTblData) && !owner_out_of_range) begin
-            tbl_data_q  <= wdata[15:0];
-            tbl_write_q <= 1'b1;
-            tbl_sent_q  <= 1'b0;
-            state_q     <= ApbTable;
-          end else if (access && !waiting && !write && (decoded == RegSnap)) begin
-            snap_sent_q <= 1'b0;
-            state_q     <= ApbSnap;
-          end
-        end
-        ApbTable: begin
-          if (tbl_ready_i && !tbl_sent_q) begin
-            tbl_sent_q <= 1'b1;
-          end
-          if (tbl_sent_q && tbl_rsp_i.valid) begin
-            if (!tbl_write_q) begin
-              tbl_data_q <= tbl_rsp_i.rdata;
-            end
-            pready_q  <= 1'b1;
-            pslverr_q <= tbl_rsp_i.error;
-            prdata_q  <= '0;
-            state_q   <= ApbIdle;
-          end
-        end
-        ApbSnap: begin
-          if (snap_rd_ready_i) begin
-            snap_sent_q <= 1'b1;
-          end
-          if (snap_sent_q && snap_rd_rsp_valid_i) begin
-            pready_q <= 1'b1;
-            prdata_q <= snap_rd_data_i;
-            state_q  <= ApbIdle;
-          end
-        end
-        default: state_q <= ApbIdle;
-      endcase
+      // Answer a forwarded access when its unit does
+      if (table_done) begin
+        pready_q  <= 1'b1;
+        pslverr_q <= table_refused;
+        prdata_q  <= '0;
+      end
+      if (snap_done) begin
+        pready_q <= 1'b1;
+        prdata_q <= snap_rd_data_i;
+      end
     end
   end
 
   assign apb_rsp_o = '{pready: pready_q, prdata: prdata_q, pslverr: pslverr_q};
 
-  // Table request to the migration engine
-  assign tbl_req_o = '{
-          valid: (state_q == ApbTable) && !tbl_sent_q,
-          write: tbl_write_q,
-          sel: tbl_index_q.sel,
-          slot: tbl_index_q.slot,
-          index: tbl_index_q.index,
-          column: tbl_index_q.column,
-          wdata: tbl_data_q
-      };
-
-  // Snapshot request to the profile unit
-  assign snap_rd_valid_o = (state_q == ApbSnap) && !snap_sent_q;
-  assign snap_rd_domain_o = domain_id_t'(reg_domain_snap_q);
-  assign snap_rd_counter_o = reg_counter_snap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_domain_snap_q  <= '0;
-      reg_counter_snap_q <= '0;
-    end else if (access && (decoded == RegSnap)) begin
-      reg_domain_snap_q  <= reg_domain;
-      reg_counter_snap_q <= reg_counter;
-    end
-  end
+  // Forward table accesses and snapshot reads
+  rl_regs_forward #(
+      .Cfg(Cfg)
+  ) u_forward (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .access_i           (access),
+      .waiting_i          (waiting),
+      .write_i            (write),
+      .wdata_i            (wdata),
+      .index_i            (decoded == RegTblIndex),
+      .data_i             (decoded == RegTblData),
+      .snap_i             (decoded == RegSnap),
+      .domain_i           (reg_domain),
+      .counter_i          (reg_counter),
+      .idle_o             (forward_idle),
+      .index_refused_o    (index_refused),
+      .owner_refused_o    (owner_refused),
+      .index_rdata_o      (index_rdata),
+      .data_rdata_o       (data_rdata),
+      .table_done_o       (table_done),
+      .table_refused_o    (table_refused),
+      .snap_done_o        (snap_done),
+      .tbl_req_o          (tbl_req_o),
+      .tbl_ready_i        (tbl_ready_i),
+      .tbl_rsp_i          (tbl_rsp_i),
+      .snap_rd_valid_o    (snap_rd_valid_o),
+      .snap_rd_domain_o   (snap_rd_domain_o),
+      .snap_rd_counter_o  (snap_rd_counter_o),
+      .snap_rd_ready_i    (snap_rd_ready_i),
+      .snap_rd_rsp_valid_i(snap_rd_rsp_valid_i)
+  );
 
   // Push a command built from the three command registers
   assign cmd_push = respond && write && !respond_error && (decoded == RegCmdCtrl);
@@ -642,8 +580,7 @@ module rl_regs
       reg_error_q <= '0;
     end else begin
       reg_error_q <= '0;
-      reg_error_q.valid <= (respond && respond_error)
-                        || ((state_q == ApbTable) && tbl_sent_q && tbl_rsp_i.valid && tbl_rsp_i.error);
+      reg_error_q.valid <= (respond && respond_error) || table_refused;
       reg_error_q.kind <= ErrRegister;
       reg_error_q.addr <= line_addr_t'(apb_req_i.paddr);
     end
@@ -746,22 +683,6 @@ module rl_regs
       apb_req_i.pwrite
   ))
   else $error("rl_regs: APB request changed before PREADY");
-
-  // Table request held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tbl_req_o.valid && !tbl_ready_i |=> tbl_req_o.valid && $stable(
-      tbl_req_o
-  ))
-  else $error("rl_regs: table request withdrawn");
-
-  // Owner writes that reach the tables name a domain of the build
-  owner_entry_t tbl_owner;
-  assign tbl_owner = owner_entry_t'(tbl_req_o.wdata[$bits(owner_entry_t)-1:0]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tbl_req_o.valid && tbl_req_o.write &&
-                   ((tbl_req_o.sel == TblLlcOwner) || (tbl_req_o.sel == TblSfOwner)) |->
-                   tbl_owner.free || (int'(tbl_owner.domain) < Cfg.NumDomains))
-  else $error("rl_regs: owner write of domain %0d sent to the tables", tbl_owner.domain);
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -15,6 +15,7 @@ rtl/rl_data_array.sv
 rtl/rl_home.sv
 rtl/rl_home_arbiter.sv
 rtl/rl_home_channel.sv
+rtl/rl_home_issue.sv
 rtl/rl_home_lbuf.sv
 rtl/rl_home_queue.sv
 rtl/rl_home_resv.sv
@@ -25,12 +26,14 @@ rtl/rl_mesh_port.sv
 rtl/rl_migrate.sv
 rtl/rl_migrate_check.sv
 rtl/rl_migrate_evict.sv
+rtl/rl_migrate_slot.sv
 rtl/rl_migrate_window.sv
 rtl/rl_pipe_decode.sv
 rtl/rl_profile.sv
 rtl/rl_regs.sv
 rtl/rl_regs_cmdq.sv
 rtl/rl_regs_errlog.sv
+rtl/rl_regs_forward.sv
 rtl/rl_repl.sv
 rtl/rl_snoop_filter.sv
 rtl/rl_tag_pipe.sv

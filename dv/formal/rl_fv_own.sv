@@ -76,8 +76,8 @@ module rl_fv_own
   typedef enum logic [4:0] {
     SeqIdle,
     SeqWaitBuffers,
-    SeqCheckSource,
-    SeqCheckDestination,
+    SeqSourceCheck,
+    SeqDestCheck,
     SeqMapRead,
     SeqWindow,
     SeqFlushClose,
@@ -771,7 +771,7 @@ module rl_fv_own
     migrating = (state == SeqMapRead) || (state == SeqWindow);
     flushing  = (state >= SeqFlushClose) && (state <= SeqFlushClear);
     scanning  = (state >= SeqScanLoad) && (state <= SeqFree);
-    engine_ok = (state <= SeqDone) && (state != SeqCheckDestination) &&
+    engine_ok = (state <= SeqDone) && (state != SeqDestCheck) &&
                 ((state != SeqDone) || (u_engine.u_migrate.status_q != CmdOk)) &&
                 owner_write_in_range(hold);
 
@@ -779,7 +779,7 @@ module rl_fv_own
     if ((state == SeqOwnerClose) || (state == SeqOwnerWrite)) begin
       engine_ok &= hold.valid && hold.write &&
                    ((hold.sel == TblLlcOwner) || (hold.sel == TblSfOwner)) &&
-                   !u_engine.u_migrate.owner_sent_q;
+                   !u_engine.u_migrate.u_slot.owner_sent_q;
     end
 
     // Migration checked and not yet committed

@@ -29,6 +29,11 @@ module rl_fv_regs
     input err_event_t [NumErrSources-1:0] err_events_i
 );
 
+  localparam int unsigned LlcChunks = llc_chunks(Cfg);
+  localparam int unsigned SfChunks = sf_chunks(Cfg);
+  localparam int unsigned LlcColumns = llc_columns(Cfg);
+  localparam int unsigned SfColumns = sf_columns(Cfg);
+
   // Hold reset in the first cycle only
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -90,6 +95,15 @@ module rl_fv_regs
 
   assert property (@(posedge clk_i) !rst_ni || !owner_write || owner.free
                    || (int'(owner.domain) < Cfg.NumDomains));
+
+  // Owner writes that reach the tables name a block of the build
+  logic block_in_range;
+
+  assign block_in_range = (tbl_req.sel == TblSfOwner) ?
+      ((int'(tbl_req.index) < SfChunks) && (int'(tbl_req.column) < SfColumns)) :
+      ((int'(tbl_req.index) < LlcChunks) && (int'(tbl_req.column) < LlcColumns));
+
+  assert property (@(posedge clk_i) !rst_ni || !owner_write || block_in_range);
 
   // Reach an owner write that gives a block to a domain
   cover property (@(posedge clk_i) rst_ni && owner_write && !owner.free);

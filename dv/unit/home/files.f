@@ -5,6 +5,7 @@ rtl/rl_pipe_decode.sv
 rtl/rl_onehot_mux.sv
 rtl/rl_home_arbiter.sv
 rtl/rl_home_channel.sv
+rtl/rl_home_issue.sv
 rtl/rl_home_queue.sv
 rtl/rl_home_resv.sv
 rtl/rl_home_lbuf.sv
