@@ -145,17 +145,22 @@ def top_jobs(args, models):
     rows = []
     for list_name in ("tests.txt", "protocol.txt"):
         rows += read_list(os.path.join(ROOT, "dv", "tests", list_name))
+    # A test with several seeds on one build names each run by its seed, so that logs and
+    # coverage files stay apart
+    pairs = [(row[0], row[1]) for row in rows]
     for ram_models in args.ram_models:
         for row in rows:
-            jobs += top_row_jobs(args, models, row, ram_models)
+            seeded = pairs.count((row[0], row[1])) > 1
+            jobs += top_row_jobs(args, models, row, ram_models, seeded)
     return jobs
 
 
 # The macro models replace the behavioural arrays of every wrapper that synthesis maps to macros.
 # Those runs carry the suffix -macros in their build label.
-def top_row_jobs(args, models, row, ram_models):
+def top_row_jobs(args, models, row, ram_models, seeded=False):
     jobs = []
     name, build, seed = row[0], row[1], row[2]
+    run_name = f"{name}/seed{seed}" if seeded else name
     if args.only and not re.search(args.only, name):
         return jobs
     if build not in args.builds:
@@ -169,7 +174,7 @@ def top_row_jobs(args, models, row, ram_models):
         label = f"{build}-macros"
     plus = [f"+TEST={name}", f"+SEED={seed}"]
     if "sim" in args.simulators or "sim" in args.top_simulators:
-        jobs.append(Job(f"top/{label}/{name}/sim", "run", test=name, build=build,
+        jobs.append(Job(f"top/{label}/{run_name}/sim", "run", test=name, build=build,
                         simulator="sim", ram_models=ram_models,
                         cmd=[*args.sim_cmd, *defines, *files, "--top", "tb_top", "--seed",
                              seed, *args.sim_flags, *plus]))
@@ -177,7 +182,7 @@ def top_row_jobs(args, models, row, ram_models):
         key = f"top_{label.replace('-', '_')}"
         if key not in models:
             models[key] = Model(key, files, "tb_top", defines, args.top_build_jobs)
-        jobs.append(Job(f"top/{label}/{name}/verilator", "run", test=name, build=build,
+        jobs.append(Job(f"top/{label}/{run_name}/verilator", "run", test=name, build=build,
                         simulator="verilator", model=models[key], ram_models=ram_models,
                         cmd=[f"+verilator+seed+{verilator_seed(seed)}", *plus]))
     return jobs

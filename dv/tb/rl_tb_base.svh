@@ -27,6 +27,9 @@ localparam int unsigned SpecDinCredits = 4;
 localparam int unsigned SpecMaxOutCredits = 31;
 localparam int unsigned SpecHitLatency = 9;
 
+// Longest wait of a line forwarded outside a booking, once it has its two credits
+localparam int unsigned SpecForwardWait = 9;
+
 // Initialization sweep: rows of the deepest array
 `ifdef RL_SMALL
 localparam int unsigned SpecSweep = 1024;

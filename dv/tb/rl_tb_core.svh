@@ -95,6 +95,10 @@ class rl_tb_core;
   int unsigned pulls;
   int unsigned snoops_got[4];
 
+  // Refused write-backs, and those whose data a BACK_INV had already taken from the buffer
+  line_addr_t wb_refused[$];
+  line_addr_t wb_refused_taken[$];
+
   // Event counts by filter logical chunk, as a core's own counters would give
   // them: reads sent, and lines lost to a BACK_INV while held
   int unsigned sf_reads[int unsigned];
@@ -128,6 +132,8 @@ class rl_tb_core;
     din_q.delete();
     snoop_q.delete();
     held_q.delete();
+    wb_refused.delete();
+    wb_refused_taken.delete();
   endfunction
 
   function mesi_e holds(line_addr_t addr);
@@ -337,6 +343,8 @@ class rl_tb_core;
             tb_error($sformatf("%s: write-back refused without WB_PULL", what));
           else if (beats_queued(wbuf[txn.addr].pull_id))
             tb_error($sformatf("%s: write-back refused before the pulled beats were sent", what));
+          wb_refused.push_back(txn.addr);
+          if (wbuf[txn.addr].snooped) wb_refused_taken.push_back(txn.addr);
           wbuf.delete(txn.addr);
           model.mark_lost(txn.addr);
         end

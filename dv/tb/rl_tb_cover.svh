@@ -502,8 +502,9 @@ function automatic int unsigned cov_error_cause(cov_req_t record);
   return base + CovErrMark;
 endfunction
 
-// LLC outcome of a read served without snoops
-function automatic void cov_sample_llc(cov_req_t record);
+// LLC outcome of a read served without snoops. The model counts a fill in its set
+// when the fill pass issues, which can be after the first data beat.
+function automatic void cov_sample_llc(cov_req_t record, bit fill_ahead);
   int unsigned set;
   int unsigned dirty;
   model_set_t accounting;
@@ -514,7 +515,7 @@ function automatic void cov_sample_llc(cov_req_t record);
   if (!model.llc_set_of(record.domain, record.addr, set)) return;
   if (!model.sets.exists(record.domain) || !model.sets[record.domain].exists(set)) return;
   accounting = model.sets[record.domain][set];
-  if (accounting.placements <= accounting.free_ways) begin
+  if (accounting.placements + fill_ahead <= accounting.free_ways) begin
     cov_llc.sample(1);
     return;
   end
@@ -653,7 +654,9 @@ function automatic void cov_mesh();
     if (cov_reqs.exists(key)) begin
       record = cov_reqs[key];
       cov_coherence.sample(cov_row(record, 1'b0, mesi_e'(dout_flit_o.state)));
-      if (!record.snoop_shared && !record.snoop_inv) cov_sample_llc(record);
+      if (!record.snoop_shared && !record.snoop_inv)
+        cov_sample_llc(record, model.fill_ahead(int'(dout_flit_o.core), int'(dout_flit_o.txn),
+                                                record.addr));
       cov_close(key);
     end
     if (dout_flit_o.poison) cov_ecc.sample(16);

@@ -35,6 +35,9 @@ class rl_tb_mesh;
   bit rsp_hold;
   bit din_hold;
 
+  // Cores whose data-in lines wait while the others go
+  bit din_hold_core[int unsigned];
+
   // Inbound credit pulses reach the mesh stop in_credit_delay cycles after the block sends them
   int unsigned in_credit_delay;
   longint unsigned rsp_credit_due[$];
@@ -95,6 +98,8 @@ class rl_tb_mesh;
   longint unsigned sf_closed_from;
   int unsigned llc_windows[$];
   int unsigned sf_windows[$];
+  longint unsigned llc_any_closed_cycles;
+  longint unsigned sf_any_closed_cycles;
 
   int unsigned flits_in[3];
   longint unsigned first_credit;
@@ -122,6 +127,7 @@ class rl_tb_mesh;
     din_credits  = 0;
     rsp_credit_due.delete();
     din_credit_due.delete();
+    din_hold_core.delete();
     for (int link = 0; link < 3; link++) begin
       out_held[link] = 0;
       out_owed[link] = out_limit[link];
@@ -148,6 +154,8 @@ class rl_tb_mesh;
     beat1_due.delete();
     llc_closed_prev = 1'b0;
     sf_closed_prev  = 1'b0;
+    llc_any_closed_cycles = 0;
+    sf_any_closed_cycles = 0;
   endfunction
 
   function void clear_measure();
@@ -306,6 +314,7 @@ class rl_tb_mesh;
       lookups++;
       if (obs.issue_first) first_lookups++;
     end
+    model.note_pass(obs);
     if (obs.issue_valid && obs.issue_first) begin
       model.note_issue(obs);
       if (obs.issue_req != ReqWriteback) begin
@@ -323,6 +332,10 @@ class rl_tb_mesh;
       sf_windows.push_back(int'(cycle - sf_closed_from));
     llc_closed_prev = obs.llc_blocks_closed;
     sf_closed_prev  = obs.sf_blocks_closed;
+
+    // Count cycles with any block closed, owner writes included
+    if (obs.llc_any_closed) llc_any_closed_cycles++;
+    if (obs.sf_any_closed) sf_any_closed_cycles++;
   endfunction
 
   // Latency of the first beat, measured where it crosses the port
@@ -491,7 +504,7 @@ class rl_tb_mesh;
       for (int step = 0; step < count; step++) begin
         int unsigned index;
         index = (rr_din + step) % count;
-        if (cores[index].din_q.size() > 0) begin
+        if (cores[index].din_q.size() > 0 && !din_hold_core.exists(index)) begin
           din_core = int'(index);
           rr_din   = index + 1;
           break;

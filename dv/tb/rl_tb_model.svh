@@ -39,6 +39,17 @@ typedef struct {
   longint unsigned to;
 } model_stay_t;
 
+// A memory fill or RD_SHARED snoop data that its tracker's pass has yet to place
+typedef struct {
+  line_addr_t      addr;
+  int unsigned     domain;
+  bit              fill;
+  bit              keep;
+  bit              passed;
+  int unsigned     epoch;
+  longint unsigned shown;
+} model_landing_t;
+
 // What the model learns about a request between its issue and completion
 typedef struct {
   int unsigned     domain;
@@ -80,11 +91,15 @@ class rl_tb_model;
   longint unsigned last_hit[int unsigned][line_addr_t];
   longint unsigned last_place[int unsigned][line_addr_t];
 
-  // Fills that the LLC must keep, with the replacement epoch of their set when they were
-  // placed. An epoch ends with each placement that could evict a valid line of the set.
+  // Fills that the LLC must keep, with the replacement epoch of their set when their pass
+  // placed them. An epoch ends with each placing pass that could evict a valid line of the set.
   int unsigned kept_fill[int unsigned][line_addr_t];
-  int unsigned fill_epoch[int unsigned][line_addr_t];
   int unsigned set_epoch[int unsigned][int unsigned];
+
+  // Lines on their way to the LLC, by the transaction that brought them, and the
+  // last cycle in which the observation port showed an LLC block closed
+  model_landing_t landings[int unsigned][$];
+  longint unsigned llc_closed_at;
   bit mem_error[line_addr_t];
 
   // Domain of the filter entry through which each core got each line
@@ -194,7 +209,8 @@ class rl_tb_model;
     last_hit.delete();
     last_place.delete();
     kept_fill.delete();
-    fill_epoch.delete();
+    landings.delete();
+    llc_closed_at = 0;
     set_epoch.delete();
     mem_error.delete();
     listed.delete();
@@ -435,6 +451,9 @@ class rl_tb_model;
     stays.delete(domain);
     last_hit.delete(domain);
     kept_fill.delete(domain);
+    foreach (landings[key])
+      for (int index = 0; index < landings[key].size(); index++)
+        if (landings[key][index].domain == domain) landings[key][index].keep = 1'b0;
   endfunction
 
   function void add_free_ways(int unsigned domain, int unsigned chunk, int signed ways);
@@ -648,11 +667,15 @@ class rl_tb_model;
   endfunction
 
   // A line that a domain's operation may place in its LLC blocks
-  function void place(int unsigned domain, line_addr_t addr);
-    int unsigned set;
+  function void expect_line(int unsigned domain, line_addr_t addr);
     maybe_llc[domain][addr] = 1'b1;
     last_place[domain][addr] = tb_cycle;
-    if (!llc_set_of(domain, addr, set)) return;
+  endfunction
+
+  // Count a placing pass in its physical set and return the set's epoch after it
+  function int unsigned count_placement(int unsigned domain, line_addr_t addr);
+    int unsigned set;
+    if (!llc_set_of(domain, addr, set)) return 0;
     if (!sets.exists(domain) || !sets[domain].exists(set))
       sets[domain][set] = '{free_ways: 0, placements: 0, victims: 0};
     sets[domain][set].placements++;
@@ -660,7 +683,90 @@ class rl_tb_model;
     // Only a placement beyond the known free ways can evict a line
     if (!set_epoch.exists(domain) || !set_epoch[domain].exists(set)) set_epoch[domain][set] = 0;
     if (sets[domain][set].placements > sets[domain][set].free_ways) set_epoch[domain][set]++;
-    fill_epoch[domain][addr] = set_epoch[domain][set];
+    return set_epoch[domain][set];
+  endfunction
+
+  // A write-back places its data in the pass that the observation port shows as its issue
+  function void place(int unsigned domain, line_addr_t addr);
+    expect_line(domain, addr);
+    void'(count_placement(domain, addr));
+  endfunction
+
+  // Await the pass of a memory fill or of RD_SHARED snoop data
+  function void await_landing(int unsigned key, int unsigned domain, line_addr_t addr, bit fill);
+    expect_line(domain, addr);
+    drop_landed(key);
+    landings[key].push_back('{addr: addr, domain: domain, fill: fill, keep: 1'b0, passed: 1'b0,
+                              epoch: 0, shown: 0});
+  endfunction
+
+  // Only a closed block turns a placing pass back. Drop the landings whose last pass
+  // issued with every LLC block open and none closed since, well after the pass left
+  // the pipeline.
+  function void drop_landed(int unsigned key);
+    if (!landings.exists(key)) return;
+    for (int index = landings[key].size() - 1; index >= 0; index--)
+      if (landings[key][index].passed && llc_closed_at < landings[key][index].shown &&
+          tb_cycle > landings[key][index].shown + 16)
+        landings[key].delete(index);
+    if (landings[key].size() == 0) landings.delete(key);
+  endfunction
+
+  // A tracker holds its line until its fill or snoop data is placed, so the
+  // next request of the line to issue shows that every landing of it is over
+  function void end_landings(line_addr_t addr);
+    int unsigned keys[$];
+    foreach (landings[key]) keys.push_back(key);
+    foreach (keys[position]) begin
+      int unsigned key;
+      key = keys[position];
+      for (int index = landings[key].size() - 1; index >= 0; index--)
+        if (landings[key][index].addr == addr) landings[key].delete(index);
+      if (landings[key].size() == 0) landings.delete(key);
+    end
+  endfunction
+
+  // Observation port, every cycle: closed blocks, and a fill or RD_SHARED snoop-data
+  // pass entering the pipeline. A pass turned back by a closed block is shown again,
+  // and each showing counts.
+  function void note_pass(obs_t obs);
+    int unsigned key;
+    int unsigned epoch;
+    bit fill;
+    if (obs.llc_any_closed) llc_closed_at = tb_cycle;
+    if (!obs.issue_valid) return;
+    if (obs.issue_kind == PopFill) fill = 1'b1;
+    else if (obs.issue_kind == PopSnoopData && obs.issue_req == ReqRdShared) fill = 1'b0;
+    else return;
+    key = txn_key(int'(obs.issue_core), int'(obs.issue_txn));
+    drop_landed(key);
+    if (!landings.exists(key)) return;
+
+    // Only the first showing dates a kept fill. A core can reuse the transaction ID for
+    // another line while an old landing waits here, so a later pass of that ID may
+    // belong to the other line. It then only ends an epoch, which is the safe side.
+    for (int index = 0; index < landings[key].size(); index++) begin
+      if (landings[key][index].fill != fill) continue;
+      epoch = count_placement(landings[key][index].domain, landings[key][index].addr);
+      landings[key][index].shown = tb_cycle;
+      if (landings[key][index].passed) continue;
+      landings[key][index].passed = 1'b1;
+      landings[key][index].epoch = epoch;
+      if (landings[key][index].keep)
+        kept_fill[landings[key][index].domain][landings[key][index].addr] = epoch;
+    end
+  endfunction
+
+  // Whether a memory fill of the request is still to issue its pass
+  function bit fill_ahead(int unsigned core, int unsigned txn, line_addr_t addr);
+    int unsigned key;
+    key = txn_key(core, txn);
+    if (!landings.exists(key)) return 1'b0;
+    for (int index = 0; index < landings[key].size(); index++)
+      if (landings[key][index].fill && landings[key][index].addr == addr &&
+          !landings[key][index].passed)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   // A memory fill is kept unless its block was closed, its domain flushed or its read failed.
@@ -675,11 +781,16 @@ class rl_tb_model;
     if (txn_ops[key] == ReqWriteback || command_near(domain)) return;
     if (!settled(domain, txns[key].first_issue)) return;
     if (mem_error.exists(addr) && mem_error[addr]) return;
-    if (!llc_set_of(domain, addr, set) || !fill_epoch.exists(domain)) return;
-    if (!fill_epoch[domain].exists(addr) || fill_epoch[domain][addr] != set_epoch[domain][set])
-      return;
-    kept_fill[domain][addr] = fill_epoch[domain][addr];
-    fills_kept++;
+    if (!llc_set_of(domain, addr, set) || !landings.exists(key)) return;
+
+    // The fill pass can come before or after the grant
+    for (int index = 0; index < landings[key].size(); index++) begin
+      if (!landings[key][index].fill || landings[key][index].addr != addr) continue;
+      if (landings[key][index].keep) continue;
+      landings[key][index].keep = 1'b1;
+      fills_kept++;
+      if (landings[key][index].passed) kept_fill[domain][addr] = landings[key][index].epoch;
+    end
   endfunction
 
   function void note_mem_result(line_addr_t addr, bit error);
@@ -741,6 +852,7 @@ class rl_tb_model;
                txns[key].domain
                ));
     if (txns[key].first_issue == 0) txns[key].first_issue = tb_cycle;
+    end_landings(txns[key].addr);
     txns[key].refused = refused_by_tables(txns[key].domain, txns[key].addr, why);
     if (!txns[key].grouped && slot_of(txns[key].domain, slot)) begin
       entry = llc_entry(slot, llc_lchunk(txns[key].addr));
@@ -844,10 +956,11 @@ class rl_tb_model;
     if (readers.num() == 0)
       tb_error($sformatf("memory read of %s, which no request is reading", addr_str(addr)));
 
-    // Only a read that one domain alone has open tells whose fill the LLC dropped. Check it
-    // before the read's own placement starts a new epoch.
+    // Only a read that one domain alone has open tells whose fill the LLC dropped
     if (readers.num() == 1 && readers.first(domain)) check_fill_kept(domain, addr);
-    foreach (readers[reader]) place(reader, addr);
+    foreach (txns[key])
+      if (txns[key].addr == addr && txn_ops[key] != ReqWriteback)
+        await_landing(key, txns[key].domain, addr, 1'b1);
   endfunction
 
   // Snoops go only to cores that got the line through the same domain
@@ -899,8 +1012,12 @@ class rl_tb_model;
         if (txns[key].addr != addr || key / 256 == core || txn_ops[key] == ReqWriteback) continue;
         domain = txns[key].domain;
         if (domain != listed[core][addr]) continue;
-        place(domain, addr);
-        if (!command_near(domain)) dirty_llc[domain][addr] = version;
+        await_landing(key, domain, addr, 1'b0);
+
+        // Take the new version even while a command of the domain is near. The
+        // snoop-data pass can wait out windows that write an older dirty copy of
+        // the line to memory, and that write must not drop the line.
+        dirty_llc[domain][addr] = version;
       end
     end else if (op == SnpBackInv && listed.exists(core) && listed[core].exists(addr)) begin
       // The LLC takes back-invalidation data only if it holds the line
@@ -926,9 +1043,12 @@ class rl_tb_model;
                              int unsigned version);
     int unsigned key;
     key = txn_key(core, txn);
-    if (!txns.exists(key) || snooped) return;
-    if (!command_near(txns[key].domain) && !txns[key].refused)
-      dirty_llc[txns[key].domain][txns[key].addr] = version;
+    if (!txns.exists(key) || snooped || txns[key].refused) return;
+
+    // Take the version even while a command is near. A write-back that a window
+    // turned back is placed after the commit, and the window may meanwhile write
+    // an older dirty copy of the line to memory.
+    dirty_llc[txns[key].domain][txns[key].addr] = version;
   endfunction
 
   // Completion: profile counts, and no service where the tables refuse

@@ -1,5 +1,8 @@
 // Tests, selected at run time by +TEST
 
+// Interval count that the profile tests and the reset test last read
+logic [15:0] profile_intervals;
+
 int unsigned std_lchunks[$] = '{0, 1, 2, 3};
 
 // Reset, wait for the sweep and set up static partitions for some domains
@@ -566,9 +569,18 @@ task automatic test_random_multi();
   report_hit_latency();
 endtask
 
+// Profile interval after the reset, long enough for the second traffic phase
+localparam int unsigned ResetProfCycles = 60000;
+
 // Reset in the middle of traffic, then traffic again
 task automatic test_reset_mid_traffic();
   int unsigned domains;
+  int unsigned listed[$];
+  logic [31:0] value;
+  bit error;
+  snap_t counts;
+  longint unsigned counted_from;
+
   domains = 2;
   watchdog_limit = 300000;
   start_block(domains);
@@ -576,21 +588,55 @@ task automatic test_reset_mid_traffic();
   foreach (cores[core]) cores[core].keep_log = 1'b0;
   mesh.set_backpressure(80);
   memory.set_backpressure(80);
+
+  // Count in both banks before the reset: one interval ends, and the next is counting
+  prof_start(1000);
   traffic_mix = MixRandom;
   traffic_percent = 30;
   traffic_limit = 100000;
   traffic_issued = 0;
   traffic_on = 1'b1;
-  tick(3000);
+  tick(1500);
+  read_snapshot(1, counts);
+  tb_info($sformatf("before the reset SNAP[1][0] reads %0d", counts[RL_LLC_SNAP_ALL_ACCESSES]));
+  expect_true(counts[RL_LLC_SNAP_ALL_ACCESSES] > 0, "domain 1 counted lookups before the reset");
+  tick(1500);
   tb_info($sformatf("reset with %0d requests sent", traffic_issued));
   start_block(domains);
   foreach (cores[core]) cores[core].keep_log = 1'b0;
+
+  // Profile registers and every snapshot read their reset values
+  reg_read(RegProfCtrl, value, error);
+  expect_true(!error && value == 0, $sformatf("PROF_CTRL reads 0x%0h after the reset", value));
+  reg_read(RegProfInterval, value, error);
+  expect_true(!error && value == RL_LLC_PROF_INTERVAL_RESET, $sformatf(
+              "PROF_INTERVAL reads 0x%0h after the reset", value));
+  reg_read(RegProfStatus, value, error);
+  expect_true(!error && value == 0, $sformatf("PROF_STATUS reads 0x%0h after the reset", value));
+  for (int unsigned domain = 0; domain < NumDomains; domain++) begin
+    read_snapshot(domain, counts);
+    foreach (counts[counter])
+    expect_true(counts[counter] == 0, $sformatf(
+                "SNAP[%0d][%0d] reads %0d after the reset", domain, counter, counts[counter]));
+    listed.push_back(domain);
+  end
+  tb_info($sformatf("%0d snapshot counters read zero after the reset", NumDomains * 10));
+
+  // The first interval after the reset counts from zero
+  model.profile_mark();
+  prof_start(ResetProfCycles);
+  counted_from = tb_cycle;
+  profile_intervals = 0;
   traffic_issued = 0;
   traffic_limit = 1500;
   traffic_on = 1'b1;
   while (traffic_issued < traffic_limit) tick(100);
   traffic_on = 1'b0;
   wait_idle(20000);
+  tb_info($sformatf("second traffic phase done %0d cycles into the interval",
+                    tb_cycle - counted_from));
+  check_profile_counts(listed);
+  reg_write(RegProfCtrl, 32'h0, error);
   foreach (cores[core]) cores[core].keep_log = 1'b1;
   mesh.set_backpressure(100);
   memory.set_backpressure(100);
@@ -1423,6 +1469,39 @@ endtask
 // Cycles between the result's posting and the end of the register read that sees it
 localparam int unsigned FlushPollCycles = 16;
 
+// Pass-issue term of the flush bound. A pass waits behind one pass of its own kind from every
+// other tracker, and each of those grants can be followed by a back-invalidation pass, a pass
+// of the other kind and another back-invalidation pass. Every eighth slot is the migration
+// slot, and one frame is added for the phase.
+function automatic int unsigned pass_issue_term();
+  int unsigned slots;
+  slots = 4 * (TbCfg.NumTrackers - 1);
+  return (slots * 8 + 6) / 7 + 8;
+endfunction
+
+// Lines forwarded outside a booking while a booking pass waits. Each other tracker can forward
+// the line of the request that it holds when the pass comes ready, and that of one more
+// request, whose first pass is its one booking pass ahead of the waiting pass.
+function automatic int unsigned forward_lines();
+  return 2 * (TbCfg.NumTrackers - 1);
+endfunction
+
+// Pass-issue term of a pass that books data-out cycles, which each forwarded line can delay by
+// its own wait
+function automatic int unsigned booking_issue_term();
+  return pass_issue_term() + SpecForwardWait * forward_lines();
+endfunction
+
+// Time from a memory fill being ready to its first beat on the data-out link. The line waits
+// until two credits beyond the reads' are free. Reads issued before it send their beats within
+// 10 cycles, and the mesh model returns each credit one cycle after its beat, so no such read
+// holds a credit 11 cycles on. A read booked later left two credits unreserved.
+localparam int unsigned ForwardCreditWait = 11;
+
+function automatic int unsigned fill_forward_time();
+  return ForwardCreditWait + SpecForwardWait;
+endfunction
+
 // Flush time allowed by the interface specification for a domain that owns sf_blocks filter
 // blocks and llc_blocks LLC blocks. The term W for work in flight at the close is taken from
 // the testbench models for a domain of the given cores whose filter holds at most the given
@@ -1444,13 +1523,15 @@ function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned
   trackers = TbCfg.NumTrackers;
   snoop_delay = cores[0].snoop_delay_max;
 
-  // Per-grant waits of one tracker behind one grant of every other tracker
-  issue_wait = 4 * (trackers - 1) + 8;
+  // Per-grant waits of one tracker behind one grant of every other tracker of its kind. The
+  // first pass of a read books data-out cycles, and its own memory fill is forwarded.
+  issue_wait = pass_issue_term();
   snoop_round = (trackers + TbCfg.BinvShared) * domain_cores + snoop_delay + 4;
   buffer_wait = 2 * (trackers - 1) + memory.write_latency + TbCfg.WbEntries;
   memory_read = buffer_wait + (trackers - 1) + memory.latency + 2 * trackers;
-  completion = (trackers - 1) + domain_cores + 10;
-  tracker_life = 2 * issue_wait + snoop_round + memory_read + buffer_wait + completion;
+  completion = (trackers - 1) + domain_cores + 10 + fill_forward_time();
+  tracker_life = booking_issue_term() + issue_wait + snoop_round + memory_read + buffer_wait
+               + completion;
 
   // Back-invalidation answers of the domain's entries, and the eviction buffer before each block
   answers = domain_lines * (domain_cores + 2) + (sf_blocks + 1) * (snoop_delay + 4);
@@ -1464,6 +1545,144 @@ function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned
           fixed, tracker_life, answers, evictions));
   return fixed + tracker_life + answers + evictions + FlushPollCycles;
 endfunction
+
+// Refused write-backs of the flushed domain against the ErrWbNonResident log. A line whose data
+// a BACK_INV took before the refusal is not lost, so the final check reads it back.
+task automatic check_refused_writebacks(int unsigned domain);
+  int unsigned refused;
+  int unsigned taken;
+  int unsigned logged;
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  bit error;
+  bit found;
+  bit untaken[line_addr_t];
+
+  refused = 0;
+  taken = 0;
+  foreach (cores[core]) begin
+    if (cores[core].domain != domain_id_t'(domain)) continue;
+    refused += cores[core].wb_refused.size();
+    taken += cores[core].wb_refused_taken.size();
+    foreach (cores[core].wb_refused[index]) begin
+      bit was_taken;
+      was_taken = 1'b0;
+      foreach (cores[core].wb_refused_taken[other])
+      if (cores[core].wb_refused_taken[other] == cores[core].wb_refused[index]) was_taken = 1'b1;
+      if (!was_taken) untaken[cores[core].wb_refused[index]] = 1'b1;
+    end
+  end
+  err_count(ErrWbNonResident, logged);
+  tb_info($sformatf(
+          "domain %0d: %0d write-backs refused, %0d of them after a BACK_INV took the data, %0d logged",
+          domain, refused, taken, logged));
+  expect_true(logged == (refused > 16'hFFFF ? 16'hFFFF : refused), $sformatf(
+              "ErrWbNonResident counts %0d, %0d write-backs refused", logged, refused));
+  if (refused == 0) return;
+
+  // The log holds the first refusal: the domain and one of the refused lines
+  reg_read(reg_err(ErrWbNonResident, 1), info, error);
+  reg_read(reg_err(ErrWbNonResident, 2), low, error);
+  reg_read(reg_err(ErrWbNonResident, 3), high, error);
+  expect_true(info[31] && info[29:24] == domain, $sformatf(
+              "ErrWbNonResident log valid for domain %0d (INFO 0x%0h)", domain, info));
+  found = 1'b0;
+  foreach (cores[core])
+  foreach (cores[core].wb_refused[index])
+  if (42'(cores[core].wb_refused[index]) == {high[9:0], low}) found = 1'b1;
+  expect_true(found, $sformatf("logged line 0x%0h is a refused write-back", {high[9:0], low}));
+
+  // Lines taken by the BACK_INV hold their latest data, so take them out of the lost set
+  foreach (cores[core]) begin
+    if (cores[core].domain != domain_id_t'(domain)) continue;
+    foreach (cores[core].wb_refused_taken[index]) begin
+      line_addr_t addr;
+      addr = cores[core].wb_refused_taken[index];
+      if (!untaken.exists(addr)) model.lost.delete(addr);
+    end
+  end
+endtask
+
+// Memory read latency that keeps domain 2's misses on their trackers through the flush
+localparam int unsigned SlowReadCycles = 30000;
+
+// A WRITEBACK of the flushed domain that gets its tracker only after the CAM clear, while the
+// flush's BACK_INV has taken its data from the core's write-back buffer
+task automatic test_flush_wb_after_clear();
+  core_done_t done;
+  line_addr_t addr;
+  logic [31:0] result;
+  bit error;
+  int uid;
+  int unsigned sent;
+  int unsigned active;
+  longint unsigned start;
+
+  watchdog_limit = 400000;
+  request_limit = 2 * SlowReadCycles;
+  start_block(2);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(core == 0 ? 1 : 2);
+
+  // Core 0 of domain 1 holds line X modified, listed in the filter
+  addr = tb_addr(1, 0, 3, 1);
+  do_request(0, ReqRdUnique, addr, done);
+  expect_true(!done.error && cores[0].state_of(addr) == MesiM, "core 0 holds X modified");
+
+  // Domain 2's read misses take every tracker and keep them while memory is slow
+  memory.latency = SlowReadCycles;
+  sent = 0;
+  start = tb_cycle;
+  while (sent < TbCfg.NumTrackers + 8 && tb_cycle - start < 5000) begin
+    for (int unsigned core = 1; core < NumCores; core++) begin
+      if (sent < TbCfg.NumTrackers + 8 &&
+          cores[core].issue(ReqRdShared, tb_addr(2, sent % 2, (sent / 2) % TbCfg.BlockSets,
+                                                 200 + sent / (2 * TbCfg.BlockSets))) >= 0)
+        sent++;
+    end
+    tick(1);
+  end
+  tick(200);
+  active = 0;
+  foreach (cores[core]) if (core != 0) active += cores[core].txns.num();
+  tb_info($sformatf("domain 2 has %0d read misses open", active));
+  expect_true(active > TbCfg.NumTrackers, "domain 2's misses exceed the trackers");
+
+  // The write-back waits for a tracker while the flush runs to its end
+  uid = cores[0].issue(ReqWriteback, addr);
+  expect_true(uid >= 0, "core 0 sends WRITEBACK X");
+  tick(100);
+  expect_true(cores[0].pulls == 0, "WRITEBACK X not pulled before the flush");
+  push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  tb_info($sformatf("flush done at cycle %0d, WRITEBACK X %s", tb_cycle,
+                    cores[0].done_log.exists(uid) ? "completed" : "still waiting"));
+  expect_true(!cores[0].done_log.exists(uid) && cores[0].pulls == 0,
+              "WRITEBACK X still waits for its tracker after the CAM clear");
+  expect_true(cores[0].wbuf.exists(addr) && cores[0].wbuf[addr].snooped,
+              "the flush's BACK_INV took X's data from the write-back buffer");
+
+  // Memory answers, the trackers retire, and the write-back is refused and logged
+  memory.latency = 80;
+  wait_done(0, uid, done);
+  expect_true(done.error && cores[0].pulls == 1, "WRITEBACK X pulled once and then refused");
+  wait_idle(2 * SlowReadCycles);
+  check_error_log(ErrWbNonResident, 1, addr, 1);
+  check_refused_writebacks(1);
+
+  // X is not lost: the BACK_INV's data reads back once the domain is resident again
+  setup_domain(1, 0, 0, 2, 0, std_lchunks);
+  cores[1].domain = domain_id_t'(1);
+  do_request(1, ReqRdShared, addr, done);
+  expect_true(!done.error && done.with_data, "X reads back after the flush");
+  tb_info($sformatf("X read back with version %0d, written %0d", cores[1].cache[addr].version,
+                    model.latest_of(addr)));
+  expect_true(cores[1].cache[addr].version == model.latest_of(addr),
+              "X holds the data that core 0 wrote");
+  wait_idle(5000);
+endtask
 
 // FLUSH_DOMAIN while the domain's cores keep reading and writing back
 task automatic test_flush_under_traffic(int unsigned percent);
@@ -1509,6 +1728,10 @@ task automatic test_flush_under_traffic(int unsigned percent);
   foreach (cores[core]) if (core % 2 == 0) value += cores[core].errors_seen;
   tb_info($sformatf(
           "domain 1 got %0d error completions during and after the flush", value - errors_before));
+
+  // Write-backs refused after the CAM clear are logged as lost, even where the flush's BACK_INV
+  // had taken the data, and that data must still read back
+  check_refused_writebacks(1);
 
   // Check that the domain has no slot or blocks left
   table_read(TblCam, 0, 0, 0, value);
@@ -1983,6 +2206,7 @@ task automatic run_test();
     "mig_columns_rule": test_mig_columns_rule();
     "flush_under_traffic": test_flush_under_traffic(30);
     "flush_request_storm": test_flush_under_traffic(100);
+    "flush_wb_after_clear": test_flush_wb_after_clear();
     "backdoor_access": test_backdoor_access();
     "flush_uncorrectable_logged": test_flush_uncorrectable_logged();
     "wbb_full": test_wbb_full();
@@ -2003,6 +2227,8 @@ task automatic run_test();
       if (!found) run_tracker_test(test_name, found);
       if (!found) run_same_set_test(test_name, found);
       if (!found) run_hold_test(test_name, found);
+      if (!found) run_queue_test(test_name, found);
+      if (!found) run_stream_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

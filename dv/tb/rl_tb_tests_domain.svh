@@ -15,7 +15,6 @@ function automatic void report_model();
 endfunction
 
 // Profile counters against the model
-logic [15:0] profile_intervals;
 
 // Start counting at an interval boundary: stop, reload the timer, wait for
 // one interval to end, and clear the model's counts there

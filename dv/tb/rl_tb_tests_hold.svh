@@ -147,7 +147,7 @@ localparam int unsigned HoldDomainA = 1;
 localparam int unsigned HoldDomainB = 2;
 localparam int unsigned HoldCoresA = 4;
 localparam int unsigned HoldOffset = 5;
-localparam int unsigned HoldSteps = 480;
+localparam int unsigned HoldSteps = 1440;
 localparam int unsigned HoldStepGap = 4;
 localparam int unsigned HoldTrafficCycles = HoldSteps * HoldStepGap + 200;
 localparam int unsigned HoldRecordCycles = HoldTrafficCycles + 1500;
@@ -550,7 +550,7 @@ localparam int unsigned TurnTrackers = 3;
 localparam int unsigned TurnLines = 8;
 localparam int unsigned TurnPause = 12;
 localparam int unsigned TurnSlack = 2;
-localparam int unsigned TurnCycles = 3000;
+localparam int unsigned TurnCycles = 9000;
 localparam int unsigned TurnOthersOpen = 44;
 
 typedef struct {
@@ -579,6 +579,12 @@ int unsigned turn_open[int unsigned];
 int unsigned turn_pull[int unsigned];
 int unsigned turn_unknown;
 bit turn_on;
+
+// Reads and upgrades book data-out cycles with their first pass, and the arbiter grants them
+// round robin apart from the other passes
+function automatic bit turn_books(pipe_kind_e kind);
+  return kind inside {PopRead, PopUpgrade};
+endfunction
 
 function automatic bit turn_is_d(int unsigned core);
   return core % 4 == 0;
@@ -777,6 +783,7 @@ task automatic test_hold_turn_kept();
   int unsigned over;
   int unsigned worst;
   int unsigned worst_wait;
+  int unsigned worst_booking_wait;
   int unsigned held;
   int unsigned held_adjacent;
   int unsigned skipped;
@@ -871,6 +878,7 @@ task automatic test_hold_turn_kept();
   over = 0;
   worst = 0;
   worst_wait = 0;
+  worst_booking_wait = 0;
   held = 0;
   held_adjacent = 0;
   skipped = 0;
@@ -907,10 +915,14 @@ task automatic test_hold_turn_kept();
         held_adjacent++;
     end
 
-    // Grants of every other tracker since the pass could issue. The ports do not show the cycle
-    // in which a pass asks for its slot, so the count starts TurnSlack cycles late.
+    // Grants of every other tracker of the pass's kind since the pass could issue. The ports do
+    // not show the cycle in which a pass asks for its slot, so the count starts TurnSlack cycles
+    // late.
     checked++;
-    if (pass.cycle > ready && pass.cycle - ready > worst_wait) worst_wait = pass.cycle - ready;
+    if (pass.cycle > ready && turn_books(pass.kind) && pass.cycle - ready > worst_booking_wait)
+      worst_booking_wait = pass.cycle - ready;
+    if (pass.cycle > ready && !turn_books(pass.kind) && pass.cycle - ready > worst_wait)
+      worst_wait = pass.cycle - ready;
     ready += TurnSlack;
     if (pass.cycle <= ready) continue;
     counts.delete();
@@ -919,6 +931,7 @@ task automatic test_hold_turn_kept();
       int home;
       if (turn_passes[earlier].cycle < ready) break;
       if (turn_passes[earlier].req < 0) continue;
+      if (turn_books(turn_passes[earlier].kind) != turn_books(pass.kind)) continue;
       home = turn_reqs[turn_passes[earlier].req].home;
       if (home < 0 || home == request.home) continue;
       counts[home] = counts.exists(home) ? counts[home] + 1 : 1;
@@ -928,7 +941,7 @@ task automatic test_hold_turn_kept();
     if (most > 1) begin
       if (over < 5)
         tb_info($sformatf(
-                "core %0d txn %0d %s (tracker %0d) issued %0d cycles after it could, behind %0d grants of one tracker",
+                "core %0d txn %0d %s (tracker %0d) issued %0d cycles after it could, behind %0d grants of one tracker of its kind",
                 request.core, request.txn, req_str(request.op), request.home,
                 pass.cycle - ready + TurnSlack, most));
 
@@ -939,9 +952,10 @@ task automatic test_hold_turn_kept();
           if (turn_passes[earlier].cycle < ready) break;
           if (turn_passes[earlier].req < 0) continue;
           other = turn_reqs[turn_passes[earlier].req];
-          tb_debug($sformatf("  %0d cycles in: tracker %0d of domain %0d, %s (tracker taken %0d)",
+          tb_debug($sformatf("  %0d cycles in: tracker %0d of domain %0d, %s %s (tracker taken %0d)",
                              turn_passes[earlier].cycle - ready + TurnSlack, other.home,
                              other.domain, req_str(other.op),
+                             turn_books(turn_passes[earlier].kind) ? "booking pass" : "other pass",
                              longint'(other.taken) - longint'(ready - TurnSlack)));
         end
       over++;
@@ -952,14 +966,19 @@ task automatic test_hold_turn_kept();
   tb_info($sformatf("%0d passes of the domain issued two cycles after its last pass while ready in the held cycle, %0d of them from the next tracker",
                     held, held_adjacent));
   $display("MEASURE turn_kept_most_grants_of_one_tracker %0d 1", worst);
-  $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, 4 * (TbCfg.NumTrackers - 1) + 8);
+  $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, pass_issue_term());
+  $display("MEASURE turn_kept_longest_booking_wait %0d %0d", worst_booking_wait,
+           booking_issue_term());
   $display("MEASURE turn_kept_held_passes %0d 20", held);
   $display("MEASURE turn_kept_held_next_tracker %0d 1", held_adjacent);
   expect_true(checked >= 200, $sformatf("%0d first passes of the domain checked", checked));
   expect_true(over == 0, $sformatf(
-              "%0d passes of the domain waited behind two grants of one tracker", over));
-  expect_true(worst_wait <= 4 * (TbCfg.NumTrackers - 1) + 8, $sformatf(
-              "longest wait of a pass of the domain %0d cycles", worst_wait));
+              "%0d passes of the domain waited behind two grants of one tracker of their kind",
+              over));
+  expect_true(worst_wait <= pass_issue_term(), $sformatf(
+              "longest wait of a write-back pass of the domain %0d cycles", worst_wait));
+  expect_true(worst_booking_wait <= booking_issue_term(), $sformatf(
+              "longest wait of a booking pass of the domain %0d cycles", worst_booking_wait));
   expect_true(held >= 20, $sformatf("%0d passes of the domain held for a cycle and issued next",
                                     held));
   expect_true(held_adjacent >= 1, $sformatf(

@@ -973,6 +973,189 @@ task automatic test_prof_counts();
   wait_idle(5000);
 endtask
 
+// Intervals of the back-to-back profile test
+localparam int unsigned ProfRunCycles = 1000;
+localparam int unsigned ProfRunIntervals = 12;
+localparam int unsigned ProfMixedFrom = 8;
+
+// Domain 4 is quiet in these intervals: its cores stop at the start of the interval before
+function automatic bit prof_quiet_interval(int unsigned interval);
+  return interval == 4 || interval == 10;
+endfunction
+
+// Counts of short intervals at the all-hit rate and then with clean misses, summed over the
+// intervals and compared with the model, and intervals without lookups that read zero
+task automatic test_prof_interval();
+  longint unsigned ready;
+  int unsigned domains;
+  int unsigned intervals;
+  int unsigned expected_intervals;
+  int unsigned busy_intervals;
+  longint unsigned busy_lookups;
+  real rate;
+  real best_rate;
+  logic [31:0] value;
+  bit error;
+  snap_t counts;
+  longint unsigned total[int unsigned][RL_LLC_SNAP_COUNTERS];
+
+  domains = 4;
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Each domain's LLC map entries carry groups that differ between domains
+  for (int unsigned domain = 1; domain <= domains; domain++) begin
+    int unsigned first_chunk;
+    first_chunk = 2 * (domain - 1);
+    for (int unsigned chunk = first_chunk; chunk < first_chunk + 2; chunk++) begin
+      table_write_ok(TblLlcOwner, 0, chunk, (domain - 1) % NumColumns, owner_value(1'b0, domain),
+                     "LLC owner");
+      table_write_ok(TblSfOwner, 0, chunk, (domain - 1) % NumColumns, owner_value(1'b0, domain),
+                     "filter owner");
+    end
+    for (int unsigned lchunk = 0; lchunk < 4; lchunk++) begin
+      table_write_ok(TblLlcMap, domain - 1, lchunk, 0, map_value(first_chunk + lchunk % 2,
+                                                                 (lchunk + domain) % 4, 1'b1,
+                                                                 domain), "LLC map");
+      table_write_ok(TblSfMap, domain - 1, lchunk, 0, map_value(first_chunk + lchunk % 2, 0, 1'b1,
+                                                                domain), "filter map");
+    end
+    table_write_ok(TblCam, domain - 1, 0, 0, cam_value(1'b1, domain), "CAM");
+    for (int unsigned counter = 0; counter < RL_LLC_SNAP_COUNTERS; counter++)
+      total[domain][counter] = 0;
+  end
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'((core % domains) + 1);
+    cores[core].keep_log = 1'b0;
+  end
+  traffic_domains = domains;
+
+  // Place the all-hit lines with profiling off
+  traffic_mix = MixAllHit;
+  traffic_percent = 100;
+  traffic_issued = 0;
+  traffic_limit = NumCores * all_hit_lines * 2;
+  traffic_on = 1'b1;
+  while (traffic_issued < traffic_limit) tick(10);
+  traffic_on = 1'b0;
+  wait_idle(20000);
+  tb_info("all-hit lines placed in the LLC");
+
+  // Start the intervals with nothing in flight, and count in the model from there
+  reg_read(RegProfStatus, value, error);
+  expected_intervals = value[15:0];
+  model.profile_mark();
+  prof_start(ProfRunCycles);
+  traffic_skip.delete();
+  traffic_issued = 0;
+  traffic_limit = 1 << 30;
+  traffic_on = 1'b1;
+  busy_intervals = 0;
+  busy_lookups = 0;
+  best_rate = 0.0;
+
+  // Read every domain's snapshot after each interval end, before the next one
+  for (int unsigned interval = 0; interval <= ProfRunIntervals + 1; interval++) begin
+    longint unsigned lookups;
+    prof_wait(2 * ProfRunCycles, intervals);
+    if (prof_quiet_interval(interval + 1)) begin
+      foreach (cores[core])
+      if (core % domains == 3)
+        expect_true(cores[core].idle(), $sformatf(
+                    "core %0d of domain 4 idle at the start of its quiet interval %0d", core,
+                    interval + 1));
+    end
+    expected_intervals = (expected_intervals + 1) % 65536;
+    expect_true(intervals == expected_intervals, $sformatf(
+                "interval %0d: PROF_STATUS counts %0d, expected %0d", interval, intervals,
+                expected_intervals));
+    lookups = 0;
+    for (int unsigned domain = 1; domain <= domains; domain++) begin
+      read_snapshot(domain, counts);
+      foreach (counts[counter]) total[domain][counter] += counts[counter];
+      lookups += counts[RL_LLC_SNAP_ALL_ACCESSES];
+      if ((domain == 4 && prof_quiet_interval(interval)) || interval >= ProfRunIntervals) begin
+        foreach (counts[counter])
+        expect_true(counts[counter] == 0, $sformatf(
+                    "interval %0d: SNAP[%0d][%0d] reads %0d in an interval without lookups",
+                    interval, domain, counter, counts[counter]));
+      end
+    end
+    reg_read(RegProfStatus, value, error);
+    expect_true(value[15:0] == intervals, $sformatf(
+                "interval %0d: the next interval ended before its snapshot was read", interval));
+    prof_clear();
+    rate = real'(lookups) / real'(ProfRunCycles);
+    tb_info($sformatf("interval %0d: %0d lookups counted (%0.3f a cycle)%s", interval, lookups,
+                      rate, prof_quiet_interval(interval) ? ", domain 4 quiet" : ""));
+    if (interval > 0 && interval < ProfMixedFrom && !prof_quiet_interval(interval - 1) &&
+        !prof_quiet_interval(interval) && !prof_quiet_interval(interval + 1)) begin
+      busy_intervals++;
+      busy_lookups += lookups;
+      if (rate > best_rate) best_rate = rate;
+    end
+
+    // Quiet domain 4 for the interval after next, and wake it after the quiet one
+    if (prof_quiet_interval(interval + 2)) begin
+      foreach (cores[core]) if (core % domains == 3) traffic_skip[core] = 1'b1;
+    end
+    if (prof_quiet_interval(interval)) traffic_skip.delete();
+
+    // Reads and clean misses from here on, then drain for the last three intervals
+    if (interval + 1 == ProfMixedFrom) traffic_mix = MixMixed;
+    if (interval + 2 == ProfRunIntervals) begin
+      traffic_on = 1'b0;
+      wait_idle(ProfRunCycles / 2);
+      tb_info($sformatf("traffic stopped after %0d requests", traffic_issued));
+    end
+  end
+
+  // Sums over the intervals against the model: accesses exactly, misses within the lookups
+  // whose outcome the ports do not show
+  for (int unsigned domain = 1; domain <= domains; domain++) begin
+    for (int unsigned group = 0; group < 5; group++) begin
+      int unsigned counter;
+      int unsigned want_access;
+      int unsigned want_miss;
+      int unsigned maybe;
+      string name;
+      counter = group == 0 ? 0 : 2 * group;
+      name = group == 0 ? "all groups" : $sformatf("group %0d", group - 1);
+      want_access = 0;
+      want_miss = 0;
+      maybe = 0;
+      if (model.prof_access.exists(domain)) begin
+        want_access = model.prof_access[domain][group];
+        want_miss = model.prof_miss[domain][group];
+        maybe = model.prof_maybe[domain][group];
+      end
+      tb_info($sformatf(
+              "domain %0d %s over %0d intervals: %0d accesses, %0d misses (model %0d, misses %0d to %0d)",
+              domain, name, ProfRunIntervals + 2, total[domain][counter],
+              total[domain][counter+1], want_access, want_miss, want_miss + maybe));
+      expect_true(total[domain][counter] == want_access, $sformatf(
+                  "domain %0d %s: %0d accesses counted over the intervals, model %0d", domain,
+                  name, total[domain][counter], want_access));
+      expect_true(total[domain][counter+1] >= want_miss &&
+                  total[domain][counter+1] <= want_miss + maybe, $sformatf(
+                  "domain %0d %s: %0d misses counted over the intervals, model %0d to %0d",
+                  domain, name, total[domain][counter+1], want_miss, want_miss + maybe));
+    end
+    expect_true(total[domain][RL_LLC_SNAP_ALL_ACCESSES] > 0, $sformatf(
+                "domain %0d made lookups", domain));
+  end
+  expect_true(busy_intervals > 0, "an interval ran the all-hit mix of every domain throughout");
+  if (busy_intervals > 0) begin
+    $display("MEASURE prof_interval_lookups_per_cycle %0.3f -",
+             real'(busy_lookups) / real'(busy_intervals * ProfRunCycles));
+  end
+  tb_info($sformatf("best interval %0.3f lookups a cycle", best_rate));
+  foreach (cores[core]) cores[core].keep_log = 1'b1;
+  reg_write(RegProfCtrl, 32'h0, error);
+  wait_idle(5000);
+endtask
+
 // Resize tests: the test's own view of the tables and of the decisions
 
 int unsigned hv_tags[HvMaxDomains];
@@ -1827,10 +2010,12 @@ task automatic test_hv_passive();
   int unsigned accesses[HvMaxDomains][5];
   int unsigned misses[HvMaxDomains][5];
   int unsigned sizes[$];
+  int unsigned grown;
   int unsigned interval;
   int unsigned intervals;
 
   watchdog_limit = 4000000;
+  grown = 0;
   reset_dut(16);
   wait_ready(ready);
   apb.back_to_back = 1'b1;
@@ -1897,6 +2082,7 @@ task automatic test_hv_passive();
       expect_true(sizes[2] == HvPassivePartition && sizes[3] == HvPassivePartition, $sformatf(
                   "step %0d: passive domains 3 and 4 hold %0d block", step, HvPassivePartition));
     if (step == 6) begin
+      grown = sizes[3];
       expect_true(hv_passive[2] && !hv_passive[3], "step 6: domain 4 leaves passive profiling");
       expect_true(hv_sensitive[0][3] && hv_done_delta[0][3] > 0,
                   "step 6: domain 4 is sensitive again and grows");
@@ -1906,7 +2092,8 @@ task automatic test_hv_passive();
                   $sformatf("step %0d: domain 3 stays passive at %0d block", step,
                             HvPassivePartition));
   end
-  expect_true(sizes[3] > HvMinPartition, $sformatf("domain 4 grew to %0d blocks", sizes[3]));
+  // The driver can shrink domain 4 again after it grows, as its later curves decide
+  expect_true(grown > HvMinPartition, $sformatf("domain 4 grew to %0d blocks at step 6", grown));
 
   hv_check_windows(0);
   hv_finish(1'b0);
@@ -2141,6 +2328,7 @@ task automatic run_hypervisor_test(input string name, output bit found);
     "owner_write_rules": test_owner_write_rules();
     "map_save_restore": test_map_save_restore();
     "prof_counts": test_prof_counts();
+    "prof_interval": test_prof_interval();
     "hv_resize": test_hv_resize();
     "hv_resize_filter": test_hv_resize_filter();
     "hv_passive": test_hv_passive();

@@ -401,6 +401,334 @@ task automatic test_owner_write_range();
   report_hit_latency();
 endtask
 
+// Owner and map writes whose chunk lies past the build's count. The index of every out-of-range
+// write folds onto an in-range block by its low bits, and the blocks that it folds onto are
+// owned by domain 2 or free, so that a write taken at the folded block shows in the table.
+localparam int unsigned RangeRefusalWaits = 2;
+localparam int unsigned RangeIndexMax = RL_LLC_TBL_INDEX_INDEX_MASK >> RL_LLC_TBL_INDEX_INDEX_SHIFT;
+localparam int unsigned RangePchunkMax = RL_LLC_TBL_MAP_PCHUNK_MASK >> RL_LLC_TBL_MAP_PCHUNK_SHIFT;
+localparam int unsigned RangeMaxChunks = RangeIndexMax + 1;
+localparam int unsigned RangeOwner = 2;
+localparam int unsigned RangeNewOwner = 3;
+localparam int unsigned RangeColumn = 1;
+localparam int unsigned RangeFreeChunk = 5;
+localparam int unsigned RangeOwnedChunk = 8;
+localparam int unsigned RangeScratchChunk = 1;
+localparam int unsigned RangeScratchColumn = 2;
+localparam int unsigned RangeSlot = 1;
+localparam int unsigned RangeLchunk = 3;
+
+// Expected owner and map entries, as this test wrote them
+logic [6:0] range_owner[2][RangeMaxChunks][NumColumns];
+bit range_owner_written[2][RangeMaxChunks][NumColumns];
+logic [9:0] range_map[2][NumSlots][RangeMaxChunks];
+bit range_map_written[2][NumSlots][RangeMaxChunks];
+int unsigned range_chunks[2];
+int unsigned range_turn;
+int unsigned range_max_waits;
+
+function automatic tbl_sel_e range_owner_sel(bit sf);
+  return sf ? TblSfOwner : TblLlcOwner;
+endfunction
+
+function automatic tbl_sel_e range_map_sel(bit sf);
+  return sf ? TblSfMap : TblLlcMap;
+endfunction
+
+// Logical chunks of a map: the array's set bits above the chunk offset
+function automatic int unsigned range_lchunks(bit sf);
+  return sf ? SfChunks : LlcChunks;
+endfunction
+
+// First chunk past the count, ones that fold onto a free and an owned block, and the field's top
+function automatic void range_values(int unsigned count, int unsigned top,
+                                     ref int unsigned values[$]);
+  int unsigned candidates[4];
+  values.delete();
+  candidates = '{count, count + RangeFreeChunk, count + RangeOwnedChunk, top};
+  foreach (candidates[index]) begin
+    bit seen;
+    if (candidates[index] < count || candidates[index] > top) continue;
+    seen = 1'b0;
+    foreach (values[earlier]) if (values[earlier] == candidates[index]) seen = 1'b1;
+    if (!seen) values.push_back(candidates[index]);
+  end
+endfunction
+
+// Write an in-range owner entry that the test expects to be taken, and record it
+task automatic range_give(bit sf, int unsigned chunk, int unsigned column, int unsigned domain,
+                          string what);
+  longint unsigned closed;
+  bit error;
+
+  closed = sf ? mesh.sf_any_closed_cycles : mesh.llc_any_closed_cycles;
+  table_write(range_owner_sel(sf), 0, chunk, column, owner_value(1'b0, domain), error);
+  tick(4);
+  expect_true(!error, $sformatf("%s: owner write of %s block %0d.%0d taken", what,
+                                hv_array(sf), chunk, column));
+  expect_true((sf ? mesh.sf_any_closed_cycles : mesh.llc_any_closed_cycles) > closed, $sformatf(
+              "%s: owner write of %s block %0d.%0d closed the block for its first phase", what,
+              hv_array(sf), chunk, column));
+  if (!error) begin
+    range_owner[sf][chunk][column] = 7'(owner_value(1'b0, domain));
+    range_owner_written[sf][chunk][column] = 1'b1;
+  end
+  range_expect_owner(sf, chunk, column, what);
+endtask
+
+// Compare one owner entry with the record. An entry never written is free after the sweep.
+task automatic range_expect_owner(bit sf, int unsigned chunk, int unsigned column, string what);
+  logic [31:0] value;
+  table_read(range_owner_sel(sf), 0, chunk, column, value);
+  if (range_owner_written[sf][chunk][column])
+    expect_true(value[6:0] == range_owner[sf][chunk][column], $sformatf(
+                "%s: %s owner %0d.%0d reads 0x%0h, written 0x%0h", what, hv_array(sf), chunk,
+                column, value[6:0], range_owner[sf][chunk][column]));
+  else
+    expect_true(value[6], $sformatf("%s: %s owner %0d.%0d reads 0x%0h, free since the sweep",
+                                    what, hv_array(sf), chunk, column, value[6:0]));
+endtask
+
+task automatic range_expect_map(bit sf, int unsigned slot, int unsigned lchunk, string what);
+  logic [31:0] value;
+  table_read(range_map_sel(sf), slot, lchunk, 0, value);
+  if (range_map_written[sf][slot][lchunk])
+    expect_true(value[9:0] == range_map[sf][slot][lchunk], $sformatf(
+                "%s: %s map %0d.%0d reads 0x%0h, written 0x%0h", what, hv_array(sf), slot,
+                lchunk, value[9:0], range_map[sf][slot][lchunk]));
+  else
+    expect_true(!value[9], $sformatf("%s: %s map %0d.%0d reads 0x%0h, invalid since the sweep",
+                                     what, hv_array(sf), slot, lchunk, value[9:0]));
+endtask
+
+// Read back every owner entry of the build in both arrays
+task automatic range_check_owners(string what);
+  int unsigned errors_from;
+  errors_from = tb_errors;
+  for (int sf = 0; sf < 2; sf++)
+    for (int unsigned chunk = 0; chunk < range_chunks[sf]; chunk++)
+      for (int unsigned column = 0; column < NumColumns; column++)
+        range_expect_owner(1'(sf), chunk, column, what);
+  tb_info($sformatf("%s: %0d LLC and %0d filter owner entries read back, %0d mismatches", what,
+                    range_chunks[0] * NumColumns, range_chunks[1] * NumColumns,
+                    tb_errors - errors_from));
+endtask
+
+task automatic range_check_maps(string what);
+  int unsigned errors_from;
+  errors_from = tb_errors;
+  for (int sf = 0; sf < 2; sf++)
+    for (int unsigned slot = 0; slot < NumSlots; slot++)
+      for (int unsigned lchunk = 0; lchunk < range_lchunks(1'(sf)); lchunk++)
+        range_expect_map(1'(sf), slot, lchunk, what);
+  tb_info($sformatf("%s: %0d LLC and %0d filter map entries read back, %0d mismatches", what,
+                    NumSlots * range_lchunks(1'b0), NumSlots * range_lchunks(1'b1),
+                    tb_errors - errors_from));
+endtask
+
+// Check that the last refusal left one ErrRegister event at the offset of TBL_DATA
+task automatic range_expect_logged(string what);
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  int unsigned logged;
+  bit error;
+
+  err_count(ErrRegister, logged);
+  reg_read(reg_err(ErrRegister, 1), info, error);
+  reg_read(reg_err(ErrRegister, 2), low, error);
+  reg_read(reg_err(ErrRegister, 3), high, error);
+  expect_true(logged == 1 && reg_field(info, RL_LLC_ERR_INFO_VALID_MASK,
+                                       RL_LLC_ERR_INFO_VALID_SHIFT) == 1, $sformatf(
+              "%s: %0d ErrRegister events logged (INFO 0x%0h), expected 1", what, logged, info));
+  expect_true({high[9:0], low} == 42'(RL_LLC_TBL_DATA_OFFSET), $sformatf(
+              "%s: ErrRegister logged at offset 0x%0h, expected 0x%0h", what, {high[9:0], low},
+              RL_LLC_TBL_DATA_OFFSET));
+endtask
+
+// An owner write past the chunk count. The register port must refuse it after the plain wait,
+// without a migration slot, and leave TBL_DATA, TBL_INDEX and every owner entry as they were.
+task automatic range_owner_refusal(bit sf, int unsigned index);
+  logic [31:0] previous;
+  logic [31:0] value;
+  longint unsigned closed;
+  int unsigned waits;
+  int unsigned folded;
+  string what;
+  bit error;
+
+  what = $sformatf("%s owner write at index %0d", hv_array(sf), index);
+  folded = index % range_chunks[sf];
+  tb_info($sformatf("%s, which folds onto block %0d.%0d", what, folded, RangeColumn));
+
+  // Set the index, which reads the entry. The table refuses the read of a chunk out of range,
+  // and the log is cleared after it so that the owner write's event is counted alone.
+  reg_write(RegTblIndex, tbl_index_value(range_owner_sel(sf), 0, index, RangeColumn), error);
+  expect_true(error, $sformatf("%s: TBL_INDEX write refused for its chunk", what));
+  reg_read(RegTblData, previous, error);
+  err_clear(ErrRegister);
+
+  // Give the block to a valid domain
+  closed = mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles;
+  reg_write(RegTblData, owner_value(1'b0, RangeNewOwner), error);
+  waits = apb_last_waits;
+  tick(4);
+  if (waits > range_max_waits) range_max_waits = waits;
+  expect_true(error, $sformatf("%s: refused with PSLVERR", what));
+  expect_true(waits == RangeRefusalWaits, $sformatf(
+              "%s: completed after %0d wait states, expected %0d", what, waits,
+              RangeRefusalWaits));
+  expect_true(mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles == closed, $sformatf(
+              "%s: closed a block for %0d cycles, expected no migration slot", what,
+              mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles - closed));
+
+  // Check the registers, the log and the block that the index folds onto
+  reg_read(RegTblData, value, error);
+  expect_true(value == previous, $sformatf("%s: TBL_DATA reads 0x%0h, before the write 0x%0h",
+                                           what, value, previous));
+  reg_read(RegTblIndex, value, error);
+  expect_true(value == tbl_index_value(range_owner_sel(sf), 0, index, RangeColumn), $sformatf(
+              "%s: TBL_INDEX reads 0x%0h", what, value));
+  range_expect_logged(what);
+  range_expect_owner(sf, folded, RangeColumn, what);
+
+  // Move the scratch block between two domains right after the refusal
+  range_give(sf, RangeScratchChunk, RangeScratchColumn, 4 + range_turn % 2,
+             $sformatf("in-range write after the %s", what));
+  range_turn++;
+endtask
+
+// A map write whose physical chunk is past the count. The table refuses it, so TBL_DATA keeps
+// the written data. Domain 2 owns a column of the chunk that the value folds onto, except for
+// the free block, so a range check made on the low bits alone would take the write.
+task automatic range_map_refusal(bit sf, int unsigned pchunk);
+  logic [31:0] data;
+  logic [31:0] value;
+  int unsigned waits;
+  int unsigned folded;
+  string what;
+  bit error;
+
+  what = $sformatf("%s map write of physical chunk %0d", hv_array(sf), pchunk);
+  folded = pchunk % range_chunks[sf];
+  tb_info($sformatf("%s, which folds onto chunk %0d", what, folded));
+  err_clear(ErrRegister);
+
+  reg_write(RegTblIndex, tbl_index_value(range_map_sel(sf), RangeSlot, RangeLchunk, 0), error);
+  expect_true(!error, $sformatf("%s: TBL_INDEX write taken", what));
+  data = map_value(pchunk, 1, 1'b1, RangeOwner);
+  reg_write(RegTblData, data, error);
+  waits = apb_last_waits;
+  expect_true(error, $sformatf("%s: refused with PSLVERR", what));
+  tb_info($sformatf("%s: completed after %0d wait states", what, waits));
+
+  reg_read(RegTblData, value, error);
+  expect_true(value == data, $sformatf("%s: TBL_DATA reads 0x%0h, written 0x%0h", what, value,
+                                       data));
+  reg_read(RegTblIndex, value, error);
+  expect_true(value == tbl_index_value(range_map_sel(sf), RangeSlot, RangeLchunk, 0), $sformatf(
+              "%s: TBL_INDEX reads 0x%0h", what, value));
+  range_expect_logged(what);
+  range_expect_map(sf, RangeSlot, RangeLchunk, what);
+
+  // Map the entry in range right after the refusal, alternating between two owned chunks
+  range_map_write(sf, range_turn % 2 ? RangeOwnedChunk : 0, 2 * (range_turn % 2),
+                  $sformatf("in-range write after the %s", what));
+  range_turn++;
+endtask
+
+task automatic range_map_write(bit sf, int unsigned pchunk, int unsigned group, string what);
+  logic [31:0] data;
+  bit error;
+  data = map_value(pchunk, group, 1'b1, RangeOwner);
+  table_write(range_map_sel(sf), RangeSlot, RangeLchunk, 0, data, error);
+  expect_true(!error, $sformatf("%s: %s map write of physical chunk %0d taken", what,
+                                hv_array(sf), pchunk));
+  if (!error) begin
+    range_map[sf][RangeSlot][RangeLchunk] = data[9:0];
+    range_map_written[sf][RangeSlot][RangeLchunk] = 1'b1;
+  end
+  range_expect_map(sf, RangeSlot, RangeLchunk, what);
+endtask
+
+// Owner writes at TBL_INDEX.INDEX past the build's chunk count, and map writes of a physical
+// chunk past it, are refused and change no entry
+task automatic test_owner_index_range();
+  longint unsigned ready;
+  logic [31:0] sets;
+  logic [31:0] ways;
+  int unsigned block_sets;
+  int unsigned values[$];
+  int unsigned owner_cases;
+  int unsigned map_cases;
+  bit error;
+
+  watchdog_limit = 600000;
+  reset_dut(16);
+  wait_ready(ready);
+  foreach (range_owner_written[sf, chunk, column]) range_owner_written[sf][chunk][column] = 1'b0;
+  foreach (range_map_written[sf, slot, lchunk]) range_map_written[sf][slot][lchunk] = 1'b0;
+  range_turn = 0;
+  range_max_waits = 0;
+
+  // Take the chunk counts from the build registers
+  reg_read(ApbAddrWidth'(RL_LLC_CFG_SETS_OFFSET), sets, error);
+  reg_read(ApbAddrWidth'(RL_LLC_CFG_WAYS_OFFSET), ways, error);
+  block_sets = reg_field(ways, RL_LLC_CFG_WAYS_BLOCK_SETS_MASK, RL_LLC_CFG_WAYS_BLOCK_SETS_SHIFT);
+  expect_true(block_sets > 0, $sformatf("CFG_WAYS.BLOCK_SETS reads %0d", block_sets));
+  if (block_sets == 0) return;
+  range_chunks[0] = reg_field(sets, RL_LLC_CFG_SETS_LLC_SETS_MASK,
+                              RL_LLC_CFG_SETS_LLC_SETS_SHIFT) / block_sets;
+  range_chunks[1] = reg_field(sets, RL_LLC_CFG_SETS_SF_SETS_MASK,
+                              RL_LLC_CFG_SETS_SF_SETS_SHIFT) / block_sets;
+  tb_info($sformatf("%0d LLC chunks and %0d filter chunks, INDEX field up to %0d",
+                    range_chunks[0], range_chunks[1], RangeIndexMax));
+  expect_true(range_chunks[0] == LlcChunks && range_chunks[1] == SfChunks, $sformatf(
+              "CFG_* give %0d LLC and %0d filter chunks, the build has %0d and %0d",
+              range_chunks[0], range_chunks[1], LlcChunks, SfChunks));
+  if (range_chunks[0] != LlcChunks || range_chunks[1] != SfChunks) return;
+
+  // Give domain 2 columns 0 and 1 of the chunks that the test folds onto, and the last chunk
+  for (int sf = 0; sf < 2; sf++) begin
+    int unsigned owned[3];
+    owned = '{0, RangeOwnedChunk, range_chunks[sf] - 1};
+    foreach (owned[index])
+      for (int unsigned column = 0; column <= RangeColumn; column++)
+        range_give(1'(sf), owned[index], column, RangeOwner, "set-up");
+  end
+  range_check_owners("before the out-of-range writes");
+
+  // Map writes past the count, made first because they need domain 2's columns
+  map_cases = 0;
+  for (int sf = 0; sf < 2; sf++) begin
+    range_map_write(1'(sf), range_chunks[sf] - 1, 0, "last physical chunk");
+    range_values(range_chunks[sf], RangePchunkMax, values);
+    if (values.size() == 0)
+      tb_info($sformatf("the %s map's physical chunk field names no chunk past the build's %0d",
+                        hv_array(1'(sf)), range_chunks[sf]));
+    foreach (values[index]) range_map_refusal(1'(sf), values[index]);
+    map_cases += values.size();
+  end
+  if (map_cases > 0) range_check_maps("after the out-of-range map writes");
+  else tb_info("no map write past the count in this build, so the map tables are not swept");
+
+  // Owner writes past the count
+  owner_cases = 0;
+  for (int sf = 0; sf < 2; sf++) begin
+    range_values(range_chunks[sf], RangeIndexMax, values);
+    if (values.size() == 0)
+      tb_info($sformatf("the INDEX field names no %s chunk past the build's %0d",
+                        hv_array(1'(sf)), range_chunks[sf]));
+    foreach (values[index]) range_owner_refusal(1'(sf), values[index]);
+    owner_cases += values.size();
+  end
+  if (owner_cases > 0)
+    $display("MEASURE owner_range_refusal_waits %0d %0d", range_max_waits, RangeRefusalWaits);
+  range_check_owners("after the out-of-range writes");
+  tb_info($sformatf("%0d owner writes and %0d map writes past the chunk count", owner_cases,
+                    map_cases));
+endtask
+
 task automatic run_limits_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -408,6 +736,7 @@ task automatic run_limits_test(input string name, output bit found);
     "all_hit_mix_din_loop": test_all_hit_mix_din_loop(DinUseAllowed, 1'b1);
     "all_hit_mix_din_loop_long": test_all_hit_mix_din_loop(DinUseLong, 1'b0);
     "owner_write_range": test_owner_write_range();
+    "owner_index_range": test_owner_index_range();
     default: found = 1'b0;
   endcase
 endtask

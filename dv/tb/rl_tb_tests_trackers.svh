@@ -448,7 +448,6 @@ localparam int unsigned RhVictim = 3;
 localparam int unsigned RhReserve = 8;
 localparam int unsigned RhVictimOpen = 3;
 localparam int unsigned RhQueueAhead = 15;
-localparam int unsigned RhIssueAhead = 4 * 47 + 8;
 
 // Requests that each domain keeps open: domains 1 and 2 ask for every tracker that domain 3's
 // reservation leaves them, and leave the request queue room for domain 3's requests
@@ -746,7 +745,7 @@ task automatic test_reservation_hold();
   expect_true(rh_wb_count == 32 && rh_rd_count == 32, $sformatf(
               "idle waits measured for %0d write-backs and %0d reads", rh_wb_count, rh_rd_count));
   rh_wb_bound = wb_idle + RhQueueAhead + (2 * RhVictimOpen - 1);
-  rh_rd_bound = rd_idle + RhQueueAhead + RhIssueAhead;
+  rh_rd_bound = rd_idle + RhQueueAhead + booking_issue_term();
   tb_info($sformatf("domain %0d alone: WB_PULL %0d and first issue %0d cycles after the request; bounds %0d and %0d",
                     RhVictim, wb_idle, rd_idle, rh_wb_bound, rh_rd_bound));
   foreach (cores[core]) begin

@@ -270,6 +270,8 @@ module tb_top;
     `include "rl_tb_tests_trackers.svh"
     `include "rl_tb_tests_same_set.svh"
     `include "rl_tb_tests_hold.svh"
+    `include "rl_tb_tests_queue.svh"
+    `include "rl_tb_tests_stream.svh"
   endclass
 
   rl_tb_suite suite;

@@ -1,6 +1,8 @@
 // Home engine testbench
 
-module tb_home;
+module tb_home #(
+    parameter bit TurnOnly = 1'b0
+);
   import rl_pkg::*;
 
   // Run the small build unless told otherwise
@@ -914,6 +916,16 @@ module tb_home;
     golden[index] = {16{value}};
   endtask
 
+  // Give a core the line in M with new data and its write-back pending
+  task automatic hold_modified(input int owner, input int index, input logic [31:0] pattern);
+    golden[index] = {16{pattern | 32'(index)}};
+    sf_valid[index] = 1'b1;
+    sf_excl[index] = 1'b1;
+    sf_sharers[index] = sharers_t'(1) << owner;
+    core_wb[owner][index] = 1'b1;
+    core_wb_data[owner][index] = golden[index];
+  endtask
+
   task automatic expect_filter(input int index, input bit valid, input bit excl,
                                input sharers_t sharers, input string name);
     check(sf_valid[index] == valid, $sformatf("%s: filter valid %0d", name, sf_valid[index]));
@@ -957,12 +969,7 @@ module tb_home;
       // Make each write-back come from the exclusive owner with new data
       writeback_line = WritebackBase + k;
       owner = k % Cores;
-      golden[writeback_line] = {16{32'hB0B0_0000 | writeback_line}};
-      sf_valid[writeback_line] = 1'b1;
-      sf_excl[writeback_line] = 1'b1;
-      sf_sharers[writeback_line] = sharers_t'(1) << owner;
-      core_wb[owner][writeback_line] = 1'b1;
-      core_wb_data[owner][writeback_line] = golden[writeback_line];
+      hold_modified(owner, writeback_line, 32'hB0B0_0000);
     end
 
     // Hold the issue port until every write-back has been pulled
@@ -1032,6 +1039,214 @@ module tb_home;
     end
   endtask
 
+  // Held pass keeps its turn
+  localparam int unsigned TurnTrackers = 10;
+  localparam int unsigned TurnCycles = 300;
+  localparam int unsigned TurnWake = 2;
+
+  bit turn_watch;
+  int turn_release;
+  int turn_grant_cycle[$];
+  home_id_t turn_grant_id[$];
+  int turn_grant_ready[$];
+  int turn_ready[256];
+
+  // Log every grant with the cycle from which its pass was ready: the release of the port, or a
+  // cycle for the wake after the commit that follows its turned-back pass at P5
+  always @(posedge clk) begin
+    if (rst_n && turn_watch && op_valid && op_ready) begin
+      turn_grant_cycle.push_back(cycle);
+      turn_grant_id.push_back(op.id);
+      turn_grant_ready.push_back(turn_ready[op.id] < 0 ? turn_release : turn_ready[op.id]);
+      turn_ready[op.id] = -2;
+    end
+    if (rst_n && turn_watch && result_valid && result.action.status == ResClosed) begin
+      turn_ready[result.op.id] = cycle + TurnWake;
+    end
+  end
+
+  // Grants of other trackers in the log from cycle ready up to the given entry, and whether one
+  // tracker appears twice among them
+  function automatic int turn_waited(input int last, input int ready, input home_id_t id,
+                                     output int repeat_count, output home_id_t repeated);
+    int seen[int];
+    int waited;
+    waited = 0;
+    repeat_count = 0;
+    repeated = '0;
+    for (int e = last; e >= 0 && turn_grant_cycle[e] >= ready; e--) begin
+      if (turn_grant_id[e] == id) continue;
+      waited++;
+      if (seen.exists(turn_grant_id[e])) seen[turn_grant_id[e]]++;
+      else seen[turn_grant_id[e]] = 1;
+      if (seen[turn_grant_id[e]] > repeat_count) begin
+        repeat_count = seen[turn_grant_id[e]];
+        repeated = turn_grant_id[e];
+      end
+    end
+    return waited;
+  endfunction
+
+  // Leave the round-robin pointer past trackers 0 and 1: one write-back each of domains 2 and 3
+  // runs to completion, and both trackers are idle again before the case starts
+  task automatic run_turn_prelude();
+    int      lines  [2];
+    txn_id_t txns   [2];
+
+    $display("[%0d] Two write-backs leave the round-robin pointer at tracker 2", cycle);
+    lines = '{44, 45};
+    for (int k = 0; k < 2; k++) begin
+      hold_modified(k, lines[k], 32'hE0E0_0000);
+      send_request(k, ReqWriteback, lines[k], 2 + k, txns[k]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      wait_done(k, txns[k], "prelude write-back");
+      check(!txn_error[k][txns[k]] && llc_data[lines[k]] == golden[lines[k]],
+            "prelude write-back: data not in the LLC");
+    end
+    repeat (20) @(posedge clk);
+    check(tracker_active == '0, "prelude: a tracker still active");
+  endtask
+
+  // Two write-backs of domain 1 sit next to each other in round-robin order, and write-backs of
+  // domains 2 and 3 fill the rest of a round. Every line stays closed and the commit stays high,
+  // so each pass is turned back and its tracker has a new pass before the pointer comes round.
+  // The first tracker of domain 1 is then ready in every round, which holds the second for a
+  // cycle each time. Each grant must wait behind at most one grant of each other tracker.
+  task automatic run_turn_kept();
+    int       lines     [TurnTrackers];
+    int       domains   [TurnTrackers];
+    int       owners    [TurnTrackers];
+    txn_id_t  txns      [TurnTrackers];
+    home_id_t ids       [TurnTrackers];
+    bit       known     [TurnTrackers];
+    int       grants    [TurnTrackers];
+    int       count;
+    int       worst_wait;
+    int       worst_repeat;
+    int       violations;
+
+    $display("[%0d] A held pass keeps its round-robin turn", cycle);
+    lines = '{33, 34, 35, 36, 37, 38, 39, 14, 61, 0};
+    for (int k = 0; k < TurnTrackers; k++) begin
+      domains[k] = k < 2 ? 1 : 2 + k % 2;
+      owners[k] = k % Cores;
+      hold_modified(owners[k], lines[k], 32'hD0D0_0000);
+      closed[lines[k]] = 1'b1;
+      known[k] = 1'b0;
+      grants[k] = 0;
+    end
+
+    // Send the write-backs in round-robin order and let every one be pulled
+    hold_issue = 1'b1;
+    for (int k = 0; k < TurnTrackers; k++) begin
+      send_request(owners[k], ReqWriteback, lines[k], domains[k], txns[k]);
+    end
+    count = 0;
+    while (count < TurnTrackers && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      count = 0;
+      for (int k = 0; k < TurnTrackers; k++) begin
+        if (txn_pulled[owners[k]][txns[k]]) count++;
+      end
+    end
+    check(count == TurnTrackers, $sformatf("turn: %0d of %0d write-backs pulled", count,
+                                           TurnTrackers));
+    while (din_queue.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Name each tracker by the line that it holds
+    for (int k = 0; k < TurnTrackers; k++) begin
+      for (int id = 0; id < Cfg.NumTrackers; id++) begin
+        if (tracker_active[id] && tracker_addr[id] == line_addr(lines[k])) begin
+          ids[k] = home_id_t'(id);
+          known[k] = 1'b1;
+        end
+      end
+      check(known[k], $sformatf("turn: no active tracker holds line %0d", lines[k]));
+    end
+    $display("[%0d] trackers of domain 1: %0d and %0d, of domains 2 and 3: %0d to %0d", cycle,
+             ids[0], ids[1], ids[2], ids[TurnTrackers-1]);
+    check(ids[1] == ids[0] + 1, $sformatf(
+          "turn: the trackers of domain 1 are %0d and %0d, not next to each other", ids[0],
+          ids[1]));
+
+    // Release the port at slot 0 with the commit held high
+    turn_grant_cycle.delete();
+    turn_grant_id.delete();
+    turn_grant_ready.delete();
+    for (int id = 0; id < 256; id++) turn_ready[id] = -1;
+    @(negedge clk);
+    while (frame != 3'd7) @(negedge clk);
+    commit = 1'b1;
+    turn_release = cycle + 1;
+    turn_watch = 1'b1;
+    hold_issue = 1'b0;
+    repeat (TurnCycles) @(posedge clk);
+    turn_watch = 1'b0;
+    hold_issue = 1'b1;
+
+    // Check each grant, and each pass still waiting at the end
+    worst_wait = 0;
+    worst_repeat = 0;
+    violations = 0;
+    foreach (turn_grant_id[g]) begin
+      int waited;
+      int repeat_count;
+      home_id_t repeated;
+      for (int k = 0; k < TurnTrackers; k++) if (known[k] && ids[k] == turn_grant_id[g]) grants[k]++;
+      waited = turn_waited(g - 1, turn_grant_ready[g], turn_grant_id[g], repeat_count, repeated);
+      if (waited > worst_wait) worst_wait = waited;
+      if (repeat_count > worst_repeat) worst_repeat = repeat_count;
+      if (repeat_count > 1) begin
+        violations++;
+        if (violations <= 5) begin
+          $display("Error: tracker %0d granted at cycle %0d after %0d grants of tracker %0d",
+                   turn_grant_id[g], turn_grant_cycle[g], repeat_count, repeated);
+        end
+      end
+    end
+    for (int k = 0; k < TurnTrackers; k++) begin
+      int waited;
+      int repeat_count;
+      home_id_t repeated;
+      if (!known[k] || turn_ready[ids[k]] == -2) continue;
+      waited = turn_waited(turn_grant_id.size() - 1,
+                           turn_ready[ids[k]] < 0 ? turn_release : turn_ready[ids[k]], ids[k],
+                           repeat_count, repeated);
+      if (waited > worst_wait) worst_wait = waited;
+      if (repeat_count > 1) begin
+        violations++;
+        $display("Error: tracker %0d still waiting at the end after %0d grants of tracker %0d",
+                 ids[k], repeat_count, repeated);
+      end
+    end
+    $display("[%0d] %0d grants in %0d cycles, domain 1 trackers %0d and %0d times", cycle,
+             turn_grant_id.size(), TurnCycles, grants[0], grants[1]);
+    $display("[%0d] longest wait %0d grants, at most %0d of one other tracker", cycle, worst_wait,
+             worst_repeat);
+    check(violations == 0, $sformatf(
+          "turn: %0d waits behind two or more grants of one other tracker", violations));
+    check(grants[0] >= 10, $sformatf(
+          "turn: the first tracker of domain 1 was granted %0d times, so the case was not made",
+          grants[0]));
+
+    // Open the lines and let every write-back finish
+    commit = 1'b0;
+    for (int k = 0; k < TurnTrackers; k++) closed[lines[k]] = 1'b0;
+    hold_issue = 1'b0;
+    @(posedge clk);
+    commit <= 1'b1;
+    @(posedge clk);
+    commit <= 1'b0;
+    for (int k = 0; k < TurnTrackers; k++) begin
+      wait_done(owners[k], txns[k], "turn write-back");
+      check(!txn_error[owners[k]][txns[k]], "turn write-back: error completion");
+      check(llc_valid[lines[k]] && llc_data[lines[k]] == golden[lines[k]],
+            "turn write-back: data not in the LLC");
+    end
+  endtask
+
   initial begin
     txn_id_t txn;
     txn_id_t second;
@@ -1042,6 +1257,14 @@ module tb_home;
 
     rst_n         = 1'b0;
     commit        = 1'b0;
+
+    // Drive the inbound valids low from time 0, before the first edge that resets their drivers
+    req_valid     = 1'b0;
+    rsp_valid     = 1'b0;
+    din_valid     = 1'b0;
+    rd_beat_valid = 1'b0;
+    wq_done_valid = 1'b0;
+
     binv_freed    = 1'b0;
     reservation   = '0;
     credits       = Cfg.ReqQueueDepth;
@@ -1052,6 +1275,7 @@ module tb_home;
     hold_issue    = 1'b0;
     credit_open   = 1'b0;
     backlog_check = 1'b0;
+    turn_watch    = 1'b0;
     errors        = 0;
     cycle         = 0;
     for (int index = 0; index < Lines; index++) begin
@@ -1095,6 +1319,16 @@ module tb_home;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+    if (TurnOnly) begin
+      run_turn_prelude();
+      run_turn_kept();
+      if (errors != 0) begin
+        $fatal(1, "FAIL %0d checks failed", errors);
+      end
+      $display("PASS tb_home_turn after %0d cycles", cycle);
+      $finish;
+    end
 
     $display("[%0d] RD_SHARED, filter miss, LLC miss: memory data, grant E", cycle);
     send_request(0, ReqRdShared, 1, 1, txn);
@@ -1428,12 +1662,7 @@ module tb_home;
       hold_lines   = '{15, 31, 32};
       hold_domains = '{1, 1, 2};
       for (int k = 0; k < 3; k++) begin
-        golden[hold_lines[k]] = {16{32'hC0C0_0000 | hold_lines[k]}};
-        sf_valid[hold_lines[k]] = 1'b1;
-        sf_excl[hold_lines[k]] = 1'b1;
-        sf_sharers[hold_lines[k]] = sharers_t'(1) << k;
-        core_wb[k][hold_lines[k]] = 1'b1;
-        core_wb_data[k][hold_lines[k]] = golden[hold_lines[k]];
+        hold_modified(k, hold_lines[k], 32'hC0C0_0000);
       end
       hold_issue = 1'b1;
       for (int k = 0; k < 3; k++) begin

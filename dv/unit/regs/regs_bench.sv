@@ -229,6 +229,11 @@ module regs_bench
     bit                 slverr;
     int unsigned        waits;
     int unsigned        domains;
+    int unsigned        block_sets;
+    int unsigned        llc_chunks;
+    int unsigned        sf_chunks;
+    int unsigned        chunks;
+    int unsigned        past_chunks[$];
     logic        [31:0] value;
 
     done_o     = 1'b0;
@@ -250,6 +255,19 @@ module regs_bench
     expect_true(domains == Cfg.NumDomains, $sformatf("CFG_DOMAINS gives %0d domains", domains));
     $display("regs %s: %0d domains", Name, domains);
 
+    // Read the build's chunk counts
+    reg_read(RL_LLC_CFG_WAYS_OFFSET, value);
+    block_sets = (value & RL_LLC_CFG_WAYS_BLOCK_SETS_MASK) >> RL_LLC_CFG_WAYS_BLOCK_SETS_SHIFT;
+    reg_read(RL_LLC_CFG_SETS_OFFSET, value);
+    llc_chunks = ((value & RL_LLC_CFG_SETS_LLC_SETS_MASK) >> RL_LLC_CFG_SETS_LLC_SETS_SHIFT) /
+        block_sets;
+    sf_chunks = ((value & RL_LLC_CFG_SETS_SF_SETS_MASK) >> RL_LLC_CFG_SETS_SF_SETS_SHIFT) /
+        block_sets;
+    expect_true(
+        llc_chunks == Cfg.LlcSets / Cfg.BlockSets && sf_chunks == Cfg.SfSets / Cfg.BlockSets,
+        $sformatf("CFG_SETS gives %0d LLC and %0d filter chunks", llc_chunks, sf_chunks));
+    $display("regs %s: %0d LLC chunks, %0d filter chunks", Name, llc_chunks, sf_chunks);
+
     for (int unsigned sel = RL_LLC_TBL_SEL_LLC_OWNER; sel <= RL_LLC_TBL_SEL_SF_OWNER; sel++) begin
       string table_name;
       table_name = (sel == RL_LLC_TBL_SEL_LLC_OWNER) ? "LLC owner" : "filter owner";
@@ -266,6 +284,34 @@ module regs_bench
       if (domains < 64) begin
         owner_write(sel, 1'b0, domains, 1'b1, $sformatf("%s to domain %0d", table_name, domains));
         owner_write(sel, 1'b0, 63, 1'b1, $sformatf("%s to domain 63", table_name));
+      end
+
+      // Take the build's last block
+      chunks = (sel == RL_LLC_TBL_SEL_LLC_OWNER) ? llc_chunks : sf_chunks;
+      reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(sel, chunks - 1, 3), slverr, waits);
+      expect_true(!slverr, $sformatf("%s index of chunk %0d refused", table_name, chunks - 1));
+      owner_write(sel, 1'b0, 0, 1'b0, $sformatf("%s last chunk to domain 0", table_name));
+
+      // Refuse chunks past the build, free entries too, and keep the index
+      past_chunks.delete();
+      if (chunks < 128) begin
+        past_chunks.push_back(chunks);
+        past_chunks.push_back(chunks + 8);
+        past_chunks.push_back(127);
+      end else begin
+        $display("regs %s: the %s index field names no chunk past the build's %0d", Name,
+                 table_name, chunks);
+      end
+      foreach (past_chunks[position]) begin
+        reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(sel, past_chunks[position], 1), slverr,
+                  waits);
+        owner_write(sel, 1'b0, 0, 1'b1, $sformatf(
+                    "%s chunk %0d to domain 0", table_name, past_chunks[position]));
+        owner_write(sel, 1'b1, 0, 1'b1, $sformatf(
+                    "%s chunk %0d freed", table_name, past_chunks[position]));
+        reg_read(RL_LLC_TBL_INDEX_OFFSET, value);
+        expect_true(value == index_value(sel, past_chunks[position], 1), $sformatf(
+                    "%s: TBL_INDEX reads 0x%0h after the refusals", table_name, value));
       end
     end
 
