@@ -33,6 +33,10 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL      = $(RL_ROOT)/syn/pnr_hold.tcl
 
+# Repair setup to 20 ps as well, because hold buffers on input paths take setup slack at WC, and
+# the routed small data array once ended 0.24 ps short on such a path
+export SETUP_SLACK_MARGIN = 20
+
 # Size the small build's die for its macros, about 262,000 um2 or 375,000 um2 with their halos,
 # and about 43,000 um2 of standard cells at 60 % density
 ifeq ($(RL_UNIT),rl_llc_small)
