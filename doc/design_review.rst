@@ -11,9 +11,12 @@ change that makes FLUSH_DOMAIN wait only for the trackers that its domain
 held at the close, rows F1 to F10 from the change that keeps fills
 whatever other domains do, rows T1 to T3 from a review of the timing
 fixes after their RTL was written, rows T4 to T6 from the change of the
-allocation path, and rows H1 to H6 from a review of the issue hold that takes
+allocation path, rows H1 to H6 from a review of the issue hold that takes
 the tag pipeline's P5-to-P4 forward off the lookup, made before its RTL was
-written. The interface specification states the visible result of every fix.
+written, rows A0 to A7 from the change of the issue arbiter to one
+round-robin pointer for each kind of pass, and rows G1 to G5 from a review of
+the data-out gap for forwarded fills, made before its RTL was committed. The
+interface specification states the visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
 are listed in ``dv/tests/tests.txt``. A test marked "not yet written" is
@@ -262,7 +265,12 @@ Findings
        logged as lost, although the flush's BACK_INV took its data.
      - false loss report
      - Stated in the FLUSH_DOMAIN section of the specification.
-     - ``flush_under_traffic`` (not checked there yet)
+     - ``flush_wb_after_clear`` (the WRITEBACK waits for a tracker until
+       after the CAM clear while the flush's BACK_INV takes its data, is
+       refused and logged once with the domain and line, and the line reads
+       back with the core's data). ``flush_under_traffic`` and
+       ``flush_request_storm`` check that ``ErrWbNonResident`` counts every
+       refused WRITEBACK, but their traffic refuses none.
 
 Lesser points
 -------------
@@ -289,11 +297,18 @@ These were also fixed in the plan. Each is covered as shown.
      - tag pipeline unit testbench (same-set operations in adjacent slots)
    * - The profile counters use two banks with a lazy clear, so counting
        keeps up with one lookup a cycle.
-     - ``prof_interval`` (counts across interval ends compared with the
-       model), not yet written
+     - ``prof_interval`` (fourteen intervals of 1,000 cycles. The domains
+       run the all-hit mix for eight, at 875 lookups an interval, and reads
+       with clean misses for three more. Every snapshot is read after each
+       interval end, the sums are compared with the model, and a domain
+       without lookups in an interval reads zero). ``prof_counts``
+       counts a stream across two interval ends only one request at a time,
+       and ``profile_model`` compares one interval with the model.
    * - The initialization sweep covers the profile counters.
-     - ``reset_mid_traffic`` (to be extended to read the counters back as
-       zero after the reset)
+     - ``reset_mid_traffic`` (both banks hold counts at the reset. After it
+       the profile registers read their reset values, every domain's
+       snapshot reads zero, and the first interval's counts equal the
+       model's)
    * - The back-invalidation buffer has 16 shared entries and 64 reserved for
        migrations, enough for a filter block in which every entry is
        displaced.
@@ -305,7 +320,10 @@ These were also fixed in the plan. Each is covered as shown.
      - ``regs_during_window``, passes
    * - Every command check is made before any block closes.
      - ``mig_columns_rule`` passes. ``cmd_nonresident_reject`` (see row 7)
-   * - The window constant includes the alignment to the migration slot.
+   * - The window constant is eight cycles times the slots of the worst
+       case. The close is made in a migration slot and the hold ends in the
+       cycle after the first migration slot that follows the commit slot, so
+       the hold spans whole frames and no alignment term is added.
      - ``window_hold``
    * - The specification states what each link does across a reset of the
        block.
@@ -315,15 +333,15 @@ These were also fixed in the plan. Each is covered as shown.
        resource contention is listed as a known limit.
      - two-copy non-interference proof of the victim pick (``repl_ni.sby``),
        proved unbounded, and of the tag pipeline with both arrays
-       (``lookup_ni.sby``), bounded to 33 steps, which include a fill and a
-       hit of A in both arrays.
-       A 37-step task that takes in the eviction of a valid line of A runs
-       outside CI and has not finished. The limit is listed in the interface
-       specification.
+       (``lookup_ni.sby``), bounded to 9 steps in ``make formal`` from any
+       state that meets its invariant, which take in a first pass of A that
+       hits, fills or evicts a valid line in either array and A's next pass.
+       Its induction task is undecided (see Formal proofs). The limit is
+       listed in the interface specification.
    * - The depth of P4 (bypass, compare, busy mask, victim pick) is close to
        the clock period.
-     - ``make synth``: the slow corner misses 3.0 ns, and the P4 decode
-       paths are among the failing ones. Listed as a known issue.
+     - ``make synth``: both builds meet 3.0 ns at the slow corner (see
+       Synthesis).
 
 One-pass write-back
 -------------------
@@ -508,7 +526,7 @@ the change was designed and written.
        the first differing queue answer, and B now sends every kind of pass.
      - ``dv/unit/lookup_ni``, passes. ``lookup_ni.sby`` on the tag
        pipeline, with the write queue and the write-back buffer free in each
-       copy, bounded to 33 steps.
+       copy, bounded to 9 steps (see Formal proofs).
    * - F6
      - A fill with a dirty victim is dropped while the write-back buffer or
        the write queue is full, and both are shared, so another domain
@@ -609,8 +627,9 @@ run of ``rl_home_resv`` alone.
      - The 3.0 ns clock is still missed, mostly on paths from the
        allocation register through the pool use.
      - target missed
-     - Listed among the known issues with the best figures.
-     - ``make synth``
+     - Both builds now meet 3.0 ns at the slow corner, with the issue hold
+       and the shortened allocation path (rows T4 to T6).
+     - ``make synth`` (see Synthesis)
 
 Allocation path
 ---------------
@@ -708,7 +727,7 @@ the design that was built.
        interface specification lists them, with the hold, among the limits
        of isolation. A domain alone issues at most 4 passes a frame.
      - ``all_hit_mix`` (3,500 lookups in 4,000 cycles on the large build,
-       3,498 on the small build, listed as a known failure), ``miss_rate``.
+       3,495 on the small build, listed as a known failure), ``miss_rate``.
        Tag pipeline assertion that no two passes of one domain are at P4 and
        P5, and the home's assertion on issue.
    * - H2
@@ -724,9 +743,16 @@ the design that was built.
        of moving past the grant.
      - Home assertion that compares the turn with a serial reference. Home
        unit testbench (two write-backs of one domain issue two cycles apart,
-       with another domain's pass between them). ``flush_request_storm``. A
-       unit test that replays the reviewer's sequence of new passes is not
-       written.
+       with another domain's pass between them). ``flush_request_storm``.
+       ``unit/home_turn`` replays the reviewer's sequence: two trackers of
+       one domain next to each other in round-robin order, eight of two
+       other domains, and a new pass of the first tracker each time the
+       pointer comes round. It checks every grant against the bound of one
+       grant of each other tracker and fails, listed as a known failure. The
+       second tracker is granted every round, but its first pass, which
+       waits a whole round, is granted after two grants of the tracker that
+       follows it, because the cycle in which it is held goes to that
+       tracker again.
    * - H3
      - The LFSR step and the back-invalidation push of the pass at P5 still
        fed the victim pick and the decode, so the loop from ``p5_action``
@@ -770,5 +796,251 @@ the design that was built.
        Two copies of the RTL, one without the carried forward of the LLC tag
        row and one without that of the PLRU row, both fail that case.
      - Tag pipeline unit testbench (adjacent passes of two domains on one
-       set), run in the simulator on both copies by hand, which are not rows
+       set), run in the simulator on both copies, which are not rows
        of the drawn mutant table. The pipeline model is updated separately.
+
+Issue arbiter
+-------------
+
+The issue arbiter keeps a round-robin pointer for each kind of tracker pass,
+and the booking rule gives each cycle to one kind (a cycle open to bookings
+takes only reads and upgrades, and any other cycle only the other passes).
+The arbiter had one pointer for every pass before, and a waiting pass of the
+kind that a cycle could not use lost its turn whenever that pointer moved
+past it. Row A0 is that analysis, and its fix keeps a pointer for each kind.
+Rows A1 to A5 come from a review of that fix before its RTL was written, and
+their fixes are the design that is built. Row A6 was found by
+``hold_turn_kept`` once it was built. The design was withdrawn once for the
+failure of row A7, which was then traced to the reference model. It is built
+again unchanged and kept, with the arbiter in a module of its own
+(``rl_home_issue``). Lint, elaboration and the home unit testbenches ran on
+commit 786c46b. The top-level tests that the rows name, with the flush tests,
+``smoke_mix`` and ``all_hit_mix_din_loop``, ran there and again on commit
+3cede51, which adds the reference model's fix of row A7, on both builds in
+the simulator and in Verilator. Both commits gave the same figures in both
+simulators. Every run passed except the known failures of those trees
+(``hold_turn_kept``, ``unit/home_turn``, ``miss_under_hit_stream``, and
+``all_hit_mix`` and ``all_hit_mix_din_loop`` on the small build) and, on
+commit 786c46b alone, the test of row A7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A0
+     - With reads and write-backs both waiting, each cycle allows one kind
+       only, and every waiting pass of the other kind between the pointer
+       and the grant is passed over. A read just behind a run of other
+       trackers' reads is passed over in sweep after sweep, while those
+       trackers, reused by other domains' requests, get a new pass each
+       time. In ``hold_turn_kept`` a first pass of domain 1 waited 527
+       cycles (large) and 484 (small), behind up to 20 grants of one other
+       tracker. No bound on the wait follows from the rules.
+     - bound missed, starvation
+     - One round-robin pointer for the booking passes and one for the other
+       passes, each moved only on a grant of its own kind. Each kind has its
+       own picker without the ``booking_open`` term, and ``booking_open``
+       selects between the two grants. Each picker runs one lowest-bit
+       search over its kept, masked and other ready passes, and each pointer
+       is registered as its candidates and the choice between them. The
+       allowed passes of every cycle are as before. The interface
+       specification bounds the wait within each kind.
+     - ``hold_turn_kept`` (per-kind count, pass-issue term of 223 cycles).
+       The longest wait is now 112 cycles (large) and 108 (small). Home
+       assertions that compare each pointer with a reference. ``make synth``
+       on both builds (see Synthesis).
+   * - A1
+     - A held pass pinned its class pointer. With the pointer stopped at a
+       held read in every booking cycle, because its own domain issued a
+       write-back in each cycle before, the reads just after it were served
+       by fixed priority and a read further on was never granted.
+     - bound missed, starvation
+     - The pointer never stops. The held passes that a round-robin grant
+       moves it past are set in a kept mask of their kind, and the picker
+       grants from that mask first, lowest index first, without moving the
+       pointer. A kept bit is cleared when its pass issues or its tracker no
+       longer asks with a pass of that kind. The second part of the fix, a
+       mask on the kept pass's domain in the cycle of the other kind before
+       its own, was not built. The kept pass of a domain that issues a pass
+       of the other kind before every cycle of its own kind therefore still
+       waits, while the others are served, for as long as its domain has
+       such passes to send. The interface specification states this case.
+     - Home assertions on the kept mask and the grant. No test makes the
+       remaining case.
+   * - A2
+     - Stopping the pointer at a held pass behind the grant brought the
+       passes beyond it round again, so a tracker was granted twice within
+       its kind (pointer at 27, held read at 29, grant 35, tracker 35
+       granted again 21 cycles later).
+     - bound missed
+     - Removed by the kept mask of row A1, because the pointer always moves
+       past a round-robin grant and never goes back.
+     - Home assertion that the pointer moves past every round-robin grant
+       and stays on a kept grant. ``hold_turn_kept``. ``unit/home_turn``
+       still fails on another case and is listed in
+       ``dv/tests/known_failures.txt``. The cycle in which a pass is held goes
+       to another tracker, and there every tracker that was ready had already
+       been granted once in the wait.
+   * - A3
+     - The pass-issue term of 196 cycles does not hold for a bound within
+       each kind. Each grant of the kind can be followed by a
+       back-invalidation pass, a pass of the other kind and another
+       back-invalidation pass, and every eighth slot is the migration slot.
+     - bound missed
+     - The term is 4 x 47 = 188 slots, 215 cycles with the migration slot,
+       and one frame, 223 cycles. A slot that the hold leaves empty takes the
+       place of the pass of the other kind and adds nothing. The test plan's
+       flush bounds and ``reservation_hold``'s read bound use it.
+     - ``hold_turn_kept``, ``flush_under_traffic``, ``flush_request_storm``,
+       ``reservation_hold``
+   * - A4
+     - With no write-back waiting, reads and back-invalidation passes of
+       other domains alternate (R B R B), and a fill, snoop-data or
+       filter-update pass never gets a cycle.
+     - starvation, bound missed
+     - A cycle that could book also goes to the other passes when the last
+       tracker pass was a read, a back-invalidation pass has issued since,
+       and another pass is ready (R B F B).
+     - ``miss_rate`` (0.411 clean misses a cycle on the large build and 0.409
+       on the small, see Microarchitecture). No test builds the R B R B case
+       on purpose.
+   * - A5
+     - The prototype had dropped the home's pointer-reference assertions.
+     - minor
+     - Each class has assertions at the end of ``rl_home_issue`` that compare
+       its grant, its pointer and its kept mask with a reference computed
+       from the grant, and that nothing moves without a grant of the class.
+     - Home unit testbench and every top-level test, both simulators.
+   * - A6
+     - A held pass that the pointer passed shortly before another pass came
+       ready is granted from the kept mask after that pass came ready, and
+       the round-robin order then reaches its tracker again before the
+       waiting pass. The waiting pass sees two passes of that tracker. It
+       was seen in one first pass on the small build and two on the large
+       build in ``hold_turn_kept``. A served mask that made the round robin
+       skip a tracker granted from the kept mask was built and measured, and
+       it made the kept tracker's next pass wait behind two grants of many
+       trackers instead (37 passes small, 45 large, with the 3,000 cycles of
+       traffic that the test then had), so it was not kept.
+     - bound missed
+     - None built. The kept grant is a turn that was owed before the waiting
+       pass came ready, so each other tracker goes at most once more. No
+       small change removes it without breaking another row. Moving the
+       pointer back to the kept tracker on a kept grant brings the passes
+       beyond it round again (row A2). Skipping the kept tracker in the
+       round robin is the served mask above. Ordering the kept grant after
+       the passes that came ready since it was kept would need an age for
+       every waiting pass.
+     - ``hold_turn_kept`` (fails with 2 passes on the large build and 1 on
+       the small, listed in ``dv/tests/known_failures.txt``)
+   * - A7
+     - With the built design, ``mig_fold_min_partition`` failed on the
+       small build in the simulator and in Verilator. At cycle 30,515 the
+       reference model reported a read hit of domain 1 on a line that it
+       held as never placed. A trace showed the hit correct, with the
+       latest data: the line had been placed by the snoop-data pass of an
+       earlier read, which closed blocks turned back for about 11,000
+       cycles, and the model had dropped it when the LLC wrote an older
+       dirty copy to memory in that time, because it kept no dirty version
+       for snoop data taken while a command of the domain was near. The
+       arbiter's state at the hit was as specified. Seed 11 of the test
+       failed on the RTL without the change on a related model timing. The
+       model counted a fill as placed at its memory read, and a fill read
+       before a kept one but placed 354 cycles after it took the kept
+       line's way.
+     - minor (reference model)
+     - None in the RTL. The change was withdrawn by commit e7afaf6 before
+       the trace was done, and is applied again from merge commit ff2f494.
+       The reference model now keeps the version of RD_SHARED snoop data and
+       of a write-back whether or not a command is near, and it counts a
+       fill or snoop-data placement at the pass that the observation port
+       shows. With it the test passed in the simulator at seeds 56 and 11
+       to 20 on both builds of the single-pointer RTL, and seeds 56 and 11
+       passed there in Verilator too. With the class pointers seeds 56 and
+       11 pass on both builds in the simulator and in Verilator.
+     - ``mig_fold_min_partition`` at seeds 56 and 11, both builds
+
+Data-out forwards
+-----------------
+
+In ``miss_under_hit_stream`` a domain's clean misses waited about 8,200
+cycles while the other domains' cores sent read hits. A read hit books the
+data-out link cycles 9 and 10 after its issue, so reads issued every other
+cycle book every link cycle, and a memory fill, which is forwarded to its
+requester only into two free link cycles, never started. The output stage of
+the home, with the memory writes behind the fill, waited with it. The fix lets
+the mesh port refuse bookings while a forwarded line waits and no safe pair of
+free link cycles lies ahead (Microarchitecture, Home and pipeline). Rows G1 to
+G5 come from a review of that change before it was committed. The review ran
+the suite and extra seeds in Verilator, a testbench of ``rl_mesh_port`` alone
+with about 500 random settings, and a k-induction proof of depth 24 of the
+port under the home's rules, which proved the 9-cycle bound and reached it in
+a cover trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - With the change, ``miss_under_hit_stream`` still failed on the small
+       build at seeds 5, 9 and 20 of 22 (750, 785, 736 and 732 cycles
+       against 712). Each of those requests waited 614 to 684 cycles for its
+       first pass and finished within 131 cycles after it, so the forward
+       was not the cause. Counters in a copy of the home showed the wait
+       made of lost round-robin turns (row A0). Before the change the
+       domain's misses waited on the forward, so it sent only 101 to 150
+       requests in a run, which hid row A0.
+     - bound missed
+     - None in the mesh port. Row A0's fix is in the RTL.
+     - ``miss_under_hit_stream`` on the small build at seeds 5, 9 and 20
+   * - G2
+     - On the large build, ``window_takes_queued_write`` (seed 63) and
+       ``allocation_busy_way`` (seed 64) no longer reached their race (0
+       rounds, against 4 and 1 before). The RTL is not wrong there. The
+       domain's fills now take link cycles beside the other domains' hits,
+       which moves the issue times that the tests rely on.
+     - minor
+     - The two tests are tuned again and their raced rounds counted at
+       several seeds.
+     - both tests on both builds
+   * - G3
+     - The pass-issue term of the flush bound assumes that a booking pass
+       is refused only in the cycle after a booking. Under the change a
+       booking is also refused while a forwarded line waits without a safe
+       gap or with fewer than four unreserved credits, up to the line's own
+       wait of 9 cycles.
+     - bound missed (derivation)
+     - The term of a booking pass adds 9 cycles for each line forwarded
+       while it waits. The test plan states it beside the pass-issue term.
+     - the flush bounds, ``reservation_hold``, ``miss_under_hit_stream``
+   * - G4
+     - The gap search did not see the forward's own second beat. It was
+       safe only because the output stage stays empty for a cycle after
+       each take. With a forward offered right after a take, the search
+       would report the pair at the cycles 1 and 2 ahead free while the
+       first of them carries beat 1 of the previous line, and the proof
+       then found a wait of 10 cycles.
+     - minor (latent)
+     - The cycle just ahead counts as taken while a second beat is to go.
+       The 9-cycle bound was proved with that rule without the output
+       stage's empty cycle.
+     - the bound assertion in ``rl_mesh_port``, in every top-level test
+   * - G5
+     - The documents still described the old rule and the old fault, and
+       the cost to the other domains was stated nowhere: their read grants
+       in ``miss_under_hit_stream`` fell from 0.469 to 0.444 a cycle
+       (large) and from 0.470 to 0.441 (small).
+     - minor
+     - The documents describe the rule and its cost, and ``rl_mesh_port``
+       is laid out again.
+     - ``make pnr`` for the unit

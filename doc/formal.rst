@@ -10,13 +10,16 @@ has no macro.
 
 You run every proof with::
 
-   make formal BUILD_DIR=build FORMAL_JOBS=3
+   make formal BUILD_DIR=build FORMAL_JOBS=3 FORMAL_LIMIT=1800
 
 The target runs ``FORMAL_JOBS`` jobs at a time (3 by default) and prints a
 line when a job starts, a progress line with the step or frame that it has
 reached every minute, and its result and time when it ends. Each job writes
 its folder and log to ``build/formal/`` and gets a wall-clock limit of
 ``FORMAL_LIMIT`` seconds (600 by default), after which it is stopped. The
+command above raises the limit to 1,800 seconds, as CI does, because on a
+loaded machine the constant-window proof has taken 14 minutes 43 seconds and
+the lookup-path proof 9 minutes, which the default limit can cut short. The
 target fails when any job ends in anything but a pass, so a failed, undecided
 or timed-out proof, a limit reached and a job that cannot run all fail it.
 The last lines give the count of passed and failed jobs and each job's
@@ -126,8 +129,8 @@ bitwuzla. On an earlier version of the harness, the map invariants alone
 passed 5 steps in 55 seconds with bitwuzla and had not finished after 6
 minutes with yices, and abc bmc3 had not passed step 4 of the whole proof
 after 28 minutes. The ownership cover writes no waveform (``vcd off``),
-because writing the four traces took three quarters of its run. Run the job
-by hand without that option when you need them.
+because writing the four traces took three quarters of its run. To get the
+traces, run a copy of the job without that option.
 
 The lookup-path proof uses the SMT bounded engine. The attempts to prove it
 unbounded are described in `Non-interference of the lookup path`_.
@@ -622,11 +625,11 @@ owner write names a domain of the build or FREE. The register file refuses
 any other owner write with PSLVERR and never sends it to the tables, and
 ``regs_owner.sby`` proves that of ``rl_regs`` (see `Owner writes of the
 register file`_). Without the assumption the proof finds an owner write that
-gives a block to domain 8 of a two-domain build. The register file does not
-check the chunk and column of an owner write, and the tables take their low
-bits, so on a build with fewer chunks or columns than the fields can name,
-an owner write past the last chunk or column writes another block. The proof models
-this as the tables do.
+gives a block to domain 8 of a two-domain build. The register file also
+refuses an owner write past the array's last chunk or column, and
+``regs_owner.sby`` proves that as well. The harness does not assume it. It
+still sends such writes, and the tables take the low bits of the chunk and
+column, as they do in the RTL.
 
 Results
 ^^^^^^^
@@ -678,7 +681,7 @@ statements, each one cycle after a command ends with ``CmdOk``:
 A commit and the end of a flush therefore fall inside the bound, after the
 moves and the frees that lead to them.
 
-Planted faults, each applied by hand to a copy of the RTL and run through the
+Planted faults, each applied to a copy of the RTL and run through the
 bounded task at 7 steps, were caught as follows:
 
 .. list-table::
@@ -812,6 +815,10 @@ Owner writes of the register file
 ``rl_fv_regs`` drives ``rl_regs`` of the proof build with free APB requests
 and free engine, profiling and error inputs, and asserts that a table request
 that writes an owner table names FREE or a domain below ``NumDomains``. This
-is the guarantee that the ownership harness assumes. A cover statement shows
-that an owner write giving a block to a domain is reached (step 10). The
-simulation form is the concurrent assertion at the end of ``rl_regs``.
+is the guarantee that the ownership harness assumes. A second assertion
+states that such a request names a chunk and a column inside its array (4
+chunks and 2 columns in each array of the proof build, against the 7-bit and
+2-bit fields). Run against the register file without its block check, this
+assertion fails at step 10. A cover statement shows that an owner write
+giving a block to a domain is reached (step 10). The simulation forms are the
+concurrent assertions at the end of ``rl_regs``.

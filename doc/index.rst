@@ -12,8 +12,8 @@ interface specification if you integrate or verify the block.
   pipeline's stage contract and the design decisions that the units share.
 * `Protocol model <protocol_model.rst>`_ describes the Murphi models of the
   coherence protocol and the pipeline, and what they found.
-* `Design review <design_review.rst>`_ lists the faults found in the plan,
-  their fixes and the tests that cover them.
+* `Design review <design_review.rst>`_ lists the faults found in the
+  architecture, their fixes and the tests that cover them.
 * `Synthesis <synthesis.rst>`_ gives the constraints and the timing and area
   results.
 * `Layout <layout.rst>`_ describes how the units are placed and routed and

@@ -559,6 +559,12 @@ Transfer rules
   consecutive cycles, beat 0 first. Both beats carry the same ``core``,
   ``txn``, ``state``, ``home_id`` and ``poison``. It starts a line only while
   it holds two data-out credits.
+* A line that no read booked (a memory fill on its way to the requester)
+  starts at most 9 cycles after the block has it ready, counted from the
+  first cycle in which the block holds two data-out credits beyond the two of
+  each read already issued. While such a line waits, the block issues a read
+  only when the line's two link cycles lie free ahead of that read's, so read
+  hits of any domain delay the line but never hold it back.
 * Data is sent on the data-in link only in answer to WB_PULL or together with
   a DATA response, two beats for each, with the ``home_id`` of the message it
   answers. Beat 0 of a line must come before its beat 1, and beats of
@@ -1343,13 +1349,33 @@ noted tracker whose filter update was deferred (see `Read-hit latency`_) waits
 for a free entry among the 16 shared back-invalidation entries, which other
 domains' filter victims hold until their own cores answer. A flush of a domain
 whose read hit deferred its filter update can therefore last as long as other
-domains' cores take to answer their BACK_INV snoops. Requests that arrive after
-the close can only compete with the noted trackers for shared resources. The issue slots, the outbound completion link, the memory read
-requests and the write-back buffer are granted round-robin among the
-trackers, so each grant that a noted tracker needs waits behind at most one
-grant of each other tracker, however many requests the domain sends. A pass
-that is held for a cycle because a pass of its domain issued in the cycle
-before keeps its turn.
+domains' cores take to answer their BACK_INV snoops. Requests that arrive
+after the close can only compete with the noted trackers for shared
+resources. The outbound completion link, the memory read requests and the
+write-back buffer are granted round-robin among the trackers, so each grant
+of these that a noted tracker needs waits behind at most one grant of each
+other tracker, however many requests the domain sends. The issue slots are
+granted round-robin among the trackers separately for the passes that book
+data-out cycles (first passes of reads and upgrades) and for the other
+passes, and the two kinds take turns. Each pass of a noted tracker waits
+behind at most one pass of its own kind from each other tracker, however many
+requests the domain sends. Each of those passes can be followed by a
+back-invalidation pass, a pass of the other kind and another
+back-invalidation pass, and every eighth slot is the migration slot, so with
+the 48 trackers of either build a pass issues within 223 cycles of becoming
+ready (the pass-issue term). A pass that books data-out cycles can wait
+longer while a line forwarded outside a booking waits for its link cycles
+(see `Transfer rules`_): each such line can close bookings for up to its own
+wait of 9 cycles, so the term of a booking pass grows by 9 cycles for each
+line that is forwarded while the pass waits. A pass that is held for a cycle because a pass
+of its domain issued in the cycle before keeps its place, and is granted
+ahead of the round-robin order once its domain is no longer held. Two cases
+fall outside that bound. A tracker whose held pass had been passed over just
+before the noted pass became ready can issue that pass and then one more
+ahead of it. A noted pass that is held again in each cycle of its kind,
+because its own domain issues a pass in each cycle before, waits as long as
+its domain keeps sending such passes, and other trackers can be granted
+again meanwhile.
 
 Profile counts
 --------------
@@ -1634,8 +1660,9 @@ depend on other domains, because they share these resources:
 
 * the request queue and its credits,
 * the tag pipeline's issue slots, granted round robin among the waiting passes
-  of every domain. A pass is never issued in the cycle right after a pass of
-  its own domain, and that cycle goes to a pass of another domain,
+  of every domain within each kind of pass. A pass is never issued in the
+  cycle right after a pass of its own domain, and that cycle goes to a pass of
+  another domain,
 * the shared pool of trackers beyond each domain's reservation, which is
   closed while a raised reservation waits for free trackers,
 * the write-back buffer and the data array's write queue,

@@ -1,8 +1,8 @@
 Layout
 ======
 
-The whole slice is far past 40,000 cells (about 293,000 cells in the small
-build and 396,000 in the large one, see `Synthesis <synthesis.rst>`_), so it
+The whole slice is far past 40,000 cells (about 339,000 cells in the small
+build and 447,000 in the large one, see `Synthesis <synthesis.rst>`_), so it
 is laid out unit by unit. Each unit is synthesized alone with a configuration
 of ``rl_pkg`` and with ``RL_MACROS`` defined, so its RAM wrappers pick
 ASAP7 fakeram and fakeregfile macros by the same rule as in the whole build.
@@ -20,8 +20,8 @@ Layout configurations
 
 The tag pipeline (``rl_tag_pipe``) and its levels ``rl_snoop_filter`` and
 ``rl_data_array`` are mostly array. At full size the small build's tag
-pipeline alone holds 462 macros, and its one earlier run did not get past
-macro placement in the time of a session. These three units are therefore
+pipeline alone holds 462 macros, and an earlier layout of it at that size
+did not get past macro placement within its time limit. These three units are therefore
 laid out at a layout configuration of their build, ``RlCfgLayoutSmall`` or
 ``RlCfgLayoutLarge``, which has 256 sets in the LLC and in the filter and
 every other field equal to the build's. The tag pipeline is laid out whole,
@@ -236,7 +236,14 @@ sideways by less than 0.15 um, so that the router can reach its pins (see
 `Pin access of the macros`_).
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
-routed wires took up to 4 ps of hold slack back at the fast corner. The
+routed wires took up to 4 ps of hold slack back at the fast corner. Setup is
+repaired with a margin of 20 ps as well (``SETUP_SLACK_MARGIN``), and the
+second hold pass below keeps that margin, because the hold buffers on input
+paths take setup slack at the slow corner. The first layout of the small data
+array ended 0.24 ps short of setup on such a path without it (see `Results`_).
+The margin was added after most units had been laid out, so the Results table
+gives the configuration that each unit ran with. It changes only how far the
+repair aims, not the constraints or the checks. The
 flow's hold repair after the clock tree stops when it has added buffers for
 20 % of the cells, which left hundreds of endpoints failing, so
 ``syn/pnr_hold.tcl`` runs it again after the clock tree with room for 60 %.
@@ -282,15 +289,18 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units below were laid out with ``make pnr BUILD_DIR=build PNR_CORES=2``,
-two units at a time, on a shared machine whose load average stood between
-10 and 30 on 8 cores, so the run times are longer than on a quiet machine.
-Slack is in ps, area in um2 and run time in minutes for all steps of the
-unit. The cell counts are those of the synthesized netlist and of the routed
-design, which adds the clock tree, hold buffers and repair. Every net of
-these units is routed, the router left no DRC violation, and each routed
-netlist was proved equal to the unit's RTL, with the macros compared at their
-pins.
+The units below were laid out with ``make pnr BUILD_DIR=build``, at 2 or 3
+cores each and up to four units at a time, on a shared machine whose load
+average stood between 5 and 32 on 8 cores, so the run times are longer than
+on a quiet machine. Slack is in ps, area in um2 and run time in minutes for
+all steps of the unit. The cell counts are those of the synthesized netlist
+and of the routed design, which adds the clock tree, hold buffers and repair.
+Every net of these units is routed, the router left no DRC violation, no
+slack is negative at either corner, and each routed netlist was proved equal
+to the unit's RTL, with the macros compared at their pins. The column "Setup
+margin" tells whether the run had ``SETUP_SLACK_MARGIN`` (see `The flow
+settings`_). The tag pipeline, filter and data array ran at their layout
+configuration.
 
 .. list-table:: Units that pass, measured by ``make pnr``
    :header-rows: 1
@@ -298,6 +308,7 @@ pins.
    * - Unit
      - Build
      - Commit
+     - Setup margin
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -310,6 +321,7 @@ pins.
    * - ``rl_profile``
      - small
      - d647d65
+     - none
      - 3,984
      - 5,462
      - 14
@@ -321,31 +333,34 @@ pins.
      - 3.6
    * - ``rl_mesh_port``
      - small
-     - d647d65
-     - 4,458
-     - 8,049
+     - 5e276c1
+     - 20 ps
+     - 4,470
+     - 8,503
      - 0
-     - 1,041.5
-     - 962.9
-     - 28.6
-     - 1,054.6
-     - 18.5
-     - 2.0
+     - 1,073.0
+     - 987.4
+     - 29.8
+     - 1,066.2
+     - 19.6
+     - 4.1
    * - ``rl_regs``
      - small
-     - d647d65
-     - 12,324
-     - 17,780
+     - fda3b06
+     - 20 ps
+     - 13,044
+     - 18,229
      - 0
-     - 2,518.8
-     - 1,023.0
-     - 29.0
-     - 1,084.5
-     - 17.6
-     - 6.0
+     - 2,541.7
+     - 1,050.1
+     - 36.6
+     - 1,094.9
+     - 19.7
+     - 7.5
    * - ``rl_mem_if``
      - small
      - d647d65
+     - none
      - 18,587
      - 32,239
      - 12
@@ -357,19 +372,21 @@ pins.
      - 5.5
    * - ``rl_migrate``
      - small
-     - d647d65
+     - fda3b06
+     - 20 ps
      - 24,666
-     - 42,983
+     - 45,521
      - 9
-     - 7,617.8
-     - 425.7
-     - 37.3
-     - 798.4
-     - 19.7
-     - 7.5
+     - 7,906.7
+     - 426.2
+     - 33.2
+     - 795.7
+     - 20.0
+     - 10.0
    * - ``rl_binv_buf``
      - small
      - c080a99
+     - none
      - 35,835
      - 49,800
      - 8
@@ -379,21 +396,62 @@ pins.
      - 707.5
      - 19.9
      - 15.4
+   * - ``rl_data_array``
+     - small
+     - c8c2d18
+     - 20 ps
+     - 59,734
+     - 136,532
+     - 144
+     - 116,681.4
+     - 34.1
+     - 3.7
+     - 1,100.8
+     - 19.2
+     - 26.4
+   * - ``rl_snoop_filter``
+     - small
+     - 35e9bb6
+     - none
+     - 71,077
+     - 137,145
+     - 28
+     - 22,151.7
+     - 110.7
+     - 71.9
+     - 643.7
+     - 22.3
+     - 29.4
    * - ``rl_home``
      - small
-     - 88b48f9
-     - 74,930
-     - 111,113
+     - 3238d1b
+     - 20 ps
+     - 76,769
+     - 118,961
      - 16
-     - 16,872.2
-     - 75.4
-     - 50.7
-     - 611.6
-     - 19.4
-     - 10.5
+     - 17,688.3
+     - 104.1
+     - 44.0
+     - 625.1
+     - 19.6
+     - 28.9
+   * - ``rl_tag_pipe``
+     - small
+     - 35e9bb6
+     - none
+     - 180,240
+     - 311,505
+     - 196
+     - 152,783.6
+     - 48.2
+     - 13.8
+     - 806.6
+     - 13.8
+     - 53.1
    * - ``rl_profile``
      - large
      - d647d65
+     - none
      - 4,509
      - 5,845
      - 10
@@ -405,31 +463,34 @@ pins.
      - 3.6
    * - ``rl_regs``
      - large
-     - d647d65
-     - 17,470
-     - 23,914
+     - fda3b06
+     - 20 ps
+     - 18,385
+     - 24,673
      - 0
-     - 3,420.2
-     - 1,014.6
-     - 41.0
-     - 1,076.0
-     - 20.6
-     - 4.7
+     - 3,465.4
+     - 1,010.1
+     - 50.7
+     - 1,077.5
+     - 19.3
+     - 6.0
    * - ``rl_migrate``
      - large
-     - d647d65
+     - fda3b06
+     - 20 ps
      - 24,847
-     - 47,294
+     - 48,536
      - 9
-     - 8,039.6
-     - 458.3
-     - 34.7
-     - 814.6
-     - 20.2
-     - 7.8
+     - 8,176.1
+     - 465.0
+     - 44.1
+     - 812.0
+     - 20.4
+     - 7.1
    * - ``rl_binv_buf``
      - large
      - c080a99
+     - none
      - 53,090
      - 73,404
      - 8
@@ -439,76 +500,94 @@ pins.
      - 720.2
      - 20.4
      - 12.9
+   * - ``rl_snoop_filter``
+     - large
+     - 35e9bb6
+     - none
+     - 83,797
+     - 172,573
+     - 40
+     - 29,548.4
+     - 76.8
+     - 34.9
+     - 604.1
+     - 24.8
+     - 36.1
    * - ``rl_home``
      - large
-     - 88b48f9
-     - 91,815
-     - 135,804
+     - 3238d1b
+     - 20 ps
+     - 93,699
+     - 141,819
      - 16
-     - 19,462.0
-     - 107.1
-     - 39.0
-     - 626.6
-     - 20.3
-     - 12.4
+     - 20,201.4
+     - 106.3
+     - 41.6
+     - 624.1
+     - 20.2
+     - 32.4
 
-Commit 88b48f9 is the final tree, with the timing fixes. Commit d647d65
-differs from e9ad95f only in the hold uncertainty of the constraints, and
-c080a99 adds the macro alignment, the layout configurations and the
-configuration column of ``syn/pnr_units.txt``. The sources of the units run
-on those two commits differ on the final tree only by the layout configurations added to ``rl_pkg``, which they
-do not use, and for ``rl_migrate`` by one assertion of
-``rl_migrate_window``. The routed netlists of ``rl_migrate`` of both builds
-were proved equal to the RTL of 88b48f9 again with ``PNR_ARGS=--prove-only``,
-and both proofs passed.
+The RTL of every unit in the table is that of the release tree.
+``rl_home``, ``rl_mesh_port``, ``rl_regs`` and ``rl_migrate`` changed last
+(the issue arbiter's pointer for each kind of pass, the data-out gap for
+forwarded lines, and the register file and migration engine split into more
+modules), and were laid out again on commits 3238d1b, 5e276c1 and fda3b06,
+whose RTL of these units is that of the release. The other units and
+``rl_pkg`` have not changed since commit 5f9119f. Commits d647d65 and c080a99
+differ from it for those units only by the layout configurations in
+``rl_pkg``, which they do not use. The routed netlists of ``rl_profile``,
+``rl_mem_if`` and ``rl_binv_buf`` run on those two commits were proved equal
+to the RTL of commit 5f9119f again with ``PNR_ARGS=--prove-only``, and those
+proofs passed.
 
-Units not laid out on the final tree
-------------------------------------
+The tag pipeline contains the filter and the data array, so these two also
+pass inside it. They were laid out alone as well, to see their own figures.
+
+The large tag pipeline
+----------------------
+
+The large build's ``rl_tag_pipe`` at ``RlCfgLayoutLarge`` misses setup at the
+slow corner after two attempts, and is listed in the known issues of the
+README with the figures of the first.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Build
-     - State
-   * - ``rl_tag_pipe``
-     - small, large
-     - not run on the final tree (see the trial below)
-   * - ``rl_snoop_filter``
-     - small
-     - started on 88b48f9 with 2 cores, not finished when this was written
-   * - ``rl_snoop_filter``
-     - large
-     - not run
-   * - ``rl_data_array``
-     - small
-     - started on 88b48f9 with 2 cores, not finished when this was written
+   * - Attempt
+     - Utilization
+     - Clock tree latency, WC
+     - Result
+   * - 1 (commit 35e9bb6, no setup margin)
+     - 40 %
+     - 620 ps to 970 ps, 24 levels, 38,183 sinks
+     - every net routed, no DRC violation, 372,433 routed cells and 208
+       macros in 162,822 um2; setup -110.7 ps at WC (total -675.7 ps) and
+       854.0 ps at BC, hold 11.8 ps at WC and 15.1 ps at BC; not proved
+   * - 2 (commit c8c2d18, setup margin 20 ps)
+     - 30 %
+     - 640 ps to 1,073 ps, 27 levels
+     - stopped after the clock tree with setup -349.1 ps at WC on 707
+       endpoints, worse than attempt 1 at that stage (-99.7 ps on 208)
 
-Two units were tried on commit a55b726, whose RTL is that of e9ad95f,
-before the timing fixes. These runs set the settings and run times, and are
-not results of the final tree.
+The failing paths of attempt 1 run from registers of the data array and the
+LLC level to the output ports (``unbook_o``, ``err_data_o``,
+``mig_line_o``). The output delay of 900 ps is measured from the clock at
+``clk_i``, while the launching registers see up to 970 ps of the unit's own
+clock tree, so these paths have about 1.1 ns left for their logic and wires
+(see `Constraints`_). The small tag pipeline, with 460 ps to 770 ps of
+latency, met setup with 48.2 ps to spare. In the whole block the same paths
+end in registers of the neighbouring units, whose clock comes through the
+same tree, and ``make synth`` times them at full size with no failing
+endpoint. Attempt 1's detailed routing finished, but the disk filled while
+the routed database was written, so the flow was run again from its global
+routing database with the same settings and finished there. Its hold repair
+added about 78,000 buffers after the clock tree, and its worst hold endpoints
+were the data array's write-queue registers behind input ports.
 
-* ``rl_home`` of the large build (84,743 cells in synthesis, 16
-  ``fakeregfile_64x64``) passed at 25 % utilization in 40.8 minutes, with
-  121,216 routed cells, setup slack 71.5 ps at WC and 605.6 ps at BC, hold
-  slack 48.9 ps at WC and 20.0 ps at BC, no DRC violation and the routed
-  netlist proved equal.
-* ``rl_tag_pipe`` of the small build at ``RlCfgLayoutSmall`` and 40 %
-  (190,619 cells in synthesis, 144 ``fakeram_256x64`` and 52
-  ``fakeregfile_128x64``, a die of 599 um by 599 um) was stopped in the
-  repair after global routing, 2 hours 20 minutes after its start. The clock
-  tree of its 32,444 sinks had a latency of 506 ps to 841 ps at WC, and about
-  490 ps at BC. Every input path therefore needed some 400 ps of padding to
-  meet hold against its 100 ps minimum input delay, and hold repair after the
-  clock tree added 102,363 buffers in its two passes before hold was met.
-  After the clock tree the worst setup slack was -142 ps, on an output, and
-  the repair after global routing had brought it to about 0 ps when the run
-  was stopped.
-
-Note that the port delays of the constraints are measured from the clock at
-``clk_i``, with no latency for the registers outside the unit, so every unit
-pays its own clock tree's latency on its input hold checks and its output
-setup checks. This is the main cost of the tag pipeline's large die.
+The first layout of the small ``rl_data_array`` (commit 35e9bb6, no setup
+margin) was routed with no DRC violation and proved equal, but ended 0.24 ps
+short of setup at WC on a path from ``wr_set_i`` through 8 hold buffers into
+the write queue. The second, with the setup margin, passed (see the table).
 
 What was not run
 ----------------
@@ -520,3 +599,8 @@ What was not run
   the small build only.
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
+* The large tag pipeline's routed netlist was not proved equal to its RTL,
+  because the layout fails on setup.
+* Every unit takes the block's port delays at its own ports rather than
+  budgets from its neighbours, so a path between units is timed only by
+  ``make synth``.

@@ -67,12 +67,14 @@ Units
      - AXI4 manager, write-back buffer, ID pools, same-line ordering
    * - ``rl_migrate``
      - command execution, window schedule in slot 7, eviction buffer, domain
-       flush, register-port table access
+       flush, register-port table access; ``rl_migrate_slot`` picks and
+       registers the operation of slot 7 and times the hold
    * - ``rl_profile``
      - per-domain counters in two banks, interval timer, snapshots
    * - ``rl_regs``
      - APB4 slave, register map, command queue, budgets, reservations, error
-       logs, interrupt
+       logs, interrupt; ``rl_regs_forward`` passes table accesses and snapshot
+       reads on to the migration engine and the profile unit
 
 Initialization
 --------------
@@ -213,7 +215,23 @@ the write queue), and no write at all for a pass whose status is
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
 credits at issue (``books_data``). The home never issues two booked operations
-in adjacent cycles. The issue arbiter is work-conserving: a cycle goes to any
+in adjacent cycles.
+
+A line from the home's output stage (a memory fill for its requester) is
+forwarded into two free link cycles with two unreserved credits. Reads issued
+every other cycle book every link cycle, so while a forwarded line waits, the
+mesh port offers a booking only when four credits are unreserved and a pair of
+free link cycles lies between 1 and 8 cycles ahead. A booking made now takes
+the cycles 9 and 10 ahead, so such a pair stays free until the line takes it.
+After at most three refused cycles a pair is free, and it reaches the link
+within six more, so the line starts within 9 cycles of being offered once two
+credits are unreserved. The cycle just ahead counts as taken while the second
+beat of a line is still to go. An assertion in ``rl_mesh_port`` checks the
+9-cycle bound in every test. A refused booking leaves its cycle to the other
+passes, as any cycle that cannot book does. Misses release their bookings at
+P4, before those reach the cycles 1 to 4 ahead, so in miss traffic a free pair
+is always there, and ``miss_rate`` gives the same figures with the rule as
+without it. The issue arbiter is work-conserving: a cycle goes to any
 ready pass when no booking pass can issue in it. When a booking pass and a
 write-back pass are both ready in a cycle that could book, the booking pass
 goes first unless the last tracker pass issued was itself a booking pass, and
@@ -221,33 +239,66 @@ the cycle is then open to every other pass. With reads and write-backs both
 waiting, frames of R W R W R W R and W R W R W R W alternate, 7 of each kind
 in 16 cycles. Fill, snoop-data and filter-update passes still yield to a read
 in such a cycle, because giving it to them delays the misses (the clean-miss
-rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not). The back-invalidation buffer
-alternates with the trackers as before. The pipeline raises ``unbook`` at P4
+rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not).
+The back-invalidation buffer alternates with the trackers. A cycle that
+could book is also given to the other passes when the last tracker pass was a
+read, a back-invalidation pass has issued since, and another pass is ready.
+Without
+this rule, reads and back-invalidation passes of other domains alternate
+(R B R B) and a waiting fill, snoop-data or filter-update pass never issues.
+With it the sequence becomes R B F B. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
+
+Each cycle therefore belongs to one of two classes of tracker pass. A cycle
+open to bookings (``booking_open``) takes a booking pass, and any other cycle
+takes one of the other passes. The issue arbiter (``rl_home_issue`` inside
+``rl_home``) keeps a round-robin pointer for each class, and a pointer moves
+only on a grant of its own class. A pass is
+never passed over in a cycle that its class could not use. Each class has its
+own picker, which sees the ready passes of its class without the
+``booking_open`` term, and ``booking_open`` selects one of the two grants
+after the pickers.
 
 The home never issues two passes of one domain in adjacent cycles. A pass of
 the domain whose pass issued in the last cycle, from a tracker or from the
 back-invalidation buffer, is held for that cycle and is left out of the
 arbitration and of the counts of waiting reads and write-backs, so no cycle is
 kept for a booking pass that is held. The issued pass's domain is kept in a
-register of its own, which each waiting pass compares with its domain. A held
-pass keeps its round-robin turn: the arbiter finds the first pass in round-robin order among
-the allowed and the held passes beside the grant, and if that pass is held,
-the pointer stops at it instead of moving past the grant. It is then first in
-the next cycle, in which its domain is no longer held. A held
-back-invalidation pass keeps its turn through the alternation flag. One
-domain alone therefore issues at most four passes a frame (slots 0, 2, 4 and
-6).
+register of its own, which each waiting pass compares with its domain.
+
+A held pass keeps its round-robin turn. When a round-robin grant moves the
+pointer of a class past held passes of that class, their trackers are set in
+the class's kept mask. The picker grants a ready pass from the kept mask
+ahead of the round-robin order, lowest tracker index first, and the pointer
+stays where it is on such a grant. A kept bit is cleared when its pass issues
+or when the tracker no longer asks with a pass of that class. The pointer
+always moves past a round-robin grant and never goes back, so a held pass can
+neither pin the pointer nor bring the passes beyond the grant round again.
+Note that a kept grant comes after the pointer has passed its tracker. A pass
+that came ready just behind the pointer in between can therefore see that
+tracker granted once from the kept mask and once more when the round robin
+reaches it. A held back-invalidation pass keeps its turn through the
+alternation flag. One domain alone therefore issues at most four passes a
+frame (slots 0, 2, 4 and 6).
+
+A kept pass is still held in every cycle that follows a pass of its own
+domain. If its domain issues a pass of the other class in each cycle just
+before a cycle of the kept pass's class, the kept pass waits for as long as
+its domain has such passes to send, and round-robin grants of its class go on
+to the other trackers meanwhile. Only the domain's own passes can cause this
+wait. The arbiter does not mask the domain's other passes to end it.
 
 A request slot stays empty when every pass that could take it belongs to the
 domain of the pass issued just before. In the all-hit mix this happens after
 a domain's read when only that domain's write-backs are ready (the cycle
 after a read cannot book another read). With the four domains of two cores
 each of the small build, ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure
-3,498 lookups in 4,000 cycles (0.8745), below the target of 7 in 8, while the
-large build keeps 3,500. ``miss_rate`` measures 0.413 (large) and 0.410
-(small) clean misses a cycle, against 0.416 without the hold. A hold on the
-domain and the chunk offset of the previous pass, with the same keep-turn
+3,495 lookups in 4,000 cycles (0.874) with the class pointers (3,498 with the
+single pointer), below the target of 7 in 8, while the large build keeps
+3,500. ``miss_rate`` measures 0.411 (large) and 0.409 (small) clean misses a
+cycle (0.413 and 0.410 with the single pointer), against 0.416 without the
+hold. These figures are the same in the simulator and in Verilator. A hold on
+the domain and the chunk offset of the previous pass, with the same keep-turn
 rule, was also built and measured in the simulator: 3,500 lookups in 4,000
 cycles on both builds in ``all_hit_mix`` and ``all_hit_mix_din_loop``, and
 0.416 in ``miss_rate`` on both. It was not kept, because another domain's
@@ -566,7 +617,8 @@ Other unit boundaries
        backpressure because the buffer was reserved before the home asked
    * - home
      - mesh port
-     - ``book`` (at issue), ``can_book`` (two unreserved data credits);
+     - ``book`` (at issue), ``can_book`` (two unreserved data credits, four
+       and a safe gap while a forwarded line waits);
        ``fwd_valid``/``fwd_ready``/``fwd`` (``dout_line_t``)
    * - tag pipeline
      - mesh port
@@ -637,8 +689,8 @@ Other unit boundaries
 Settled decisions
 -----------------
 
-These amend the plan, and the interface specification states their visible
-effect.
+These decisions change the architecture, and the interface specification
+states their visible effect.
 
 #. A migration closes its two blocks at once, with no drain. The hold time is
    one constant: the close slot, the window schedule in the migration slot

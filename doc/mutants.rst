@@ -307,8 +307,8 @@ by the next draw:
 * m12 (``pending_apply`` in ``rl_home_resv.sv``) went when the reservation
   counts began to take an allocation a cycle later, and m13 (the buffer check
   in ``rl_migrate.sv``) went when a command also began to wait for the last
-  window to end. Both were found by ``git merge main`` before the final run,
-  and they were replaced by m32 and m33.
+  window to end. Both changes reached the tree before the final run, so the
+  two rows were retired and replaced by m32 and m33.
 
 The waiver of m16 was dropped as well, because ``unit/home`` now kills it:
 with the arbiter's index all ones and no grant, an assertion of the line
@@ -320,9 +320,9 @@ Final run
 ~~~~~~~~~
 
 The table below is the result of ``python3 dv/mutants/run.py --rows all``,
-with the simulator only, on the tree after a ``git merge main``. After a
-later merge every live line was still found, and ``make mutants`` ran the
-thirty rows of the CI units again with the same results.
+with the simulator only. After later changes of the RTL every live line was
+still found, and ``make mutants`` ran the thirty rows of the CI units again
+with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -632,7 +632,9 @@ encode loop (above). ``dv/mutants/draw.py`` then added m34 and m35 with the
 same seed, both data rows, because the live control rows already filled their
 class. m25 (a check in ``rl_snoop_filter.sv``) went next, when the filter
 began to check every way against the active trackers beside its victim pick,
-and the draw added m36 for it.
+and the draw added m36 for it. The line of m34 later moved, unchanged, into
+``rl_migrate_slot.sv`` when the slot choice left ``rl_migrate.sv``, so its row
+names the new file and line.
 
 .. list-table::
    :header-rows: 1
@@ -643,7 +645,7 @@ and the draw added m36 for it.
      - Test
      - Result
    * - m34
-     - ``rl_migrate.sv``
+     - ``rl_migrate_slot.sv``
      - ``invert-value``
      - ``top/large/reg_reject``
      - killed
@@ -685,10 +687,10 @@ killed, m22 and m35 waived, m19 equivalent, and the six retired rows skipped.
 Each kill was a failed check or assertion, as the test logs show. The run took
 8 min 52 s of wall-clock time on a shared machine.
 
-A later ``git merge main`` brought one more change of the tag pipeline's timing
-work. It changed only an assertion of ``rl_snoop_filter.sv`` and added a check
-of the issue hold to the home testbench. ``make mutants`` with ``JOBS=2`` then
-ran the thirty live rows again with the same results, in 5 min 14 s.
+One more change of the tag pipeline's timing followed. It changed only an
+assertion of ``rl_snoop_filter.sv`` and added a check of the issue hold to the
+home testbench. ``make mutants`` with ``JOBS=2`` then ran the thirty live rows
+again with the same results, in 5 min 14 s.
 
 Both waiver reasons still hold for the changed code. The pseudo-LRU touch of
 m22 still feeds only the replacement update. For m35, ``fix_way`` is now picked from the lookup's correctable owned ways, while the

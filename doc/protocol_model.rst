@@ -172,8 +172,8 @@ it in generating and compiling the verifiers.
 Message model
 -------------
 
-The message model has two cores and one line, because every race that the
-plan describes meets on one address. Other lines appear only through what
+The message model has two cores and one line, because every race of the
+coherence flows meets on one address. Other lines appear only through what
 they do to this one: their allocations may pick this line's LLC way or filter
 entry as a victim at any time.
 
@@ -221,10 +221,9 @@ therefore shows on the paths that have a single store in between.
 Links and ordering
 ~~~~~~~~~~~~~~~~~~
 
-The architecture plan (Rurutu-LLC architecture, External interfaces) gives
-six separate links with credits and promises no order within a link or
-between links. The home's own rule that a tracker holds its line until
-CompAck exists because a snoop can overtake a grant on another link. The
+The block has six separate links with credits, and no order is promised within
+a link or between links. The home's own rule that a tracker holds its line
+until CompAck exists because a snoop can overtake a grant on another link. The
 model therefore treats every link as an unordered network: any message in
 flight can be delivered next. Each link holds at most one message per core,
 line and home agent (tracker or back-invalidation entry). Sending into a full
@@ -523,10 +522,12 @@ it. Cases 1, 6, 7 and 8 were found by the models as first written. The others
 were found by removing one rule at a time, or by trying the wording of another
 document, and show that the rule is needed. Every case has a directed test
 described in ``dv/tests/cases/protocol``. The top-level tests listed in
-``dv/tests/protocol.txt`` run those of cases 1 to 6, 8 to 10 and 13 to 15,
-and ``corrected_writeback_victim`` in ``dv/tests/tests.txt`` runs case 7 with
-the data error injected through the testbench's backdoor. Cases 11 and 12
-have no top-level test yet.
+``dv/tests/protocol.txt`` run those of cases 1 to 6 and 8 to 15, and
+``corrected_writeback_victim`` in ``dv/tests/tests.txt`` runs case 7 with the
+data error injected through the testbench's backdoor. Cases 11 and 12 are run
+by ``window_takes_queued_write`` and ``allocation_busy_way``, which count the
+rounds in which the write was still queued (test plan, Write-queue race
+tests).
 
 1. BACK_INV overtakes a grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -737,12 +738,13 @@ because otherwise the early retirement shows first as a CompAck with no
 tracker. For the second row the owner test still decided whether the filter
 entry is dropped.
 
-These runs are not part of ``make model``. Six faults in the models themselves were fixed while writing them,
-and none of them was a fault of the design. Snoop data arriving before its
-response was first an error. Memory writes had no capacity limit. A data copy
-was tracked without the line it belonged to. The write queue always drained at
-once, so the window's forward was never exercised. A guard read the wrong
-stage. The filter victim pick indexed past the last way of a one-way set.
+These runs are not part of ``make model``. Six faults were found in the models
+themselves and fixed, and none of them was a fault of the design. Snoop data
+arriving before its response was first an error. Memory writes had no capacity
+limit. A data copy was tracked without the line it belonged to. The write
+queue always drained at once, so the window's forward was never exercised. A
+guard read the wrong stage. The filter victim pick indexed past the last way
+of a one-way set.
 
 Mutants of the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

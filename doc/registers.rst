@@ -387,9 +387,11 @@ wrote.
        physical chunk in that array.
    * - LLC owner, filter owner
      - bit 6 free, bits 5:0 domain
-     - as read. Refused if bit 6 is clear and the domain is at or above the
-       build's domain count (``CFG_DOMAINS.DOMAINS``), or if the block holds
-       a line (its occupancy bit is set).
+     - as read. Refused if ``INDEX`` is at or above the build's chunk count of
+       that array, if ``COLUMN`` is at or above its column count, if bit 6 is
+       clear and the domain is at or above the build's domain count
+       (``CFG_DOMAINS.DOMAINS``), or if the block holds a line (its occupancy
+       bit is set).
 
 A map entry can be written only while its slot is not resident. You restore a
 domain by writing its map entries first and its CAM entry last. An owner write
@@ -397,12 +399,44 @@ takes two migration slots: the first closes the block to allocation, and one
 frame later the second writes the owner if the block is still empty and
 reopens it. An owner write waits while a command runs.
 
-The register port checks the domain of an owner write before the write
-reaches the table. A free entry (bit 6 set) is never refused for its domain
-bits, which are stored as written. After the initialization sweep, an owner
-write refused for its domain completes after two wait states, whatever the
-migration engine is doing. It takes no migration slot, leaves the block open
-and leaves ``TBL_DATA`` unchanged.
+The register port checks the block and the domain of an owner write before
+the write reaches the table. The block is out of range when ``INDEX`` is at or
+above the chunk count of the array that ``SEL`` names, or ``COLUMN`` is at or
+above its column count. The chunk count is ``CFG_SETS.LLC_SETS`` or
+``CFG_SETS.SF_SETS`` divided by ``CFG_WAYS.BLOCK_SETS``, and the column count
+is ``CFG_WAYS.LLC_WAYS`` or ``CFG_WAYS.SF_WAYS`` divided by
+``CFG_WAYS.COLUMN_WAYS``.
+
+.. list-table:: Owner table sizes
+   :header-rows: 1
+
+   * - Build
+     - LLC chunks
+     - Filter chunks
+     - Columns of each array
+   * - large
+     - 128 (0 to 127)
+     - 128 (0 to 127)
+     - 4
+   * - small
+     - 32 (0 to 31)
+     - 64 (0 to 63)
+     - 4
+
+The 7-bit ``INDEX`` and 2-bit ``COLUMN`` fields name no block past the large
+build, so only the small build refuses owner writes for their block. A block
+out of range is refused whatever the entry holds, a free entry included. A
+free entry (bit 6 set) in range is never refused for its domain bits, which
+are stored as written.
+
+After the initialization sweep, an owner write refused for its block or its
+domain completes with PSLVERR after two wait states, whatever the migration
+engine is doing. It takes no migration slot, closes no block, changes no
+table entry, leaves ``TBL_DATA`` unchanged and is logged as an ``ErrRegister``
+event at the offset of ``TBL_DATA``. Note that the ``TBL_INDEX`` write that
+named a block out of range was itself refused, because the owner table
+refuses the read, but ``TBL_INDEX`` keeps the index, so the owner write that
+follows reaches the register port's check.
 
 Migration commands
 ------------------
@@ -687,8 +721,8 @@ PREADY stays low while an access waits for one of these:
   runs, an access to the migrating domain's CAM entry, to its chunk map or to
   one of the two blocks waits until the commit. During FLUSH_DOMAIN every
   owner table access waits until the command completes. Other table accesses
-  are served during a window. An owner write refused for its domain never
-  waits for the slot (see `Table access`_).
+  are served during a window. An owner write refused for its block or its
+  domain never waits for the slot (see `Table access`_).
 * The counter RAM, for a ``SNAP`` read (a few cycles, longer in the cycles
   right after an interval ends).
 
@@ -709,9 +743,12 @@ Refused accesses
        ``CMD_RESULT``, ``PROF_STATUS``, ``ERR_INFO``, ``ERR_ADDR_*``,
        ``SNAP``)
    * - write ``TBL_INDEX``
-     - ``SEL`` is 5 to 7, or the table refuses the read (slot out of range)
+     - ``SEL`` is 5 to 7, or the table refuses the read (slot, chunk or
+       column out of range)
    * - write ``TBL_DATA``
-     - the register port or the table refuses the write (see `Table access`_)
+     - the register port or the table refuses the write (see `Table access`_),
+       including an owner write to a block past the build's chunk or column
+       count
    * - write ``CMD_CTRL``
      - the command queue is full, or ``KIND`` is 3
    * - write ``PROF_INTERVAL``

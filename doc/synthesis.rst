@@ -71,12 +71,14 @@ picoseconds. Compare figures only between runs of the same tree.
 Results
 -------
 
-Both builds meet the clock in both figures on the tree of commit 033ddf7,
-which holds the issue hold of the tag pipeline and the shortened allocation
-path of the home engine (see below). They were synthesized once with ``make
--k synth BUILD_DIR=build SYNTH_THREADS=3``, the two builds side by side. Every
-later change of the RTL files is an assertion (an unloaded register feeds
-one), so the netlists are those of the release tree.
+Both builds meet the clock in both figures on the tree of commit 3238d1b,
+whose RTL is that of the release. It holds the issue hold of the tag pipeline,
+the shortened allocation path of the home engine (see below), the issue
+arbiter's round-robin pointer for each kind of pass with its kept masks
+(``rl_home_issue``), the data-out link's gap for forwarded lines in
+``rl_mesh_port`` and the register port's refusal of owner writes past the
+build's chunks. Both builds were synthesized once with ``make synth
+SYNTH_THREADS=4``, one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -90,28 +92,56 @@ one), so the netlists are those of the release tree.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 334,161
-     - 56,912
-     - 304,844
+     - 337,474
+     - 57,119
+     - 305,148
      - 521
-     - 54
-     - 239.6
+     - 35
+     - 158.3
      - 0
    * - large
-     - 446,206
-     - 73,005
-     - 1,037,686
+     - 447,570
+     - 73,394
+     - 1,037,993
      - 841
-     - 72
-     - 117.3
+     - 106
+     - 81.4
      - 0
+
+The latest path of the layout estimate runs into the data array's write
+queue on the small build and into the back-invalidation buffer's send queue on
+the large build. The ten latest paths of the static report end in the
+migration window's fill row and the request queue (small), and run from the
+request queue to the request credits and the trackers (large). None of them
+passes through the issue arbiter or the data-out link. Commit 786c46b, with the
+class pointers but without the forward gap and before the register file and
+migration engine were split into more modules, gave 338,623 cells with 36 ps
+and 79.1 ps (small) and 447,102 cells with 48 ps and 78.2 ps (large).
+
+A first version of the class pointers (see the design review, Issue arbiter)
+chose among the kept, the masked and the other ready passes with two selects
+and loaded each pointer through a select on the grant. It met the clock on
+the small build, but failed on the large build by -532.6 ps in the static
+report, with 475 failing endpoints on the paths from ``held_domain`` through
+the pickers to the trackers' phase, the class pointers, the kept masks and
+``p1_op``. In the version that was kept, one lowest-bit search runs over the
+three sets in priority order, and both candidate pointers are registered
+with the choice between them.
+
+On the earlier trees the figures were these. Commit 033ddf7, with one pointer
+for every pass, had 54 ps (small) and 72 ps (large) in the layout estimate and
+239.6 ps and 117.3 ps in the static report. Commit 5f9119f, which adds the
+owner-write refusal to it, had 68 ps and 14.0 ps on the small build (334,345
+cells), and the large build's netlist was byte for byte that of 033ddf7
+(446,206 cells).
 
 The margin is short of the 150 ps that the unit layouts would want in the
 layout estimate, which times the netlist with a rough placement and clock
-tree, but neither figure is negative. Before these two changes the last tree
-measured failed by -108 ps (small) and -53 ps (large), and each build had met
-the clock only on a different revision. A run of the tree with the fill
-booking and without the two changes (``make -k synth`` at ``SYNTH_THREADS=3``)
+tree, but neither figure is negative. Before the issue hold and the shortened
+allocation path, the last tree measured failed by -108 ps (small) and -53 ps
+(large), and each build had met the clock only on a different revision. A run
+of the tree with the fill booking and without those two changes (``make -k
+synth`` at ``SYNTH_THREADS=3``)
 gave +32.2 ps (small) and -171.1 ps (large, the allocation path) in the
 static report.
 
@@ -244,9 +274,10 @@ the false path from ``rst_ni``.
 Remaining paths
 ---------------
 
-No endpoint fails. The latest paths of the static report start at the home
-engine's issue hold (the domain of the last pass issued) and end in the
-trackers, the round-robin pointer and the tag pipeline's P1 register.
+No endpoint fails. The latest paths of the static report run from a
+tracker's phase to the request queue on the small build, and from the
+migration engine's eviction pointer to the memory interface on the large
+build.
 
 .. list-table::
    :header-rows: 1
@@ -255,29 +286,30 @@ trackers, the round-robin pointer and the tag pipeline's P1 register.
      - Start and end
      - Slack (ps)
    * - small
-     - ``held_domain`` to a tracker's ``phase``
-     - 239.6
+     - a tracker's ``phase`` to the request queue's ``wait_valid``
+     - 79.1
    * - small
-     - ``rl_binv_buf`` ``wr_valid_q`` to the memory interface's
-       ``wait_on``
-     - 269.0
+     - the profile counters' last read row to the write data of the other
+       bank's macros
+     - 95.1
    * - large
-     - ``held_domain`` to itself and to the round-robin pointer
-     - 117.3
+     - ``rl_migrate_evict`` ``out_pointer_q`` to the memory interface's
+       ``note_id_q``
+     - 78.2
    * - large
-     - ``held_domain`` to the tag pipeline's ``p1_op``
-     - 133.7
+     - the filter's P4 row to the tag pipeline's ``p5_action``
+     - 167.8
 
 By the layout estimate the latest path of the small build runs from the
-home's ``read_pending`` to the data-out arbiter's priority mask (54 ps to
-spare), and that of the large build from ``held_domain`` to ``p1_op`` (72
-ps).
+profile counters' last read row to the write data of the other bank's macros
+(36 ps to spare), and that of the large build from ``rl_home_resv``
+``pending_domain`` to ``pending_delta_less`` (48 ps).
 
 The hold costs throughput. A domain alone issues at most one pass every other
 cycle, and after a domain's read the next cycle can take only a write-back,
 so a cycle stays empty when the only write-backs waiting are of the same
 domain. The small build's ``all_hit_mix`` (four domains of two cores)
-reaches 3,498 lookups in 4,000 cycles, short of 3,500 (see the known issues
+reaches 3,495 lookups in 4,000 cycles, short of 3,500 (see the known issues
 of the README). A hold on the domain and the chunk offset of the last pass
 reached 3,500 on both builds and 0.416 in ``miss_rate``, but it was not
 taken, because it makes another domain's issue times depend on whether a
@@ -294,15 +326,17 @@ synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
 ``smoke_mix``). Both checks passed on both builds, on the netlists of the
-results above (commit 033ddf7). The runs are untimed, so they show the
-function and the reset of the netlist, not its timing.
+results above (commit 786c46b), as they had on those of commits 033ddf7,
+5f9119f and ff2f494. The runs are untimed, so they show the function and the
+reset of the netlist, not its timing.
 
 What was run
 ------------
 
 Synthesis of both builds at the slow corner was run at the default effort,
-with ``make -k synth`` at ``SYNTH_THREADS=3``, once on commit 033ddf7, and
-``make netlist`` on its netlists. Synthesis times setup at one corner only.
+with ``make -k synth`` at ``SYNTH_THREADS=3``, on commits 033ddf7, 5f9119f,
+ff2f494 and 786c46b, each time with ``make netlist`` on its netlists.
+Synthesis times setup at one corner only.
 Hold, the fast corner and the layout of the whole block were not run, and
 the netlist of the whole block was not proved equal to the RTL. The unit
 layouts and their equivalence proofs are described in the Layout guide.

@@ -4,7 +4,9 @@ Test plan
 The top-level testbench drives the block through its ports only and checks
 it against the reference model and the interface specification. Tests are
 listed by name, build and seed in ``dv/tests/tests.txt`` and run with
-``make test`` or ``dv/run_tests.py``.
+``make test`` or ``dv/run_tests.py``. A test that has rows of one build at
+several seeds gets one run for each, named with its seed (for example
+``top/small/mig_fold_min_partition/seed11/sim``).
 
 RAM models
 ----------
@@ -67,6 +69,21 @@ made beside it, so its ``MEASURE`` figures were not compared. ``smoke_mix``,
 which was added after it, passed with the macro models on both builds in a
 run of its own (``dv/run_tests.py --ram-models behavioral,macros --only
 smoke_mix``).
+
+On commit 3238d1b, whose RTL is that of the release, ``make test-macros
+JOBS=3`` ran 225 runs in 1,971 seconds of wall time: 219 passed, the 4 listed
+known failures failed (``all_hit_mix`` and ``all_hit_mix_din_loop`` on the
+small build, ``hold_turn_kept`` on both), and two more failed on the small
+build. ``hv_passive`` found domain 4 at 2 blocks at the end, because the
+driver shrank it again at the seventh step after it grew at the sixth, and its
+check was then moved to the sixth step, where its description asks for the
+growth. ``window_takes_queued_write`` reached no raced round, as it did on the
+behavioural arrays, and its stimulus was reworked (see Write-queue race
+tests). Of the tests changed after that commit, only ``mig_fold_min_partition``
+at seeds 56 and 11 was run again on the macro models, with
+``dv/run_tests.py --top-simulators sim --ram-models macros``, and it passed on
+both builds. ``hv_passive``, the two race tests and ``miss_under_hit_stream``
+were not run on the macro models after their change.
 
 Netlist runs
 ------------
@@ -138,14 +155,14 @@ netlists of ``make synth BUILD_DIR=build SYNTH_THREADS=3``.
        after release and the last at 2,064
      - passed, LLC window of 1,296 cycles, read hits at 9 cycles
 
-``window_hold`` was also run by hand on each build's netlist, with
-``dv/run_netlist.py --checks test --test window_hold``. It passed on both,
-in 316 seconds on the small build and 263 on the large one, with every LLC
-window at 1,296 cycles and the filter window at 528.
+``window_hold`` was also run on each build's netlist, outside
+``make netlist``, with ``dv/run_netlist.py --checks test --test window_hold``.
+It passed on both, in 316 seconds on the small build and 263 on the large one,
+with every LLC window at 1,296 cycles and the filter window at 528.
 
 Each check took 20 to 40 seconds and the whole target 128 seconds, one
 check at a time, at a load average near 60. To show that the checks see the
-netlist, two faults were planted by hand in copies of the small build's
+netlist, two faults were planted in copies of the small build's
 netlist and run with ``dv/run_netlist.py``. With the reset pin of the request-credit
 register tied high, ``reset_x`` failed because ``req_credit_o`` was unknown in
 the first reset cycle. With bit 5 of the data-out flit driven from bit 3,
@@ -356,8 +373,9 @@ Hypervisor tests
        large working sets. Domains 3 and 4 must enter passive profiling at the
        third of eight steps and hold ``HvPassivePartition`` blocks from the
        fourth. Before the sixth step domain 4 switches to a large working
-       set, and it must leave passive profiling at that step and grow, while
-       domain 3 stays passive. The test recomputes every step, the mode
+       set, and it must leave passive profiling at that step and grow past
+       ``HvMinPartition``, while domain 3 stays passive. The driver may shrink
+       it again in a later step, as its curve fit decides. The test recomputes every step, the mode
        changes included. The reference model checks every access, and all
        written lines are read back.
    * - ``prof_counts``
@@ -369,6 +387,21 @@ Hypervisor tests
        once across two interval ends, and the timer reload when profiling is
        switched off and on. A last interval of random traffic is compared
        with the reference model's counts.
+   * - ``prof_interval``
+     - four domains whose LLC map entries carry different profile groups.
+       Profiling runs in intervals of 1,000 cycles, first under the all-hit
+       mix of ``all_hit_mix`` and from the ninth interval with half of the
+       cores sending clean misses. After each interval end the test reads the
+       ten counters of every domain, and ``PROF_STATUS`` must show that no
+       further interval ended during the reads and that none was missed.
+       Domain 4 sends nothing in the fifth and the eleventh interval, and the
+       traffic stops after the eleventh, so those intervals of domain 4 and
+       the last two of every domain must read zero. The counts summed over all
+       intervals are compared with the reference model, accesses exactly and
+       misses within the lookups whose outcome the ports do not show. The test
+       prints the mean lookups a cycle of the intervals in which every domain
+       ran the all-hit mix throughout
+       (``MEASURE prof_interval_lookups_per_cycle``).
    * - ``budget_reject``
      - budget zero after reset, one unit per committed MIGRATE whatever it
        moves, the budget check ahead of the owner check, the rejected command
@@ -423,10 +456,18 @@ A noted tracker needs at most two passes (its first pass and one after its
 snoops), one snoop round, one memory read behind a write of the same line,
 one write-back buffer entry for a dirty victim, and its completion and
 CompAck. By the specification, each grant that it needs waits behind at most
-one grant of each of the other 47 trackers. The memory model returns due
+one grant of each of the other 47 trackers, and each pass behind at most one
+pass of its own kind from each of them. The memory model returns due
 reads in random order, and the allowance lets a read wait for every other
-outstanding read once. In the table, C is the number of cores of the flushed
-domain and P the number of its lines that can hold filter entries.
+outstanding read once. A first pass of a read or upgrade books data-out
+cycles, and it also waits 9 cycles for each line forwarded outside a booking
+while it waits. Such a line is a memory fill on its way to its requester, so
+there is at most one for each request. Each of the 47 other trackers can
+forward the line of the request that it holds when the noted pass comes
+ready, and that of one more request, whose first pass is its one booking
+pass ahead of the noted pass. At most 2 x 47 = 94 lines are therefore
+forwarded during the wait. In the table, C is the number of cores of the
+flushed domain and P the number of its lines that can hold filter entries.
 
 .. list-table:: Terms of the in-flight allowance W
    :header-rows: 1
@@ -435,9 +476,15 @@ domain and P the number of its lines that can hold filter entries.
      - Cycles
      - Reason
    * - pass issue
-     - 4 x 47 + 8 = 196, twice
-     - one pass of every other tracker with a back-invalidation pass between
-       each, at most one booked pass in two cycles, and one frame
+     - 223
+     - one pass of its kind from every other tracker, each followed by a
+       back-invalidation pass, a pass of the other kind and another
+       back-invalidation pass (4 x 47 = 188 slots), the migration slot in
+       every frame (188 x 8 / 7, rounded up to 215), and one frame
+   * - booking pass issue
+     - 223 + 9 x 94 = 1,069
+     - the pass-issue term, and the wait of each of the 94 lines that can
+       be forwarded meanwhile
    * - snoop round
      - (48 + 16) x C + 3 + 4
      - one round of every tracker and shared back-invalidation entry ahead
@@ -452,9 +499,10 @@ domain and P the number of its lines that can hold filter entries.
      - the write of the same line, one AR of every other tracker, the read
        latency, and two read beats of every tracker
    * - completion
-     - 47 + C + 10
+     - 47 + C + 10 + 20
      - one completion of every other tracker, the CompAck behind the
-       domain's other cores, and the data beats
+       domain's other cores, the data beats, and the forward of the
+       tracker's own fill (below)
    * - back-invalidation answers
      - P x (C + 2) + (n\ :sub:`f` + 1) x 7
      - every entry of the domain listing all C cores with one dirty answer
@@ -475,15 +523,31 @@ the 4 cycles a tracker that the pass-issue term allows, so the terms are
 unchanged.
 
 A pass is also held for a cycle after a pass of its own domain, and it keeps
-its round-robin turn (Microarchitecture, Home and pipeline). When the passes
-ahead of a noted tracker all belong to the flushed domain, that domain issues
-one pass every two cycles, so one tracker pass and one back-invalidation pass
-take at most 4 cycles, which the pass-issue term already allows.
+its round-robin turn (Microarchitecture, Home and pipeline). A slot that the
+hold leaves empty is a cycle of the other kind in which only passes of the
+held domain were ready, so it takes the place of the pass of the other kind
+in the four slots above and adds no cycle. When the passes ahead of a noted
+tracker all belong to the flushed domain, that domain issues one pass every
+two cycles, which the four slots a tracker already allow. The term does not
+cover a noted pass that its own domain holds in cycle after cycle of its
+kind, nor a held pass of another tracker that the round-robin order had
+passed before the noted pass came ready and that issues after it (the
+interface specification's own-domain case, and design review row A6).
 
-A tracker's chain is the sum of two issues, the snoop round, the memory read,
-the write-back buffer entry and the completion. For ``flush_under_traffic``
-and ``flush_request_storm`` the flushed domain owns two blocks of each array
-and has a pool of 64 lines, which gives these figures:
+A fill that is sent to its requester starts within 9 cycles once the block
+holds two data-out credits beyond those of the reads already issued
+(Interface specification, Transfer rules). A read holds its credits until its
+beats leave, at most 10 cycles after its issue, and the mesh model returns
+each credit one cycle after its beat. So no read issued before the fill was
+ready holds a credit 11 cycles later, and a read booked while the fill waits
+leaves two credits free. The forward of a fill therefore takes at most
+11 + 9 = 20 cycles.
+
+A tracker's chain is the sum of a booking pass issue, a pass issue, the snoop
+round, the memory read, the write-back buffer entry and the completion. For
+``flush_under_traffic`` and ``flush_request_storm`` the flushed domain owns
+two blocks of each array and has a pool of 64 lines, which gives these
+figures:
 
 .. list-table:: Flush bound of the traffic tests
    :header-rows: 1
@@ -497,18 +561,18 @@ and has a pool of 64 lines, which gives these figures:
      - T
    * - large
      - 16
-     - 1,979
+     - 2,899
      - 1,173
      - 168
-     - 3,320
-     - 8,132
+     - 4,240
+     - 9,052
    * - small
      - 4
-     - 1,199
+     - 2,119
      - 405
      - 168
-     - 1,772
-     - 5,944
+     - 2,692
+     - 6,864
 
 Flush, credit loop and owner range tests
 ----------------------------------------
@@ -521,7 +585,23 @@ Flush, credit loop and owner range tests
    * - ``flush_under_traffic``, ``flush_request_storm``
      - FLUSH_DOMAIN of a domain whose cores keep sending (30 % and 100 % of
        cycles), against the bound above. Afterwards the domain has no slot
-       or blocks, and every line reads back with its latest data.
+       or blocks, and every line reads back with its latest data. The count
+       of ``ErrWbNonResident`` must equal the domain's refused WRITEBACKs,
+       and a refused line whose data the flush's BACK_INV took from the
+       core's write-back buffer must read back with that data. In both tests
+       no WRITEBACK of the domain is refused, because none waits for a
+       tracker until the CAM clear, so ``flush_wb_after_clear`` makes that
+       case.
+   * - ``flush_wb_after_clear``
+     - core 0 of domain 1 holds line X modified. Domain 2's read misses take
+       every tracker while memory answers reads after 30,000 cycles, and core
+       0 then sends WRITEBACK X. FLUSH_DOMAIN of domain 1 must end while the
+       write-back still waits for a tracker and has not been pulled, and the
+       flush's BACK_INV must have taken X's data from the core's write-back
+       buffer. Once the reads are answered, the write-back must be pulled
+       once and refused, and ``ErrWbNonResident`` must count one event with
+       domain 1 and X's line address. With domain 1 resident again, X must
+       read back with the data that core 0 wrote.
    * - ``flush_deferred_filter_update``
      - a read hit of domain 1 whose filter set is full while every shared
        back-invalidation entry is held by domain 2's victims, whose cores
@@ -561,6 +641,27 @@ Flush, credit loop and owner range tests
        lines in a block whose write was refused. The large build's field
        names no domain past its 64, so there only the accepted writes are
        checked.
+   * - ``owner_index_range``
+     - owner and map writes that name a chunk past the build's count, as
+       ``CFG_SETS`` and ``CFG_WAYS`` give it. On the small build the LLC owner
+       table is written at ``INDEX`` 32, 37, 40 and 127 and the filter owner
+       table at 64, 69, 72 and 127, which fold by their low bits onto a block
+       of domain 2, a free block, another block of domain 2 and the last
+       block. Each write gives the block to domain 3 and must complete with
+       PSLVERR after two wait states, close no block (``llc_any_closed`` and
+       ``sf_any_closed`` stay low), leave ``TBL_DATA`` and ``TBL_INDEX`` as
+       they were, log one ``ErrRegister`` event at the offset of ``TBL_DATA``
+       and leave the folded block's owner. An in-range owner write right
+       after each refusal must be taken and close its block. Map writes of
+       slot 1 with physical chunks past the count (the same four values of
+       each array, domain 2 restoring) must be refused and logged in the same
+       way, with ``TBL_DATA`` holding the written data, and an in-range map
+       write after each must be taken. Every owner entry of the build is read
+       back before and after, and every map entry after the map writes, and
+       compared with what the test wrote. The ``TBL_INDEX`` write that
+       precedes an owner write past the count must itself be refused, because
+       the table refuses the read of a chunk out of range. The large build's fields name no chunk past its 128, so
+       there only the in-range writes and the two owner sweeps are checked.
 
 Tracker timing tests
 --------------------
@@ -637,14 +738,15 @@ specification as follows:
    1 and 2 send only reads, whose grants travel with their data. At most 5
    other requests of domain 3 are open, so at most 5 completions go first.
 #. A read's tracker issues its first pass. The issue slots are granted
-   round-robin among the trackers as well, so the pass waits at most
-   4 x 47 + 8 = 196 cycles, the pass-issue term of the flush bound above.
+   round-robin among the trackers within each kind of pass, and the first
+   pass of a read books data-out cycles, so the pass waits at most 1,069
+   cycles, the booking pass issue term of the flush bound above.
 #. The rest is the latency of the same request on the idle block, which the
    test measures first with domain 3 alone and one request at a time (W0 for
    the WRITEBACK, R0 for the read).
 
-The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 196 for a
-read.
+The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,069 for
+a read.
 
 .. list-table:: Tracker timing figures (simulator and Verilator)
    :header-rows: 1
@@ -681,28 +783,29 @@ read.
      - 11
    * - ``reservation_hold``: longest WRITEBACK wait of domain 3
      - W0 + 20 = 28
+     - 20
      - 21
-     - 19
    * - ``reservation_hold``: longest read wait of domain 3
-     - R0 + 211 = 216
+     - R0 + 1,084 = 1,089
      - 79
-     - 82
+     - 69
 
 The step bounds of the invalidation time and the 8 cycles of a reservation
 change were written into the interface specification 3 cycles above the
 figures first measured, which the table repeats, except for the covered
-raise, which is now measured on a read sent after PREADY. The interface
+raise, whose figure is measured on a read sent after PREADY. The interface
 specification gives no bound from the retirement of a tracker to the effect of
 a waiting raise, so the test checks the spec's bound of the last retirement of
 the trackers held beyond the reservations and reports the time from the first
-CompAck. W0 is 8 cycles and R0 is 5 on both builds. In ``reservation_hold`` domain 1 waited 253 cycles on average
-for its first issue on the large build and 190 on the small build. With
+CompAck. W0 is 8 cycles and R0 is 5 on both builds. The rows of
+``reservation_hold`` were measured again on commit ab35a13. In ``reservation_hold`` domain 1 waited 245 cycles on average
+for its first issue on the large build and 195 on the small build. With
 domain 3's reservation set to 0 in a copy of the test, its write-backs waited
 up to 170 cycles on the small build and the test failed, so the check sees a
 domain that gets no reserved tracker. The test does not show whether the T1
 sequence opened the window of row T1, because the reservations in use cannot
-be seen at the ports, and the longest wait of domain 3 stayed 7 cycles below
-its bound on the large build and 9 on the small build.
+be seen at the ports, and the longest write-back wait of domain 3 stayed 8
+cycles below its bound on the large build and 7 on the small build.
 
 Same-set pipeline tests
 -----------------------
@@ -850,7 +953,7 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
      - two pairs of runs of domains A and B, each run from reset with the same
        partitions, generator seeds and start cycle. A's four cores take their
        eight lines with RD_UNIQUE and write them back in a fixed sequence, one
-       step every 4 cycles, and every access hits. In one run of a pair all of
+       step every 4 cycles for 1,440 steps, and every access hits. In one run of a pair all of
        A's lines have chunk offset 5, and in the other each has an offset of
        its own, so that consecutive lines differ in it. B's other cores read,
        store and write back their own lines at 70 % of cycles, and B's first
@@ -873,7 +976,7 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        request 12 cycles after the previous one of the line completed, so
        that it finds a tracker at once and takes the place of the one that
        retired. Domains 2 to 4 run the all-hit mix with up to 44 requests
-       open, so that every request gets a tracker when it arrives. After 3,000
+       open, so that every request gets a tracker when it arrives. After 9,000
        cycles FLUSH_DOMAIN of domain 1 runs beside the traffic and must end
        within the flush bound of the test plan (C the domain's cores, P = 8,
        two blocks of each array), and the domain must then have no slot or
@@ -882,11 +985,14 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        cycle in which its request credit came back, and for a write-back the
        second pulled beat, each plus the delay to the pass measured on the
        idle block. From 2 cycles after that cycle to its issue, no other
-       tracker may be granted twice, and the wait must stay within the
-       pass-issue term of 196 cycles. At least 200 first passes must be
-       checked, at least 20 must issue two cycles after a pass of the domain
-       after waiting through the held cycle, and at least one of them must
-       come from the tracker after the one that issued before it.
+       tracker may be granted twice with a pass of the same kind (booking
+       passes, which are the first passes of reads and upgrades, or the other
+       passes). The wait of a write-back must stay within the pass-issue term
+       of 223 cycles, and that of a read within the booking pass issue term
+       of 1,069 cycles. At least 200 first passes must be checked, at least 20 must
+       issue two cycles after a pass of the domain after waiting through the
+       held cycle, and at least one of them must come from the tracker after
+       the one that issued before it.
    * - ``adjacent_pass_same_set``
      - case 14 of the pipeline protocol model. Domain 1 has one LLC column of
        chunk 0. In each of 12 sets line A is placed by a write-back of its
@@ -926,7 +1032,11 @@ at most 4 passes a frame, so the floor equals the ceiling: 2,000 passes in the
 The figures below were printed by ``dv/run_tests.py`` with ``--only`` naming
 these five tests, as ``make test`` runs it, on the tree with the issue hold.
 They are the same in the simulator and in Verilator, because the stimulus
-comes from the tests' own generators.
+comes from the tests' own generators. The rows of ``hold_address_independent``
+were measured again on commit 786c46b, which holds the class pointers and kept
+masks of the issue arbiter, and those of ``hold_turn_kept`` on commit ab35a13,
+which adds the forwards of the data-out link and the booking pass issue
+term.
 
 .. list-table:: Issue hold figures
    :header-rows: 1
@@ -944,42 +1054,42 @@ comes from the tests' own generators.
    * - ``hold_address_independent``
      - B's events in each run of a pair, all equal
      - equal
-     - 5,240 and 5,240 in both pairs
-     - 3,526 and 3,526 in both pairs
+     - 14,374 and 14,374 in both pairs
+     - 9,882 and 9,882 in both pairs
    * - ``hold_address_independent``
      - passes of B right after a pass of A, and in A's set (two chunks;
        folded chunk)
      - 100, 50
-     - 314, 67; 314, 63
-     - 209, 93; 209, 106
+     - 892, 190; 892, 66
+     - 619, 312; 619, 316
    * - ``hold_turn_kept``
      - first passes of domain 1 checked, and those that waited behind two
-       grants of one other tracker
+       grants of one other tracker of their kind
      - 200, 0
-     - 273, 117
-     - 295, 130
+     - 597, 2
+     - 602, 1
    * - ``hold_turn_kept``
-     - most grants of one other tracker while a first pass of domain 1
-       waits
+     - most grants of one other tracker of the same kind while a first pass
+       of domain 1 waits
      - 1
-     - 20
-     - 15
+     - 2
+     - 2
    * - ``hold_turn_kept``
-     - longest wait of a first pass of domain 1 (cycles)
-     - 196
-     - 527
-     - 484
+     - longest wait of a first pass of domain 1, write-back and read (cycles)
+     - 223, 1,069
+     - 52, 112
+     - 49, 103
    * - ``hold_turn_kept``
      - passes held for a cycle and issued next, and of those from the next
        tracker
      - 20, 1
-     - 45, 9
-     - 49, 12
+     - 15, 4
+     - 19, 8
    * - ``hold_turn_kept``
      - FLUSH_DOMAIN time (cycles)
      - the flush bound
-     - 4,770 of 6,540
-     - 4,130 of 5,462
+     - 4,765 of 7,460
+     - 4,105 of 6,382
    * - ``adjacent_pass_same_set``
      - rounds with A ready beside the fill that replaced it
      - 1
@@ -995,18 +1105,310 @@ comes from the tests' own generators.
 No test saw two passes of one domain in adjacent cycles, and every read hit
 returned its first beat after 9 cycles.
 
+The home unit testbench has a second top, ``unit/home_turn``, which runs
+only this case of the round-robin turn. Two write-backs of domains 2 and 3
+first run to completion on trackers 0 and 1, so the pointer stands at
+tracker 2. Write-backs of domain 1 then take trackers 0 and 1, and eight of
+domains 2 and 3 in turn take trackers 2 to 9. Every line is closed and the
+commit stays high for 300 cycles, so each pass is turned back and its tracker
+is ready again before the pointer comes round. For every grant, and for every
+pass still waiting at the end, no other tracker may be granted twice from 2
+cycles after the turned-back pass reached P5 (or from the release of the
+port) to the grant. The first tracker of domain 1 must be granted at least
+10 times. The test fails in the simulator and in Verilator and is listed in
+``dv/tests/known_failures.txt``. The first pass of tracker 1 waits a whole
+round, is held in the cycle after tracker 0's grant, and that cycle goes to
+tracker 2, which was granted at the start of the round. The kept mask grants
+tracker 1 in the next cycle, but every tracker that was ready in the held
+cycle had already been granted once in the wait, so any grant in that cycle
+breaks the bound. Every later grant meets the bound, and both trackers of
+domain 1 are granted 26 times in the 300 cycles.
+
 ``hold_turn_kept`` fails on both builds and is listed in
-``dv/tests/known_failures.txt``. The flush ends within its bound, but first
-passes of domain 1 wait longer than the pass-issue term of that bound and
-behind many grants of one other tracker, against the interface specification
-(FLUSH_DOMAIN), which allows one grant of each other tracker. When the test
-counts the passes of every domain in the same way, those of domains 2 to 4
-wait as long (up to 739 cycles on the small build). A copy of the test in
-which every domain sends only reads, which is not kept in the suite, found no
-first pass of any domain waiting more than 81 cycles, and 12 of 3,729 waiting
-behind two grants of one tracker (small build, simulator). The long waits
-come with the mix of reads and write-backs, in which a cycle that can book
-goes to a read, rather than with the issue hold.
+``dv/tests/known_failures.txt``. The longest waits are within their terms
+and the flush ends within its bound. In two first passes of domain 1 on the
+large build (reads in trackers 21 and 12, which waited 112 and 99 cycles) and
+one on the small build (a read in tracker 41, 56 cycles), another tracker was
+granted two passes of the same kind during the wait. These cases were not
+traced. On commit 786c46b the small build's case was a held read in tracker
+19 that was passed over shortly before the read in tracker 20 came ready, was
+granted from the kept mask two cycles after it, and whose tracker's next read
+was granted again when the pointer came round, just before tracker 20 (design
+review, row A6). 15 passes on the large build and 19 on the small build
+issued two cycles after a pass of the domain following the held cycle,
+against the floor of 20 (20 on the small build on commit 786c46b, before the
+forwards). With the class pointers a held pass issues in the
+next cycle of its own kind, which is mostly three cycles after the domain's
+pass, so the case that the floor counts has become rarer. Running the
+traffic for 9,000 cycles instead of 3,000 raised the small build's count
+from 12 to 20 but left the large build's at 15 (17 with 3,000 cycles).
+The figures of the single pointer before this change were 527 and 484
+cycles of longest wait and 20 and 15 grants of one tracker.
+
+Miss latency under hit traffic
+------------------------------
+
+``miss_under_hit_stream`` checks that a domain's misses and write-backs
+complete within a bound while every other core keeps the pipeline full of
+hits. Domains 1 to 4 each own two blocks of both arrays, and domain 1 sends
+from the cores with core % 4 = 0 (8 cores on the large build, 2 on the
+small) and has a reservation of 8 trackers. The other cores (24 on the large
+build, 6 on the small) run the traffic of ``all_hit_mix`` on lines of their
+own, 4 lines a core on the large build and 16 on the small, so each core keeps
+as many reads open as its lines and its 8 transactions allow. The hit
+traffic runs in two phases of 8,000 cycles. In the first phase the cores read
+their lines with RD_SHARED as ``all_hit_mix`` does in its read-only part, and
+each line is dropped once granted, so it is read again at once. A RD_UNIQUE
+hit is granted M, which the core can give up only with a WRITEBACK, so the
+first phase has no RD_UNIQUE. In the second phase the cores run the all-hit
+mix of reads and write-backs. Throughout both phases domain 1 keeps 4
+requests open: a WRITEBACK of a line that it holds modified, or else an
+RD_SHARED or RD_UNIQUE (one in two) of a line that no core has read before,
+which misses to the 80-cycle memory. A read granted E is dropped, and one
+granted M is stored to and later written back.
+
+Each request of domain 1 is timed from its flit on the request link to its
+completion at the core (the second data beat of a read, WB_DONE of a
+write-back). It must complete without error, a read with the reference
+model's data and state E for RD_SHARED or M for RD_UNIQUE (no core holds the
+line). Every line must read back its latest value at the end. The bound adds
+the waits that the interface specification allows on each step
+(FLUSH_DOMAIN, Transfer rules and Limits of isolation) to the fixed times of
+the pipeline and of the testbench's models:
+
+.. list-table:: Bound of a request of domain 1
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Reason
+   * - request queue
+     - 16
+     - domain 1 holds fewer trackers than its reservation, so its request is
+       eligible on arrival and waits at most for the 15 older requests of
+       the queue, one a cycle
+   * - first pass of a read
+     - 1,069 + 11 = 1,080
+     - the booking pass issue term of the flush bound, with 94 lines
+       forwarded during the wait, and the stages P0 to P10
+   * - pass of a write-back
+     - 223 + 11 = 234
+     - the pass-issue term of the flush bound, and the stages P0 to P10
+   * - memory read
+     - 47 + 80 + 2 x 48 = 223
+     - one AR of every other tracker, the read latency, and two read beats of
+       every tracker (the line was never written, so no write goes first)
+   * - forward of the fill
+     - 11 + 9 = 20
+     - the credits of the reads issued before the fill was ready, and the
+       fill's own wait of 9 cycles for two free link cycles (see Flush time
+       bound)
+   * - completion
+     - 47 + 10 = 57
+     - one completion of every other tracker, and the data beats
+   * - pulled beats of a write-back
+     - 2 x N + 4
+     - the mesh model sends the pulled lines of the cores in turn, so one
+       line of every core (N of them) and the data-in credit loop
+   * - links
+     - 2
+     - the request flit into the queue, and the last beat or WB_DONE to the
+       core
+
+A memory fill goes to the requester before its fill pass, so a miss needs its
+first pass, the memory read, the forward of its fill and the completion. Its
+bound is 16 + 1,080 + 223 + 20 + 57 + 2 = 1,398 cycles on both builds. A
+WRITEBACK needs WB_PULL, its pulled beats, its pass and WB_DONE, which gives
+16 + 57 + 68 + 234 + 57 + 2 = 434 cycles on the large build (N = 32) and 386
+on the small (N = 8). The wait for a request credit
+comes before the flit and is not bounded, because the credits come back as
+the other domains' requests get trackers. The test reports it. When the
+traffic stops, the test waits 1,398 cycles more and then fails for each
+request of domain 1 that has not completed. It also fails when fewer than 5
+requests of any kind complete in a phase, or when the cycle watchdog ends
+the run.
+
+``miss_under_hit_stream`` passes on both builds in the simulator and in
+Verilator, which print the same figures, at the suite's seeds 90 and 5. On
+the idle block a miss took 106 cycles (RD_SHARED) and 105 (RD_UNIQUE) and a
+WRITEBACK 27, from the request to its completion. No request of domain 1 went
+over its bound or was left open at the end.
+
+.. list-table:: Longest request of domain 1 beside the hits, seed 90 (seed 5)
+   :header-rows: 1
+
+   * - Phase
+     - Build
+     - RD_SHARED
+     - RD_UNIQUE
+     - WRITEBACK
+     - Bound (read, write-back)
+   * - read hits
+     - large
+     - 213 (215)
+     - 213 (215)
+     - 32 (25)
+     - 1,398, 434
+   * - read hits
+     - small
+     - 191 (201)
+     - 198 (201)
+     - 32 (32)
+     - 1,398, 386
+   * - all-hit mix
+     - large
+     - 217 (210)
+     - 229 (203)
+     - 82 (104)
+     - 1,398, 434
+   * - all-hit mix
+     - small
+     - 209 (213)
+     - 215 (227)
+     - 54 (50)
+     - 1,398, 386
+
+A request waited at most 56 cycles (large) and 13 (small) for its request
+credit, and the block granted 0.451 requests a cycle over both phases on the
+large build and 0.449 on the small build. The test was also run in the
+simulator and in Verilator at seeds 2 to 22 on the small build and 2 to 10 on
+the large build, and every run passed with the same figures in both. The longest read took 234 cycles (small, seed 18) and
+225 (large, seed 10), and the longest WRITEBACK 86 and 120. Before the
+forward rule of the data-out link, a miss whose first pass had issued could
+wait until the hit traffic stopped, more than 8,000 cycles, because read hits
+issued every other cycle booked every link cycle and the fill never found two
+free ones (design review, Data-out forwards).
+
+Write-queue race tests
+----------------------
+
+Cases 11 and 12 of the pipeline protocol model need a line's data to wait in
+the data array's write queue while a later operation reads its way. The queue
+drains in every P5 without a data access (Microarchitecture, Room bookings),
+and the close and row-read slots of a window leave the data port free, so
+both tests keep the port busy and place other entries in the queue ahead of
+the raced one. They count the rounds in which the race really happened, and
+use the backdoor to see it: the data RAM of the way is read every cycle, and
+the race happened when the way's tag changed again before the RAM held the
+queued value.
+
+Domain 1 sends from the cores with core % 4 = 0, each of which may hold 16
+requests and 16 write-backs, and has a reservation of 12 trackers. Domains 2
+to 4 run the traffic of ``all_hit_mix`` on the other cores below 8, with 12
+lines a core, from 300 cycles before each race until it ends, and the
+remaining cores of the large build are idle. A core holds at most four
+write-backs, so it needs more lines than that to go on reading while its
+write-backs wait. In the same cycles two cores of domain 1 (one in the small
+build), other than the one that sends the raced lines, read, store and write
+back one line each of logical chunk 1 at offsets 8 to 13, so that domain 1's
+own slots carry data accesses too. Before each round, one pusher line of
+domain 1 is held modified out of the LLC in each of six sets of logical chunk
+1 (offsets 1 to 6) that hold four dirty lines. Every pusher line must read
+back its latest value after the round. Both tests also fail if the
+observation port shows two passes of one domain in adjacent cycles.
+
+The raced passes are lined up on the data-in link, so that their timing does
+not depend on where the other domains' read hits and write-backs fall. Domain
+1's own hits pause, and once its cores have no write-back open, the mesh model
+holds the data-in lines of domain 1's cores while the other domains' lines go
+on. The pushers' WRITEBACKs are sent, then the raced ones, each once the one
+before it has been pulled, so that every core's lines stand in the order in
+which they were sent. The other domains' lines are held 12 cycles before domain
+1's go, so that their write-back passes have issued by then. Domain 1's lines
+then go with the link's round robin at core 0, one line of each core in turn.
+Their passes issue about two cycles apart in the order sent, with the other
+domains' read hits between them, and each pusher allocates over a dirty victim
+and leaves its entry in the queue ahead of the raced entry. The other domains'
+lines go again once the last raced line has left its core, and their
+write-back hits then keep the data port busy. Domain 1's hits resume at the
+same time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``window_takes_queued_write``
+     - case 11. Domain 1's logical chunk 0 is moved by MIGRATE between
+       column 0 of LLC chunks 0 and 1, one way and then back, in 16 rounds. In
+       each round a core takes the target line with RD_UNIQUE, and four dirty
+       lines are then placed in the source set at offset 0, which pushes the
+       target out of the LLC. Ways 1 to 3 are read in that order, so that
+       way 0 is the least recently used. Six pushers go ahead of the
+       target's WRITEBACK, which then allocates way 0 over a dirty victim and
+       queues its data. The blocks close in a migration slot, so CMD_CTRL is
+       written in the cycle of the 8-cycle frame in which a calibration
+       MIGRATE at the start wrote it, and the blocks then close as long after
+       it as they did then. The held lines are let go so that the target's
+       pass comes 2, 3, 4 or 5 cycles ahead of the close, in turn, aimed with
+       the median delay from the release to that pass in the earlier rounds
+       (20 cycles in the first round). The move read of way 0 is the first of
+       the window. The source way must never take the target's value after
+       the move read, the window must hold for 1,296 cycles, the target and
+       the three other lines must read back their latest values, and memory
+       must hold the latest value of the target's victim. At least one round
+       must have the target's data still queued when the move read came.
+   * - ``allocation_busy_way``
+     - case 12. In each of 16 sets of domain 1's one LLC column, a core takes
+       lines Z and W with RD_UNIQUE, and four dirty lines are then placed in
+       the set, which pushes Z and W out of the LLC. The lines of ways 1 to 3
+       are taken with RD_UNIQUE in that order, so that way 0 is the least
+       recently used. Six pushers go ahead of Z's WRITEBACK, which then
+       allocates way 0 over a dirty victim, and the lines of ways 1 to 3 are
+       written back behind it, which makes way 0 the least recently used
+       again, because a victim pick never offers the way that its column used
+       last. W's WRITEBACK follows, right behind the last of them in even
+       rounds. In odd rounds W's line is held for 7 or 9 cycles once the third
+       line has left its core, while the other domains' lines use the link.
+       W must take way 0. Memory must hold Z's value and that of its victim,
+       and every line must read back its latest value. At least one even and
+       one odd round must have Z's data still queued when W's pass picked the
+       way.
+
+The figures below were printed by the simulator and by Verilator, which
+agree, at the suite's seed of each test (63 and 64) and at seeds 5 and 17.
+Each count is of 16 rounds, 8 of them even and 8 odd in
+``allocation_busy_way``.
+
+.. list-table:: Write-queue race figures (suite seed, seed 5, seed 17)
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Target
+     - Large
+     - Small
+   * - ``window_takes_queued_write``
+     - rounds with the target's data still queued at the move read
+     - 1
+     - 13, 14, 11
+     - 15, 14, 15
+   * - ``allocation_busy_way``
+     - rounds with Z's data still queued at W's pass, W right behind
+     - 1
+     - 7, 8, 6
+     - 8, 6, 7
+   * - ``allocation_busy_way``
+     - rounds with Z's data still queued at W's pass, W later
+     - 1
+     - 5, 7, 6
+     - 6, 5, 6
+   * - ``allocation_busy_way``
+     - rounds with the five write-back passes in order, in which W took Z's
+       way
+     - none
+     - 13, 13, 10
+     - 13, 12, 14
+
+Both tests pass on both builds at these seeds, and every line read back its
+latest value and memory held what the reference model expects in every
+round. Before the passes were lined up, the write-backs were sent two cycles
+apart while the link ran freely. The pushers' passes then spread over up to
+50 cycles around the raced pass, the other domains' write-backs came between
+them, and the raced pass fell anywhere from 14 cycles before to 22 after the
+close. At the suite's seeds only 2 window rounds raced on the large build
+and none on the small build in Verilator, where the test failed, and
+``allocation_busy_way`` raced in 2 and 3 rounds (large) and 1 and 2 (small).
 
 Fill retention tests
 --------------------
@@ -1014,13 +1416,31 @@ Fill retention tests
 The reference model expects a memory fill to stay in the LLC unless its
 block was closed by a migration or an owner write, its domain was being
 flushed, or its read came with an AXI error. Whether the write-back buffer
-or the write queue has room does not matter. The model marks a fill as kept
-when its grant arrives, if no placement of the domain in the same physical
-set since the fill's own could have evicted a line. A placement can evict
-only when the domain's placements in the set exceed the free ways that it
-was given there. A later memory read of a kept line, by a request that only
-that domain has open, is an error. Injected ECC errors switch this check
-off for the rest of the test, because they can make ways unusable.
+or the write queue has room does not matter. The model counts a placement
+when the observation port shows the pass that writes the line (a fill,
+RD_SHARED snoop data or a write-back), not when the memory read or the snoop
+answer is seen, because a fill pass can issue hundreds of cycles after its
+read. A pass that a closed block turned back is counted again when it is
+issued again. The port names a pass by its requester's core and ``txn``, and
+a core can reuse the ``txn`` while an older line still waits, so the model
+counts the pass for every line of that ID that may still be waiting. A line
+stops waiting when its pass issued while no LLC block was closed and none
+closed in the 16 cycles after, or when the next request of the line issues.
+The model marks a fill as kept once both its grant and its first pass have
+been seen, if no placement of the domain in the same physical set since that
+pass could have evicted a line. A placement can evict only when the domain's
+placements in the set exceed the free ways that it was given there. A later
+memory read of a kept line, by a request that only that domain has open, is
+an error. Injected ECC errors switch this check off for the rest of the
+test, because they can make ways unusable.
+
+A read hit is accepted only on a line that the domain may have placed. For
+each domain the model keeps the newest version of a line that the LLC holds
+or will hold dirty, taken from the owner's write-back or from RD_SHARED snoop
+data even while a command of the domain is near. It drops the line only when
+memory is written with that version, so an older dirty copy that a window
+writes to memory while a newer one waits in its tracker leaves the line in
+place.
 
 .. list-table::
    :header-rows: 1
@@ -1111,7 +1531,7 @@ off for the rest of the test, because they can make ways unusable.
        on both builds, the alone run places the fill before the close and
        the loaded run after the commit.
 
-The first three tests pass now that a pass that can place a line books its
+The first three tests pass because a pass that can place a line books its
 buffer room at issue. ``noninterference_full_buffers`` finds A's 120 steps
 equal alone and beside B on both builds, and 35 of A's 71 fills on the large
 build and 36 on the small build complete while 15 writes are open, in the
@@ -1196,7 +1616,8 @@ of a continuous assignment, but it nearly triples the C++ of a model. Toggle
 coverage (``--coverage-toggle``) counts the changes of every signal bit, which
 shows whether a net moved but not which terms of its assignment were
 exercised, and it adds half as much C++ again. Both were tried on the small
-build's top-level testbench, built by hand with the runner's options.
+build's top-level testbench, built outside the runner with the runner's
+options.
 
 .. list-table:: C++ of the small build's top-level testbench
    :header-rows: 1
@@ -1247,7 +1668,7 @@ were hit, so you can see one that is no longer needed.
    * - ``bin GROUP.POINT.BIN``
      - one bin of a cover point
 
-The file holds one exclusion today. The lines between ```ifndef SYNTHESIS``
+The file holds one exclusion. The lines between ```ifndef SYNTHESIS``
 and its ```endif`` are left out, because they hold the RTL's simulation-only
 checks and backdoor tasks, and the failure branch of a check runs only when
 the check fails. No cover-point bin is excluded.
