@@ -1,11 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before any design work by working concrete
+The architecture was reviewed before any design work by working concrete
 cases through it, step by step, and by recomputing its budgets. Each row below
-is a case that broke the plan, how bad it was, the fix (or why there is none)
+is a case that broke the architecture, how bad it was, the fix (or why there is none)
 and the test or run that covers it. Rows 10 to 13 came from a second pass over
-the amended plan, and their fixes are the settled decisions of the
+the amended architecture, and their fixes are the settled decisions of the
 microarchitecture description. Rows 14 to 19 came from a review of the
 change that makes FLUSH_DOMAIN wait only for the trackers that its domain
 held at the close, rows F1 to F10 from the change that keeps fills
@@ -50,7 +50,7 @@ Findings
        the slot's CAM entry to be invalid.
      - ``mig_columns_rule`` (the rejected command changes nothing, and after
        gathering every line stays readable), passes. Formal conservation
-       proof of the LLC window (``moves.sby``), bounded to 120 steps.
+       proof of the LLC window (``moves.sby``), bounded to 45 steps.
    * - 2
      - Domain B's filter misses keep the shared back-invalidation entries
        busy, or B's earlier migration left 64 dirty lines draining. A's
@@ -67,7 +67,7 @@ Findings
        each hold time equals the constant derived from the slot schedule),
        passes
    * - 3
-     - During the drain of the original plan, a back-invalidation data pass or
+     - During the drain as first planned, a back-invalidation data pass or
        a tracker's later pass into a closed source block is turned back, and
        the drain waits for exactly those passes.
      - deadlock
@@ -275,7 +275,7 @@ Findings
 Lesser points
 -------------
 
-These were also fixed in the plan. Each is covered as shown.
+These were also fixed before the RTL was written. Each is covered as shown.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +449,7 @@ write-back buffer or write queue was full, so another domain's traffic decided
 whether a domain's next access hit. The change books buffer room at issue,
 picks the LLC victim without the busy-way mask and keeps a fill whose block is
 closed until the block reopens. It was reviewed before its RTL was written, and
-rows F1 to F5 are the reviewer's cases. Rows F6 to F10 are cases found while
+rows F1 to F5 are the cases worked in the review. Rows F6 to F10 are cases found while
 the change was designed and written.
 
 .. list-table::
@@ -703,7 +703,7 @@ at issue for one cycle after a pass of the same domain, so that the lookup at
 P4 never needs a write of the pass at P5. The proposal held only passes of the
 same domain and chunk offset. It was reviewed before its RTL was written, by
 working same-set cases through the documents and the proposal, and the rows
-below are the reviewer's cases. The domain-only rule and the fixes below are
+below are the cases worked in the review. The domain-only rule and the fixes below are
 the design that was built.
 
 .. list-table::
@@ -744,7 +744,7 @@ the design that was built.
      - Home assertion that compares the turn with a serial reference. Home
        unit testbench (two write-backs of one domain issue two cycles apart,
        with another domain's pass between them). ``flush_request_storm``.
-       ``unit/home_turn`` replays the reviewer's sequence: two trackers of
+       ``unit/home_turn`` replays the sequence worked in the review: two trackers of
        one domain next to each other in round-robin order, eight of two
        other domains, and a new pass of the first tracker each time the
        pointer comes round. It checks every grant against the bound of one
@@ -814,14 +814,15 @@ their fixes are the design that is built. Row A6 was found by
 failure of row A7, which was then traced to the reference model. It is built
 again unchanged and kept, with the arbiter in a module of its own
 (``rl_home_issue``). Lint, elaboration and the home unit testbenches ran on
-commit 786c46b. The top-level tests that the rows name, with the flush tests,
-``smoke_mix`` and ``all_hit_mix_din_loop``, ran there and again on commit
-3cede51, which adds the reference model's fix of row A7, on both builds in
-the simulator and in Verilator. Both commits gave the same figures in both
-simulators. Every run passed except the known failures of those trees
-(``hold_turn_kept``, ``unit/home_turn``, ``miss_under_hit_stream``, and
-``all_hit_mix`` and ``all_hit_mix_din_loop`` on the small build) and, on
-commit 786c46b alone, the test of row A7.
+a development tree of the change. The top-level tests that the rows name,
+with the flush tests, ``smoke_mix`` and ``all_hit_mix_din_loop``, ran there
+and again on a second tree that adds the reference model's fix of row A7, on
+both builds in the simulator and in Verilator. Neither tree is in the
+history. Both gave the same figures in both simulators. Every run passed
+except the known failures of those trees (``hold_turn_kept``,
+``unit/home_turn``, ``miss_under_hit_stream``, and ``all_hit_mix`` and
+``all_hit_mix_din_loop`` on the small build) and, on the first tree alone,
+the test of row A7.
 
 .. list-table::
    :header-rows: 1
@@ -954,8 +955,8 @@ commit 786c46b alone, the test of row A7.
        before a kept one but placed 354 cycles after it took the kept
        line's way.
      - minor (reference model)
-     - None in the RTL. The change was withdrawn by commit e7afaf6 before
-       the trace was done, and is applied again from merge commit ff2f494.
+     - None in the RTL. The change was withdrawn before the trace was done,
+       and applied again once the trace had found the model's fault.
        The reference model now keeps the version of RD_SHARED snoop data and
        of a write-back whether or not a command is near, and it counts a
        fill or snoop-data placement at the pass that the observation port
@@ -980,7 +981,9 @@ G5 come from a review of that change before it was committed. The review ran
 the suite and extra seeds in Verilator, a testbench of ``rl_mesh_port`` alone
 with about 500 random settings, and a k-induction proof of depth 24 of the
 port under the home's rules, which proved the 9-cycle bound and reached it in
-a cover trace.
+a cover trace. That testbench and that proof were written for the review and
+are not kept in the project, so the project checks the bound only with the
+assertion in ``rl_mesh_port``, in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -993,8 +996,8 @@ a cover trace.
      - Covered by
    * - G1
      - With the change, ``miss_under_hit_stream`` still failed on the small
-       build at seeds 5, 9 and 20 of 22 (750, 785, 736 and 732 cycles
-       against 712). Each of those requests waited 614 to 684 cycles for its
+       build at seeds 5, 9 and 20 of 22, where its four longest requests
+       took 750, 785, 736 and 732 cycles against the bound of 712 then. Each of those requests waited 614 to 684 cycles for its
        first pass and finished within 131 cycles after it, so the forward
        was not the cause. Counters in a copy of the home showed the wait
        made of lost round-robin turns (row A0). Before the change the
@@ -1002,7 +1005,8 @@ a cover trace.
        requests in a run, which hid row A0.
      - bound missed
      - None in the mesh port. Row A0's fix is in the RTL.
-     - ``miss_under_hit_stream`` on the small build at seeds 5, 9 and 20
+     - ``miss_under_hit_stream`` at seeds 90 and 5 on both builds. Seeds 9
+       and 20 were run in the review only.
    * - G2
      - On the large build, ``window_takes_queued_write`` (seed 63) and
        ``allocation_busy_way`` (seed 64) no longer reached their race (0
@@ -1032,8 +1036,8 @@ a cover trace.
        then found a wait of 10 cycles.
      - minor (latent)
      - The cycle just ahead counts as taken while a second beat is to go.
-       The 9-cycle bound was proved with that rule without the output
-       stage's empty cycle.
+       The review's proof showed the 9-cycle bound with that rule without
+       the output stage's empty cycle.
      - the bound assertion in ``rl_mesh_port``, in every top-level test
    * - G5
      - The documents still described the old rule and the old fault, and

@@ -71,14 +71,16 @@ picoseconds. Compare figures only between runs of the same tree.
 Results
 -------
 
-Both builds meet the clock in both figures on the tree of commit 3238d1b,
-whose RTL is that of the release. It holds the issue hold of the tag pipeline,
+Both builds meet the clock in both figures on commit 99ec6e9, whose RTL is
+that of the release. It holds the issue hold of the tag pipeline,
 the shortened allocation path of the home engine (see below), the issue
 arbiter's round-robin pointer for each kind of pass with its kept masks
 (``rl_home_issue``), the data-out link's gap for forwarded lines in
 ``rl_mesh_port`` and the register port's refusal of owner writes past the
-build's chunks. Both builds were synthesized once with ``make synth
-SYNTH_THREADS=4``, one after the other.
+build's chunks. Both builds were synthesized once with ``make -k synth
+SYNTH_THREADS=2``, one after the other, in about a minute each. A run of a
+development tree whose RTL differed only in an assertion and in the names
+of two states gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -113,9 +115,9 @@ queue on the small build and into the back-invalidation buffer's send queue on
 the large build. The ten latest paths of the static report end in the
 migration window's fill row and the request queue (small), and run from the
 request queue to the request credits and the trackers (large). None of them
-passes through the issue arbiter or the data-out link. Commit 786c46b, with the
-class pointers but without the forward gap and before the register file and
-migration engine were split into more modules, gave 338,623 cells with 36 ps
+passes through the issue arbiter or the data-out link. A development tree
+with the class pointers but without the forward gap, before the register
+file and migration engine were split into more modules, gave 338,623 cells with 36 ps
 and 79.1 ps (small) and 447,102 cells with 48 ps and 78.2 ps (large).
 
 A first version of the class pointers (see the design review, Issue arbiter)
@@ -130,8 +132,8 @@ with the choice between them.
 
 On the earlier trees the figures were these. Commit 033ddf7, with one pointer
 for every pass, had 54 ps (small) and 72 ps (large) in the layout estimate and
-239.6 ps and 117.3 ps in the static report. Commit 5f9119f, which adds the
-owner-write refusal to it, had 68 ps and 14.0 ps on the small build (334,345
+239.6 ps and 117.3 ps in the static report. A development tree that adds
+the owner-write refusal to it had 68 ps and 14.0 ps on the small build (334,345
 cells), and the large build's netlist was byte for byte that of 033ddf7
 (446,206 cells).
 
@@ -326,16 +328,18 @@ synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
 ``smoke_mix``). Both checks passed on both builds, on the netlists of the
-results above (commit 786c46b), as they had on those of commits 033ddf7,
-5f9119f and ff2f494. The runs are untimed, so they show the function and the
+results above (commit 99ec6e9), as they had on those of commit 033ddf7 and
+of the development trees named above. The runs are untimed, so they show the function and the
 reset of the netlist, not its timing.
 
 What was run
 ------------
 
 Synthesis of both builds at the slow corner was run at the default effort,
-with ``make -k synth`` at ``SYNTH_THREADS=3``, on commits 033ddf7, 5f9119f,
-ff2f494 and 786c46b, each time with ``make netlist`` on its netlists.
+with ``make -k synth`` on commit 033ddf7, on four development trees and
+on commit 99ec6e9, each time with ``make netlist`` on its netlists. The
+development trees are not in the history, so only the runs of 033ddf7 and
+99ec6e9 can be repeated.
 Synthesis times setup at one corner only.
 Hold, the fast corner and the layout of the whole block were not run, and
 the netlist of the whole block was not proved equal to the RTL. The unit
