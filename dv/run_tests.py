@@ -19,6 +19,9 @@ MEASURE_LINE = re.compile(r"^MEASURE .*$", re.M)
 SIMULATORS = ("sim", "verilator")
 RAM_MODELS = ("behavioral", "macros")
 RUN_LIST = "runs.txt"
+KNOWN_ROW = re.compile(r"^(\S+)\s+/(.+?)/\s+(.+)$")
+FAILURE_WORD = re.compile(r"\b(ERROR|Error|FAIL|FATAL|Fatal)\b")
+CLOSING_LINE = re.compile(r"test failed$|Verilog \$stop|FAIL \d+ checks? failed")
 
 
 def read_list(path):
@@ -33,19 +36,35 @@ def read_list(path):
     return rows
 
 
-# A key is a test name, optionally narrowed by @build, @simulator and @macros
-# (reg_id@small@verilator)
+# A row is a key, the expected failure as a pattern between slashes and the reason. The key is
+# a test name, optionally narrowed by @build, @simulator and @macros (reg_id@small@verilator).
 def read_known(path):
     known = {}
-    for row in read_list(path):
-        name, *qualifiers = row[0].split("@")
-        known[row[0]] = (name, set(qualifiers), " ".join(row[1:]))
+    for number, line in enumerate(open(path) if os.path.exists(path) else [], 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        match = KNOWN_ROW.match(line)
+        if not match:
+            sys.exit(f"{path}:{number}: a row needs a test, a /pattern/ and a reason")
+        key, pattern, reason = match.groups()
+        name, *qualifiers = key.split("@")
+        known[key] = (name, set(qualifiers), re.compile(pattern), reason)
     return known
 
 
-def known_reason(known, test, build, simulator, ram_models):
-    for name, qualifiers, reason in known.values():
-        if name == test and qualifiers <= {build, simulator, ram_models}:
+# Take a failure as the known one only when the run ended by itself and every failure line but
+# the closing ones matches the row's pattern, so that a hang, a crash or another check of the
+# same test still fails
+def known_reason(known, job):
+    if job.reason == "wall-clock time-out" or job.reason.startswith("Verilator build"):
+        return None
+    lines = [line for line in job.text.splitlines()
+             if FAILURE_WORD.search(line) and not CLOSING_LINE.search(line)]
+    for name, qualifiers, pattern, reason in known.values():
+        if name != job.test or not qualifiers <= {job.build, job.simulator, job.ram_models}:
+            continue
+        if lines and all(pattern.search(line) for line in lines):
             return reason
     return None
 
@@ -417,7 +436,7 @@ def write_run_list(args, jobs, known):
 def status(job, known):
     if job.ok:
         return "PASS"
-    if known_reason(known, job.test, job.build, job.simulator, job.ram_models) is not None:
+    if known_reason(known, job) is not None:
         return "KNOWN-FAIL"
     return "FAIL"
 
