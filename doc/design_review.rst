@@ -936,7 +936,13 @@ the test of row A7.
        beyond it round again (row A2). Skipping the kept tracker in the
        round robin is the served mask above. Ordering the kept grant after
        the passes that came ready since it was kept would need an age for
-       every waiting pass.
+       every waiting pass. A later proposal grants kept passes in
+       round-robin order from the pointer and, on a kept grant, adds the
+       waiting passes behind the pointer to the kept mask (96 more
+       registers). Its review, before any RTL, found a case that it does not
+       remove: a swept pass that is then held lets a later swept pass go
+       first, and that tracker's next pass is swept again ahead of the
+       waiting pass. It was not built.
      - ``hold_turn_kept`` (fails with 2 passes on the large build and 1 on
        the small, listed in ``dv/tests/known_failures.txt``)
    * - A7
@@ -1037,8 +1043,14 @@ assertion in ``rl_mesh_port``, in every top-level test.
      - minor (latent)
      - The cycle just ahead counts as taken while a second beat is to go.
        The review's proof showed the 9-cycle bound with that rule without
-       the output stage's empty cycle.
-     - the bound assertion in ``rl_mesh_port``, in every top-level test
+       the output stage's empty cycle. In the block the rule never changes a
+       booking offer, because the home offers no forward in the cycle after
+       one starts, so it guards against a change of the output stage.
+     - None in the project. The bound assertion in ``rl_mesh_port`` runs in
+       every top-level test, but no test reaches the case, so the suite
+       would pass without the rule (derived, not run). A later review found
+       1,672 cycles of ``miss_under_hit_stream`` with a forward waiting and
+       a second beat due, none of them with the next cycle free.
    * - G5
      - The documents still described the old rule and the old fault, and
        the cost to the other domains was stated nowhere: their read grants

@@ -562,7 +562,11 @@ Transfer rules
 * A line that no read booked (a memory fill on its way to the requester)
   starts at most 9 cycles after the block has it ready, counted from the
   first cycle in which the block holds two data-out credits beyond the two of
-  each read already issued. While such a line waits, the block issues a read
+  each read already issued. Seen at the ports, this is at most 11 cycles from
+  the credit return that completes those credits to beat 0 of the line,
+  because a returned credit counts from the cycle after it arrives and beat 0
+  leaves one cycle after the line starts. While such a line waits, the block
+  issues a read
   only when the line's two link cycles lie free ahead of that read's, so read
   hits of any domain delay the line but never hold it back.
 * Data is sent on the data-in link only in answer to WB_PULL or together with
