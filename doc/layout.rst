@@ -1,9 +1,9 @@
 Layout
 ======
 
-The whole slice is far past 40,000 cells (about 339,000 cells in the small
-build and 447,000 in the large one, see `Synthesis <synthesis.rst>`_), so it
-is laid out unit by unit. Each unit is synthesized alone with a configuration
+The whole slice has about 337,000 cells in the small build and 448,000 in
+the large one (see `Synthesis <synthesis.rst>`_). A block past 40,000 cells
+is laid out unit by unit, so this one is. Each unit is synthesized alone with a configuration
 of ``rl_pkg`` and with ``RL_MACROS`` defined, so its RAM wrappers pick
 ASAP7 fakeram and fakeregfile macros by the same rule as in the whole build.
 The netlist is then placed and routed by the stock OpenROAD-flow-scripts flow
@@ -333,7 +333,7 @@ configuration.
      - 3.6
    * - ``rl_mesh_port``
      - small
-     - 5e276c1
+     - 99ec6e9
      - 20 ps
      - 4,470
      - 8,503
@@ -343,10 +343,10 @@ configuration.
      - 29.8
      - 1,066.2
      - 19.6
-     - 4.1
+     - 1.4
    * - ``rl_regs``
      - small
-     - fda3b06
+     - 99ec6e9
      - 20 ps
      - 13,044
      - 18,229
@@ -356,7 +356,7 @@ configuration.
      - 36.6
      - 1,094.9
      - 19.7
-     - 7.5
+     - 1.7
    * - ``rl_mem_if``
      - small
      - d647d65
@@ -372,7 +372,7 @@ configuration.
      - 5.5
    * - ``rl_migrate``
      - small
-     - fda3b06
+     - 99ec6e9
      - 20 ps
      - 24,666
      - 45,521
@@ -382,7 +382,7 @@ configuration.
      - 33.2
      - 795.7
      - 20.0
-     - 10.0
+     - 3.7
    * - ``rl_binv_buf``
      - small
      - c080a99
@@ -398,7 +398,7 @@ configuration.
      - 15.4
    * - ``rl_data_array``
      - small
-     - c8c2d18
+     - 99ec6e9
      - 20 ps
      - 59,734
      - 136,532
@@ -408,7 +408,7 @@ configuration.
      - 3.7
      - 1,100.8
      - 19.2
-     - 26.4
+     - 30.2
    * - ``rl_snoop_filter``
      - small
      - 35e9bb6
@@ -424,7 +424,7 @@ configuration.
      - 29.4
    * - ``rl_home``
      - small
-     - 3238d1b
+     - 99ec6e9
      - 20 ps
      - 76,769
      - 118,961
@@ -434,7 +434,7 @@ configuration.
      - 44.0
      - 625.1
      - 19.6
-     - 28.9
+     - 5.6
    * - ``rl_tag_pipe``
      - small
      - 35e9bb6
@@ -463,7 +463,7 @@ configuration.
      - 3.6
    * - ``rl_regs``
      - large
-     - fda3b06
+     - 99ec6e9
      - 20 ps
      - 18,385
      - 24,673
@@ -473,10 +473,10 @@ configuration.
      - 50.7
      - 1,077.5
      - 19.3
-     - 6.0
+     - 13.6
    * - ``rl_migrate``
      - large
-     - fda3b06
+     - 99ec6e9
      - 20 ps
      - 24,847
      - 48,536
@@ -486,7 +486,7 @@ configuration.
      - 44.1
      - 812.0
      - 20.4
-     - 7.1
+     - 19.7
    * - ``rl_binv_buf``
      - large
      - c080a99
@@ -515,7 +515,7 @@ configuration.
      - 36.1
    * - ``rl_home``
      - large
-     - 3238d1b
+     - 99ec6e9
      - 20 ps
      - 93,699
      - 141,819
@@ -525,7 +525,7 @@ configuration.
      - 41.6
      - 624.1
      - 20.2
-     - 32.4
+     - 36.6
 
 The RTL of every unit in the table is that of the release tree.
 ``rl_home``, ``rl_mesh_port``, ``rl_regs`` and ``rl_migrate`` changed last

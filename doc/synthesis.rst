@@ -276,10 +276,10 @@ the false path from ``rst_ni``.
 Remaining paths
 ---------------
 
-No endpoint fails. The latest paths of the static report run from a
-tracker's phase to the request queue on the small build, and from the
-migration engine's eviction pointer to the memory interface on the large
-build.
+No endpoint fails. On commit 99ec6e9 the latest paths of the static report
+run from the migration engine's sweep flag to the window's fill row on the
+small build, and from the request queue to the request credits and the
+trackers' pass kind on the large build.
 
 .. list-table::
    :header-rows: 1
@@ -288,24 +288,23 @@ build.
      - Start and end
      - Slack (ps)
    * - small
-     - a tracker's ``phase`` to the request queue's ``wait_valid``
-     - 79.1
+     - ``rl_migrate`` ``window_sweep_q`` to ``rl_migrate_window``
+       ``dst_fill_row_q``
+     - 158.3
    * - small
-     - the profile counters' last read row to the write data of the other
-       bank's macros
-     - 95.1
+     - a tracker's ``phase`` to the request queue's ``wait_valid``
+     - 166.2
    * - large
-     - ``rl_migrate_evict`` ``out_pointer_q`` to the memory interface's
-       ``note_id_q``
-     - 78.2
+     - the request queue's ``entries`` to the request credits' ``owed``
+     - 81.4
    * - large
-     - the filter's P4 row to the tag pipeline's ``p5_action``
-     - 167.8
+     - the request queue's ``entries`` to a tracker's ``pass_kind``
+     - 154.3
 
-By the layout estimate the latest path of the small build runs from the
-profile counters' last read row to the write data of the other bank's macros
-(36 ps to spare), and that of the large build from ``rl_home_resv``
-``pending_domain`` to ``pending_delta_less`` (48 ps).
+By the layout estimate the latest path of the small build runs from the data
+array's P7 code word to its write queue (35 ps to spare), and that of the
+large build from the back-invalidation buffer's ``serve_onehot_q`` to its
+``to_send_q`` (106 ps).
 
 The hold costs throughput. A domain alone issues at most one pass every other
 cycle, and after a domain's read the next cycle can take only a write-back,

@@ -70,20 +70,14 @@ which was added after it, passed with the macro models on both builds in a
 run of its own (``dv/run_tests.py --ram-models behavioral,macros --only
 smoke_mix``).
 
-On commit 3238d1b, whose RTL is that of the release, ``make test-macros
-JOBS=3`` ran 225 runs in 1,971 seconds of wall time: 219 passed, the 4 listed
-known failures failed (``all_hit_mix`` and ``all_hit_mix_din_loop`` on the
-small build, ``hold_turn_kept`` on both), and two more failed on the small
-build. ``hv_passive`` found domain 4 at 2 blocks at the end, because the
-driver shrank it again at the seventh step after it grew at the sixth, and its
-check was then moved to the sixth step, where its description asks for the
-growth. ``window_takes_queued_write`` reached no raced round, as it did on the
-behavioural arrays, and its stimulus was reworked (see Write-queue race
-tests). Of the tests changed after that commit, only ``mig_fold_min_partition``
-at seeds 56 and 11 was run again on the macro models, with
-``dv/run_tests.py --top-simulators sim --ram-models macros``, and it passed on
-both builds. ``hv_passive``, the two race tests and ``miss_under_hit_stream``
-were not run on the macro models after their change.
+On commit 99ec6e9, whose RTL and tests are those of the release, ``make
+test-macros JOBS=3`` ran 229 runs in 2,006 seconds of wall time, at a load
+average of 40 to 80 on the 8 cores. 225 passed and the 4 listed known
+failures failed as listed (``all_hit_mix`` and ``all_hit_mix_din_loop`` on
+the small build, ``hold_turn_kept`` on both). The figures of the known
+failures are those of the behavioural runs, except that the small build's
+``all_hit_mix`` and ``all_hit_mix_din_loop`` reached 3,492 lookups in 4,000
+cycles with the macro models in both runs.
 
 Netlist runs
 ------------
@@ -798,7 +792,8 @@ specification gives no bound from the retirement of a tracker to the effect of
 a waiting raise, so the test checks the spec's bound of the last retirement of
 the trackers held beyond the reservations and reports the time from the first
 CompAck. W0 is 8 cycles and R0 is 5 on both builds. The rows of
-``reservation_hold`` were measured again on commit ab35a13. In ``reservation_hold`` domain 1 waited 245 cycles on average
+``reservation_hold`` were measured again on commit 99ec6e9. In
+``reservation_hold`` domain 1 waited 245 cycles on average
 for its first issue on the large build and 195 on the small build. With
 domain 3's reservation set to 0 in a copy of the test, its write-backs waited
 up to 170 cycles on the small build and the test failed, so the check sees a
@@ -1033,10 +1028,9 @@ The figures below were printed by ``dv/run_tests.py`` with ``--only`` naming
 these five tests, as ``make test`` runs it, on the tree with the issue hold.
 They are the same in the simulator and in Verilator, because the stimulus
 comes from the tests' own generators. The rows of ``hold_address_independent``
-were measured again on commit 786c46b, which holds the class pointers and kept
-masks of the issue arbiter, and those of ``hold_turn_kept`` on commit ab35a13,
-which adds the forwards of the data-out link and the booking pass issue
-term.
+and ``hold_turn_kept`` were measured again on commit 99ec6e9, which holds the
+class pointers and kept masks of the issue arbiter, the forwards of the
+data-out link and the booking pass issue term.
 
 .. list-table:: Issue hold figures
    :header-rows: 1
@@ -1099,8 +1093,8 @@ term.
      - rounds with the fill one cycle after and one cycle before the
        write-back pass
      - 1, 1
-     - 3, 1
-     - 3, 1
+     - 1, 3
+     - 1, 3
 
 No test saw two passes of one domain in adjacent cycles, and every read hit
 returned its first beat after 9 cycles.
@@ -1130,14 +1124,15 @@ and the flush ends within its bound. In two first passes of domain 1 on the
 large build (reads in trackers 21 and 12, which waited 112 and 99 cycles) and
 one on the small build (a read in tracker 41, 56 cycles), another tracker was
 granted two passes of the same kind during the wait. These cases were not
-traced. On commit 786c46b the small build's case was a held read in tracker
+traced. On a development tree with the class pointers but without the
+forwards (not in the history), the small build's case was a held read in tracker
 19 that was passed over shortly before the read in tracker 20 came ready, was
 granted from the kept mask two cycles after it, and whose tracker's next read
 was granted again when the pointer came round, just before tracker 20 (design
 review, row A6). 15 passes on the large build and 19 on the small build
 issued two cycles after a pass of the domain following the held cycle,
-against the floor of 20 (20 on the small build on commit 786c46b, before the
-forwards). With the class pointers a held pass issues in the
+against the floor of 20 (20 on the small build on that development tree,
+before the forwards). With the class pointers a held pass issues in the
 next cycle of its own kind, which is mostly three cycles after the domain's
 pass, so the case that the floor counts has become rarer. Running the
 traffic for 9,000 cycles instead of 3,000 raised the small build's count

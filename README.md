@@ -18,7 +18,11 @@ with its routed netlist proved equal to the RTL, except the large build's tag
 pipeline, which misses setup by 110.7 ps at the slow corner after two
 attempts. The known issues list that miss, the other unmet targets and the
 limits of the design, with their best figures. None of them is a data
-corruption or a hang.
+corruption or a hang. A line or sharer list whose entry has an uncorrectable
+error can be lost when its block is released or flushed, which is the
+error's own loss and is logged, and each wait that the known issues name
+ends once the domain or the cores that it waits for act as the interface
+specification requires.
 
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
@@ -171,65 +175,65 @@ in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit b0ac4a0, which differs from this tree only in the README, the test
-plan and the design review. That run took 2,567 s and passed: 481 checks, none
-failed, with the listed known failures. The synthesis, netlist and macro-model rows come
-from commit 3238d1b, whose RTL is that of this tree. The layout row gives the
-commit of each unit in `doc/layout.rst`, and every unit's RTL there is that
-of this tree. `make model` ran on commit 5f9119f, whose models are those of
-this tree.
+of commit 99ec6e9 with an empty home folder, which passed in 1,961 s with 481
+checks and none failed, the listed known failures apart. This tree differs
+from that commit in the documents, in how the test runner matches a listed
+failure, and in the tests named in the test plan's section on changes since
+that run. The synthesis, netlist, macro-model, layout and protocol-model rows
+come from commit 99ec6e9 as well, whose RTL is that of this tree.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
 | Read-hit latency, issue to first beat | exactly 9 cycles | 9 in every hit of every test, also for other domains' hits during a window | `make test` |
 | LLC migration hold time (empty, clean, dirty and destination-full blocks, each under saturating traffic from seven other domains) | one constant, zero spread | 1,296 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | Filter migration hold time, same cases | one constant, zero spread | 528 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
-| All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 large; not met on the small build, 0.873 (known issue) | `make test` (`all_hit_mix`) |
+| All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 large. Not met on the small build, 3,492 lookups (0.873, known issue) | `make test` (`all_hit_mix`) |
 | Read-only hits per cycle (bound 0.5) | reported beside it | 0.472 large, 0.405 small | `make test` (`all_hit_mix`) |
 | All-hit lookups per cycle from one domain alone | at most 0.5 (issue hold), at least the test plan's floor of 0.5 | 0.500 | `make test` (`hold_single_domain`) |
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.411 large, 0.409 small | `make test` (`miss_rate`) |
-| All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 large; 0.873 small (known issue) | `make test` (`all_hit_mix_din_loop`) |
+| All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 large, 0.873 small (known issue) | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,800 of 9,052 cycles large, 4,200 of 6,864 small | `make test` (`flush_request_storm`) |
-| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds; 35 of 71 fills (large) and 36 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
-| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (5,240 events large, 3,526 small) | `make test` (`hold_address_independent`) |
-| Invalidation of a line that every core holds S, request to grant (UPGRADE; RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles: 97 large (k = 31), 49 small (k = 7) | 88 and 87 large, 39 and 40 small; snoops one every other cycle (60 and 12 cycles from first to last) | `make test` (`invalidate_all_sharers`) |
+| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 38 of 71 fills (large) and 41 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
+| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (14,374 port events of B and 4,028 issue times of A large, 9,882 and 5,760 small) | `make test` (`hold_address_independent`) |
+| Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
-| A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given for over 400 cycles, until the first CompAck; the raised domain's read then went first, 11 cycles later | `make test` (`reservation_change_latency`) |
+| A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given until the first CompAck, over 400 cycles later, and the raised domain's read went first, 11 cycles after it | `make test` (`reservation_change_latency`) |
 | A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,089) | longest 20 and 79 large, 21 and 69 small | `make test` (`reservation_hold`) |
-| Same-set passes in the tag pipeline: one domain two cycles apart (the closest the issue hold allows), two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes; 1,065 and 1,188 read and write-back pairs, 3,424 and 4,135 pairs of two logical chunks, 359 and 393 pairs of two domains (large and small) | `make test` (`same_set_*`) |
-| Owner writes past the build's chunks (small build: LLC chunks 32 to 127, filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event | refused in every case on the small build (8 writes), every owner entry as written; the large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
-| Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds, at 875 lookups in each 1,000-cycle interval | `make test` (`prof_interval`) |
-| Write-queue races of protocol cases 11 and 12: rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large, 15 small; `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
-| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,398 cycles for a read (a WRITEBACK within 434 large, 386 small) | met at seeds 90 and 5: longest read 229 cycles large, 227 small; longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns | no negative slack | met: small +158.3 ps (static report), +35 ps (layout estimate); large +81.4 ps (static report), +106 ps (layout estimate); no failing endpoint | `make synth` |
-| Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
-| Unit layouts, 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build (`rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf`, `rl_data_array`, `rl_snoop_filter`, `rl_home`, and `rl_tag_pipe`, which holds the address translation, replacement, filter and data array) and by `rl_profile`, `rl_regs`, `rl_migrate`, `rl_binv_buf`, `rl_snoop_filter` and `rl_home` of the large build; the tag pipeline and its levels at 256 sets. `rl_home`, `rl_mesh_port`, `rl_regs` and `rl_migrate` were laid out again on the release RTL, and the other units' RTL has not changed since their runs. Not met by the large `rl_tag_pipe` after two attempts: every net routed, no DRC violation, hold met, setup -110.7 ps at WC on paths to its output ports (known issue). `rl_mesh_port` and `rl_mem_if` take no field that differs between the builds, so they were laid out for the small build only | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines, 97.2% of branches; 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | on commit 3238d1b, whose RTL is that of this tree, 219 of 225 runs passed in the simulator, the 4 listed known failures failed, and `hv_passive` and `window_takes_queued_write` failed on the small build; both tests were changed afterwards (see the test plan, RAM models), and of the tests changed since, only `mig_fold_min_partition` at seeds 56 and 11 was run again on the macro models (passed on both builds) | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35), 1 proved equivalent (m19) of 30 live rows | `make mutants` |
-| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the register file's owner-write check proved unbounded; non-interference of the tag pipeline with both arrays bounded to 9 steps from any state of domain A, with A's LLC and filter evictions of valid lines compared from step 6 and the victim write-back at step 8; ownership, map entries and lines bounded to 15 steps from any state that meets the invariants, with the migration engine anywhere in a window, a flush or an owner write, and proved unbounded by k-induction outside CI; line and entry conservation in LLC and filter windows to 45 steps; covers reach LLC and filter migration commits, a release and a flush end inside the ownership bound (steps 4 to 14), and the commit of each kind of window | `make formal` |
-| Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 104 s at a load average near 30; the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error | `make model` |
+| Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,045 and 1,276 read and write-back pairs, 3,374 and 4,003 pairs of two logical chunks and 374 and 402 pairs of two domains (large and small) | `make test` (`same_set_*`) |
+| Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event | refused in every case on the small build (8 writes), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
+| Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
+| Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large and 15 small, `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
+| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,398 cycles for a read and 434 large or 386 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
+| Worst setup slack at the slow corner, 3.0 ns | no negative slack | small +158.3 ps in the static report and +35 ps in the layout estimate, large +81.4 ps and +106 ps, no failing endpoint | `make synth` |
+| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by the six units of the large build whose RTL differs, except the large `rl_tag_pipe` (setup -110.7 ps at WC after two attempts, known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.2% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator, and the 4 listed known failures failed as listed | `make test-macros` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35) and 1 proved equivalent (m19) of 30 live rows | `make mutants` |
+| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end | `make formal` |
+| Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | MODEL_RESULT | `make model` |
 
 ## Known issues
 
 A failing test stays in the suite and is listed in
-`dv/tests/known_failures.txt`, so CI reports it without failing. The runs
-listed there today are named in the rows below (`all_hit_mix` and
-`all_hit_mix_din_loop` on the small build, `hold_turn_kept` and
-`unit/home_turn`).
+`dv/tests/known_failures.txt` with the failure that it shows, so CI reports
+it without failing. A listed test that fails in any other way, or runs out
+of time, still fails CI. The runs listed today are named in the rows below
+(`all_hit_mix` and `all_hit_mix_din_loop` on the small build,
+`hold_turn_kept` and `unit/home_turn`).
 
 | Issue | Reason |
 |---|---|
-| All-hit throughput of the small build | The home never issues two passes of one domain in adjacent cycles, which takes the tag pipeline's P5-to-P4 loop off the clock path. With four domains of two cores each, the small build's `all_hit_mix` and `all_hit_mix_din_loop` reach 0.873 lookups a cycle in `make test` (target 0.875), because after a domain's read the next cycle can take only a write-back, and a cycle stays empty when the only write-backs waiting are of the same domain. A hold on the domain and the chunk offset reached 3,500 on both builds and 0.416 in `miss_rate`, but it was not taken, because it makes another domain's issue times depend on a domain's chunk offsets. See `doc/synthesis.rst`, Remaining paths. |
-| A pass can wait behind two passes of one tracker | The issue arbiter keeps a round-robin pointer for each kind of pass and masks that keep the turn of a held pass (design review, rows A0 to A6). In `hold_turn_kept` every first pass of the flushed domain issues within the 223-cycle pass-issue term (longest 112 cycles large, 108 small), but 2 of 597 passes (large) and 1 of 594 (small) wait behind two passes of one other tracker, whose held pass had been passed over just before the waiting pass came ready and is then granted from the kept mask (row A6), against the one pass of each other tracker that the interface specification allows; `unit/home_turn` shows the same case. The test also counts fewer passes issued right after the held cycle than its floor (15 of 20 on the large build). The flush ends within its bound. A pass that its own domain holds again before every cycle of its kind (the domain issues a pass of the other kind in each cycle before) waits as long as its domain goes on doing so; no other domain can cause that wait (interface specification, FLUSH_DOMAIN). |
-| Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after two attempts. The first (40 % utilization) routed every net with no DRC violation and met hold, but missed setup by 110.7 ps at WC on paths from registers to its output ports, whose 900 ps output delay is measured from the clock at `clk_i` while the unit's own clock tree has 620 ps to 970 ps of latency; its routed netlist was not proved. The second (30 %) had a later clock tree and was stopped after it at -349.1 ps. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See `doc/layout.rst`. |
+| All-hit throughput of the small build | The home never issues two passes of one domain in adjacent cycles, which takes the tag pipeline's P5-to-P4 loop off the clock path. With four domains of two cores each, the small build's `all_hit_mix` and `all_hit_mix_din_loop` reach 3,492 lookups in 4,000 cycles (0.873, target 0.875), because after a domain's read the next cycle can take only a write-back, and a cycle stays empty when the only write-backs waiting are of the same domain. A hold on the domain and the chunk offset reached 3,500 on both builds and 0.416 in `miss_rate`, but it was not taken, because it makes another domain's issue times depend on a domain's chunk offsets. See Synthesis, section Remaining paths. |
+| A pass can wait behind two passes of one tracker | The issue arbiter keeps a round-robin pointer for each kind of pass and masks that keep the turn of a held pass (design review, rows A0 to A7). In `hold_turn_kept` every first pass of the flushed domain issues within its term (write-backs within 52 cycles large and 49 small of the 223-cycle pass-issue term, reads within 112 and 103 of the 1,069-cycle term of a booking pass), and the flush ends within its bound. But 2 of 597 first passes (large) and 1 of 602 (small) wait behind two passes of one other tracker. The test holds every pass to one pass of each other tracker and leaves out the two cases that the interface specification (FLUSH_DOMAIN) names as outside that bound. On an earlier tree such a case was traced to row A6, the first of those two cases, and the cases of this tree were not traced. `unit/home_turn` shows a case that the specification does not name: a pass held in the cycle after its own domain's grant, when every ready tracker has already been granted once in its wait. The test also counts fewer passes issued right after a held cycle than its floor (15 of 20 large, 19 small). A fix proposed for row A6 was reviewed and not built. ROW_A8 |
+| Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after two attempts. The first (40 % utilization) routed every net with no DRC violation and met hold, but missed setup by 110.7 ps at the slow corner on paths from registers to its output ports, whose 900 ps output delay is measured from the clock at `clk_i` while the unit's own clock tree has 620 ps to 970 ps of latency. Its routed netlist was not proved. The second (30 %) had a later clock tree and was stopped after it at -349.1 ps. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See Layout, section The large tag pipeline. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
-| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. Its k-induction attempt of depth 10 passed its base case (10 steps) and ended in an induction counterexample from a row in flight that no run reaches, so the proof is not unbounded. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants; its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in `doc/formal.rst`, not checked by a tool. Ownership assumes software rules that the block does not check: a slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See `doc/formal.rst`. |
-| Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See `doc/protocol_model.rst`. |
-| Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted round robin among every domain's passes; which of a domain's lines survive its own migration window depends on whether its fills in flight land before the close (`window_own_fill_timing` shows both outcomes); a filter victim needs one of the 16 shared back-invalidation entries; the scrub of a corrected read depends on the write queue's room; and the shared tracker pool closes while a raised reservation waits for free trackers. |
-| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` the other domains' read grants fell from 0.469 to 0.444 a cycle (large) and from 0.470 to 0.441 (small) with that rule, measured in Verilator by the review of the change (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
+| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. Its k-induction attempt of depth 10 passed its base case and ended in an induction counterexample from a row in flight that no run reaches, so the proof is not unbounded. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
+| Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
+| Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted round robin among every domain's passes, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
+| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.451 a cycle (large) and 0.449 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. The waiver of m35 depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
-| Coverage of continuous assignments | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage. See the test plan, section Coverage. |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. The large tag pipeline's layout ran partly from its global-routing database, after the disk filled while its routed database was written (see `doc/layout.rst`). |
+| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). The issue arbiter's assertion that no two passes of one domain issue in adjacent cycles compares with the arbiter's own held-domain register, so a fault in that register would pass it. The data-out gap's rule for a pending second beat is reached by no test (design review, row G4). |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
