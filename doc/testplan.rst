@@ -1124,6 +1124,40 @@ cycle had already been granted once in the wait, so any grant in that cycle
 breaks the bound. Every later grant meets the bound, and both trackers of
 domain 1 are granted 26 times in the 300 cycles.
 
+A third top, ``unit/home_slots``, counts the slots between two grants of one
+kind where back-invalidation passes and the issue hold meet. The testbench
+drives the back-invalidation port itself. It offers each queued pass from a
+given cycle, but never in the cycle after a pass is taken, because the buffer
+reloads its output for a cycle. The results of these passes are not returned
+to the home. The case runs twice, each time after a reset, so that both
+pointers start at tracker 0:
+
+#. A read of domain 0 issues first and holds the back-invalidation pass of
+   domain 0 for a cycle.
+#. A write-back of domain 2 is granted while that pass waits, and a
+   write-back of domain 1 waits behind it.
+#. The back-invalidation pass of domain 0 and a read of domain 1 follow. The
+   read holds the waiting write-back for a cycle.
+#. The second back-invalidation pass is of domain 1 and offered in the held
+   cycle, so that slot stays empty (first run), or it is of domain 4 and
+   offered from the cycle after the empty slot (second run). Two reads of
+   domain 3 compete for the booking cycles.
+
+A pass that was ready when the port was released must be granted at most 3
+slots after the previous grant of its kind. These slots are a
+back-invalidation pass, a pass of the other kind and another
+back-invalidation pass, and the migration slot is not counted. The test also
+fails if the case was not made. The test passes in the simulator and in
+Verilator, on the small build that the suite runs and on the large build
+(``+define+RL_LARGE``), and all four runs give the same order. In both runs
+the waiting write-back issues in the cycle after the empty slot, 3 slots
+after the write-back of domain 2. After an empty slot the turn stays with
+the other passes, and the write-back is granted ahead of the
+back-invalidation pass that is offered in that cycle. A read of another
+domain never takes that cycle, so the longer sequence, in which a read, the
+back-invalidation pass of domain 1 and a second read follow the empty slot
+for 6 slots in all, does not occur.
+
 ``hold_turn_kept`` fails on both builds and is listed in
 ``dv/tests/known_failures.txt``. The longest waits are within their terms
 and the flush ends within its bound. In two first passes of domain 1 on the

@@ -1,7 +1,8 @@
 // Home engine testbench
 
 module tb_home #(
-    parameter bit TurnOnly = 1'b0
+    parameter bit TurnOnly  = 1'b0,
+    parameter bit SlotsOnly = 1'b0
 );
   import rl_pkg::*;
 
@@ -104,6 +105,8 @@ module tb_home #(
   line_addr_t                                       line_probe;
   logic                                             wq_done_valid;
   home_id_t                                         wq_done_id;
+  logic                                             binv_op_valid;
+  pipe_op_t                                         binv_op;
   logic                                             binv_op_ready;
   line_addr_t                                       binv_query_addr;
   logic                                             binv_query_hit;
@@ -158,9 +161,9 @@ module tb_home #(
       .commit_i         (commit),
       .wq_done_valid_i  (wq_done_valid),
       .wq_done_id_i     (wq_done_id),
-      .binv_op_valid_i  (1'b0),
+      .binv_op_valid_i  (binv_op_valid),
       .binv_op_ready_o  (binv_op_ready),
-      .binv_op_i        ('0),
+      .binv_op_i        (binv_op),
       .binv_query_addr_o(binv_query_addr),
       .binv_query_hit_i (binv_query_hit),
       .binv_freed_i     (binv_freed),
@@ -610,8 +613,8 @@ module tb_home #(
         end
       end
 
-      // Look up at P4
-      if (stage_4.valid) begin
+      // Look up at P4. A back-invalidation pass answers to its buffer, not to the home.
+      if (stage_4.valid && stage_4.kind != PopBinvData) begin
         lookup = model_lookup(stage_4);
         result_valid <= 1'b1;
         result.op <= stage_4;
@@ -644,6 +647,31 @@ module tb_home #(
 
   logic       binv_busy[BinvSlots];
   line_addr_t binv_line[BinvSlots];
+
+  // Offer each queued pass from its due cycle, and none in the cycle after a pass is taken,
+  // because the buffer reloads its output for a cycle after each pass
+  typedef struct {
+    int       due;
+    pipe_op_t op;
+  } binv_pass_t;
+
+  binv_pass_t binv_passes[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      binv_op_valid <= 1'b0;
+      binv_op       <= '0;
+    end else if (binv_op_valid && binv_op_ready) begin
+      void'(binv_passes.pop_front());
+      binv_op_valid <= 1'b0;
+      binv_op       <= '0;
+    end else if (binv_passes.size() != 0 && binv_passes[0].due <= cycle + 1) begin
+      binv_op_valid <= 1'b1;
+      binv_op       <= binv_passes[0].op;
+    end else begin
+      binv_op_valid <= 1'b0;
+    end
+  end
 
   always_comb begin
     binv_query_hit = 1'b0;
@@ -1247,6 +1275,222 @@ module tb_home #(
     end
   endtask
 
+  // Slots between grants of one kind
+  localparam int unsigned SlotsPasses = 6;
+  localparam int unsigned SlotsWindow = 24;
+  localparam int unsigned SlotsAllowed = 3;
+
+  bit       slots_watch;
+  int       slot_cycle [$];
+  bit [2:0] slot_frame [$];
+  bit       slot_issued[$];
+  bit       slot_binv  [$];
+  pipe_op_t slot_op    [$];
+
+  always @(posedge clk) begin
+    if (rst_n && slots_watch) begin
+      slot_cycle.push_back(cycle);
+      slot_frame.push_back(frame);
+      slot_issued.push_back(op_valid && op_ready);
+      slot_binv.push_back(binv_op_valid);
+      slot_op.push_back(op);
+    end
+  end
+
+  function automatic string slot_text(input int s);
+    string text;
+    string waiting;
+    waiting = "";
+    if (slot_binv[s] && !(slot_issued[s] && slot_op[s].kind == PopBinvData)) begin
+      waiting = ", back-invalidation pass waiting";
+    end
+    if (slot_frame[s] == 3'd7) text = "migration slot";
+    else if (!slot_issued[s]) text = "empty";
+    else if (slot_op[s].kind == PopBinvData) begin
+      text = $sformatf("back-invalidation pass of domain %0d", slot_op[s].domain);
+    end else begin
+      text = $sformatf("%s pass of tracker %0d, domain %0d", slot_op[s].kind.name(), slot_op[s].id,
+                       slot_op[s].domain);
+    end
+    return {text, waiting};
+  endfunction
+
+  function automatic bit slot_tracker(input int s);
+    return slot_issued[s] && slot_op[s].kind != PopBinvData;
+  endfunction
+
+  // A read of domain 0 holds its back-invalidation pass for a cycle, so a write-back of domain 2
+  // is granted while that pass waits, and a write-back of domain 1 waits behind it. A read of
+  // domain 1 then holds the waiting write-back for a cycle, and two reads of domain 3 compete for
+  // the booking cycles. The second back-invalidation pass is offered from the given cycle after
+  // the first write-back's grant. No more than a back-invalidation pass, a pass of the other kind
+  // and another back-invalidation pass may come between two grants of one kind.
+  task automatic run_slots(input int binv_domain, input int binv_cycle);
+    string    roles   [SlotsPasses];
+    int       lines   [SlotsPasses];
+    int       domains [SlotsPasses];
+    bit       reads   [SlotsPasses];
+    txn_id_t  txns    [SlotsPasses];
+    home_id_t ids     [SlotsPasses];
+    int       grant   [SlotsPasses];
+    bit       known;
+    int       count;
+    int       violations;
+    int       waiting_slots;
+    int       waiting_after;
+    int       empty_slots;
+    int       binv_issued;
+    pipe_op_t binv_pass;
+
+    $display("[%0d] Slots between grants of one kind, back-invalidation of domain %0d at cycle %0d",
+             cycle, binv_domain, binv_cycle);
+
+    // Reset the block, so that each case starts with both pointers at tracker 0
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    credits = Cfg.ReqQueueDepth;
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    roles   = '{"earlier write-back", "waiting write-back", "read of domain 0",
+                "read of the waiting domain", "first read", "second read"};
+    lines   = '{20, 21, 27, 22, 23, 24};
+    domains = '{2, 1, 0, 1, 3, 3};
+    reads   = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+    for (int k = 0; k < SlotsPasses; k++) begin
+      grant[k] = -1;
+      if (reads[k]) begin
+        llc_valid[lines[k]] = 1'b1;
+        llc_dirty[lines[k]] = 1'b0;
+        llc_data[lines[k]]  = golden[lines[k]];
+      end else begin
+        hold_modified(k, lines[k], 32'hF0F0_0000);
+      end
+    end
+
+    // Park every pass behind the held port
+    hold_issue  = 1'b1;
+    credit_open = 1'b1;
+    for (int k = 0; k < SlotsPasses; k++) begin
+      send_request(k, reads[k] ? ReqRdShared : ReqWriteback, lines[k], domains[k], txns[k]);
+    end
+    count = 0;
+    while (count < 2 && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      count = int'(txn_pulled[0][txns[0]]) + int'(txn_pulled[1][txns[1]]);
+    end
+    check(count == 2, $sformatf("slots: %0d of 2 write-backs pulled", count));
+    while (din_queue.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Name each tracker by the line that it holds
+    for (int k = 0; k < SlotsPasses; k++) begin
+      known = 1'b0;
+      for (int id = 0; id < Cfg.NumTrackers; id++) begin
+        if (tracker_active[id] && tracker_addr[id] == line_addr(lines[k])) begin
+          ids[k] = home_id_t'(id);
+          known  = 1'b1;
+        end
+      end
+      check(known, $sformatf("slots: no active tracker holds line %0d", lines[k]));
+      $display("[%0d] %s: tracker %0d, domain %0d", cycle, roles[k], ids[k], domains[k]);
+    end
+
+    // Queue a back-invalidation pass of domain 0 now and the second one for its cycle
+    binv_pass          = '0;
+    binv_pass.valid    = 1'b1;
+    binv_pass.kind     = PopBinvData;
+    binv_pass.data_src = DataSrcBinv;
+    binv_pass.addr     = line_addr(25);
+    binv_pass.domain   = domain_id_t'(0);
+    binv_passes.push_back('{0, binv_pass});
+    repeat (2) @(posedge clk);
+
+    // Release the port at slot 0 and log every cycle
+    slot_cycle.delete();
+    slot_frame.delete();
+    slot_issued.delete();
+    slot_binv.delete();
+    slot_op.delete();
+    @(negedge clk);
+    while (frame != 3'd7) @(negedge clk);
+    binv_pass.id     = home_id_t'(1);
+    binv_pass.addr   = line_addr(26);
+    binv_pass.domain = domain_id_t'(binv_domain);
+    binv_passes.push_back('{cycle + 2 + binv_cycle, binv_pass});
+    slots_watch = 1'b1;
+    hold_issue  = 1'b0;
+    repeat (SlotsWindow) @(posedge clk);
+    slots_watch = 1'b0;
+    credit_open = 1'b0;
+
+    foreach (slot_cycle[s]) begin
+      $display("[%0d] cycle %0d, slot %0d: %s", cycle, slot_cycle[s], slot_frame[s], slot_text(s));
+    end
+    check(binv_passes.size() == 0, $sformatf("slots: %0d back-invalidation passes not issued",
+                                             binv_passes.size()));
+
+    // Count the slots before each grant back to the previous grant of its kind
+    violations = 0;
+    waiting_slots = -1;
+    waiting_after = -1;
+    foreach (slot_cycle[s]) begin
+      int previous;
+      int between;
+      if (!slot_tracker(s)) continue;
+      for (int k = 0; k < SlotsPasses; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
+      previous = -1;
+      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
+        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
+      end
+      if (previous < 0) continue;
+      between = 0;
+      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
+      if (slot_op[s].id == ids[1]) begin
+        waiting_slots = between;
+        waiting_after = slot_op[previous].id;
+      end
+      if (between > SlotsAllowed) begin
+        violations++;
+        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
+                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
+                 slot_cycle[previous]);
+      end
+    end
+    for (int k = 0; k < SlotsPasses; k++) begin
+      check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
+    end
+    $display("[%0d] waiting write-back granted %0d slots after tracker %0d, at most %0d allowed",
+             cycle, waiting_slots, waiting_after, SlotsAllowed);
+    check(violations == 0, $sformatf(
+          "slots: %0d grants more than %0d slots after the previous grant of their kind",
+          violations, SlotsAllowed));
+    check(waiting_after == ids[0], "slots: the waiting write-back did not follow the earlier one");
+
+    // Check that the case was made: a back-invalidation pass waited at the earlier grant, and a
+    // back-invalidation pass and an empty slot came before the waiting write-back
+    empty_slots = 0;
+    binv_issued = 0;
+    if (grant[0] >= 0 && grant[1] > grant[0]) begin
+      for (int e = grant[0] + 1; e < grant[1]; e++) begin
+        if (slot_frame[e] != 3'd7 && !slot_issued[e]) empty_slots++;
+        if (slot_issued[e] && slot_op[e].kind == PopBinvData) binv_issued++;
+      end
+    end
+    check(grant[0] >= 0 && slot_binv[grant[0]] && empty_slots != 0 && binv_issued != 0,
+          "slots: the case was not made");
+
+    // Check that every request completed with the right data
+    for (int k = 0; k < SlotsPasses; k++) begin
+      wait_done(k, txns[k], roles[k]);
+      check(!txn_error[k][txns[k]], $sformatf("slots: %s error completion", roles[k]));
+      if (!reads[k]) begin
+        check(llc_valid[lines[k]] && llc_data[lines[k]] == golden[lines[k]],
+              $sformatf("slots: %s data not in the LLC", roles[k]));
+      end
+    end
+  endtask
+
   initial begin
     txn_id_t txn;
     txn_id_t second;
@@ -1276,6 +1520,7 @@ module tb_home #(
     credit_open   = 1'b0;
     backlog_check = 1'b0;
     turn_watch    = 1'b0;
+    slots_watch   = 1'b0;
     errors        = 0;
     cycle         = 0;
     for (int index = 0; index < Lines; index++) begin
@@ -1327,6 +1572,16 @@ module tb_home #(
         $fatal(1, "FAIL %0d checks failed", errors);
       end
       $display("PASS tb_home_turn after %0d cycles", cycle);
+      $finish;
+    end
+
+    if (SlotsOnly) begin
+      run_slots(1, 3);
+      run_slots(4, 4);
+      if (errors != 0) begin
+        $fatal(1, "FAIL %0d checks failed", errors);
+      end
+      $display("PASS tb_home_slots after %0d cycles", cycle);
       $finish;
     end
 
