@@ -1129,8 +1129,14 @@ kind where back-invalidation passes and the issue hold meet. The testbench
 drives the back-invalidation port itself. It offers each queued pass from a
 given cycle, but never in the cycle after a pass is taken, because the buffer
 reloads its output for a cycle. The results of these passes are not returned
-to the home. The case runs twice, each time after a reset, so that both
-pointers start at tracker 0:
+to the home. Each run starts after a reset, parks its passes behind the held
+port and releases the port at slot 0. A pass that was ready at the release
+must be granted at most 3 slots after the previous grant of its kind. These
+slots are a back-invalidation pass, a pass of the other kind and another
+back-invalidation pass, and the migration slot is not counted. Each run also
+fails if its case was not made.
+
+The first two runs build the case around write-backs:
 
 #. A read of domain 0 issues first and holds the back-invalidation pass of
    domain 0 for a cycle.
@@ -1143,20 +1149,48 @@ pointers start at tracker 0:
    offered from the cycle after the empty slot (second run). Two reads of
    domain 3 compete for the booking cycles.
 
-A pass that was ready when the port was released must be granted at most 3
-slots after the previous grant of its kind. These slots are a
-back-invalidation pass, a pass of the other kind and another
-back-invalidation pass, and the migration slot is not counted. The test also
-fails if the case was not made. The test passes in the simulator and in
-Verilator, on the small build that the suite runs and on the large build
-(``+define+RL_LARGE``), and all four runs give the same order. In both runs
-the waiting write-back issues in the cycle after the empty slot, 3 slots
-after the write-back of domain 2. After an empty slot the turn stays with
-the other passes, and the write-back is granted ahead of the
-back-invalidation pass that is offered in that cycle. A read of another
-domain never takes that cycle, so the longer sequence, in which a read, the
-back-invalidation pass of domain 1 and a second read follow the empty slot
-for 6 slots in all, does not occur.
+In both runs the waiting write-back issues in the cycle after the empty slot,
+3 slots after the write-back of domain 2. After an empty slot the turn stays
+with the other passes while a write-back waits, and the write-back is granted
+ahead of the back-invalidation pass that is offered in that cycle.
+
+The third run replays the sequence of the design review with filter updates,
+which do not claim the turn after a read as a waiting write-back does. Two
+read hits of domains 5 and 1 find no free back-invalidation entry, so their
+trackers (0 and 1) wait with filter updates. Reads of domains 1, 6 and 7 take
+trackers 2 to 4, in the round-robin order of trackers 10 to 12 in the review.
+Back-invalidation passes of domains 9, 1 and 12 are queued, and the data-out
+credits are withheld in slot 0 only. The order is as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Pass
+   * - 0
+     - filter update of domain 5
+   * - 1
+     - back-invalidation pass of domain 9
+   * - 2
+     - read of domain 1
+   * - 3
+     - empty, because the update of domain 1 is held and a read cannot book
+   * - 4
+     - read of domain 6
+   * - 5
+     - back-invalidation pass of domain 1
+   * - 6
+     - read of domain 7, because the update of domain 1 is held again
+   * - 7
+     - migration slot
+   * - 0
+     - filter update of domain 1
+
+The update of domain 1 comes 6 slots after the update of domain 5, so the
+third run fails in the simulator and in Verilator and is listed in
+``dv/tests/known_failures.txt``. The first two runs pass in both. The large
+build (``+define+RL_LARGE``) gives the same order in all three runs in the
+simulator.
 
 ``hold_turn_kept`` fails on both builds and is listed in
 ``dv/tests/known_failures.txt``. The longest waits are within their terms

@@ -438,12 +438,13 @@ module tb_home #(
 
   bit hold_issue;
   bit credit_open;
+  bit credit_shut;
 
   assign op_ready = rst_n && (frame != 3'd7) && !hold_issue;
 
   // Withhold data-out credits and stall the outbound links now and then
   always @(posedge clk) begin
-    can_book     <= credit_open || ($urandom_range(0, 3) != 0);
+    can_book     <= !credit_shut && (credit_open || ($urandom_range(0, 3) != 0));
     snp_ready    <= ($urandom_range(0, 3) != 0);
     cmp_ready    <= ($urandom_range(0, 3) != 0);
     fwd_ready    <= ($urandom_range(0, 3) != 0);
@@ -1491,6 +1492,176 @@ module tb_home #(
     end
   endtask
 
+  // Two filter updates of domains 5 and 1 wait with reads of domains 1, 6 and 7, and
+  // back-invalidation passes of domains 9, 1 and 12 are offered one at a time. The data-out
+  // credits are withheld in the first slot only, so the update of domain 5 takes it.
+  task automatic run_slots_updates();
+    localparam int Passes = 5;
+    string    roles  [Passes];
+    int       lines  [Passes];
+    int       domains[Passes];
+    int       binv_domains[3];
+    txn_id_t  txns   [Passes];
+    home_id_t ids    [Passes];
+    int       grant  [Passes];
+    bit       known;
+    int       count;
+    int       violations;
+    int       waiting_slots;
+    int       waiting_after;
+    pipe_op_t binv_pass;
+
+    $display("[%0d] Slots between grants of one kind, two filter updates and three reads", cycle);
+
+    // Reset the block. The first two reads move the booking pointer past their own trackers only.
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    credits = Cfg.ReqQueueDepth;
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    roles   = '{"update of domain 5", "waiting update", "read of domain 1", "read of domain 6",
+                "read of domain 7"};
+    lines   = '{40, 41, 42, 43, 44};
+    domains = '{5, 1, 1, 6, 7};
+    binv_domains = '{9, 1, 12};
+    for (int k = 0; k < Passes; k++) begin
+      grant[k] = -1;
+      llc_valid[lines[k]] = 1'b1;
+      llc_dirty[lines[k]] = 1'b0;
+      llc_data[lines[k]]  = golden[lines[k]];
+      sf_valid[lines[k]]  = 1'b0;
+    end
+
+    // Turn the first two reads into filter updates, which find no free entry
+    sf_pressure = 1'b1;
+    binv_avail  = 1'b0;
+    credit_open = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      send_request(k, ReqRdShared, lines[k], domains[k], txns[k]);
+    end
+    count = 0;
+    while (count < 2 && cycle < WatchdogCycles) begin
+      @(negedge clk);
+      if (op_valid && op_ready && op.kind == PopRead &&
+          (op.addr == line_addr(lines[0]) || op.addr == line_addr(lines[1]))) begin
+        count++;
+      end
+    end
+    @(negedge clk);
+    hold_issue = 1'b1;
+    check(count == 2, $sformatf("slots: %0d of 2 first reads issued", count));
+    for (int k = 0; k < 2; k++) wait_done(k, txns[k], roles[k]);
+
+    // Park the updates and the reads behind the held port, with room for every update
+    sf_pressure = 1'b0;
+    binv_avail  = 1'b1;
+    for (int k = 2; k < Passes; k++) begin
+      send_request(k, ReqRdShared, lines[k], domains[k], txns[k]);
+    end
+    repeat (24) @(posedge clk);
+
+    // Name each tracker by the line that it holds
+    for (int k = 0; k < Passes; k++) begin
+      known = 1'b0;
+      for (int id = 0; id < Cfg.NumTrackers; id++) begin
+        if (tracker_active[id] && tracker_addr[id] == line_addr(lines[k])) begin
+          ids[k] = home_id_t'(id);
+          known  = 1'b1;
+        end
+      end
+      check(known, $sformatf("slots: no active tracker holds line %0d", lines[k]));
+      $display("[%0d] %s: tracker %0d, domain %0d", cycle, roles[k], ids[k], domains[k]);
+    end
+
+    // Queue the back-invalidation passes
+    binv_pass          = '0;
+    binv_pass.valid    = 1'b1;
+    binv_pass.kind     = PopBinvData;
+    binv_pass.data_src = DataSrcBinv;
+    foreach (binv_domains[b]) begin
+      binv_pass.id     = home_id_t'(b);
+      binv_pass.addr   = line_addr(45 + b);
+      binv_pass.domain = domain_id_t'(binv_domains[b]);
+      binv_passes.push_back('{0, binv_pass});
+    end
+    repeat (2) @(posedge clk);
+
+    // Release the port at slot 0 with no data-out credits in that slot, and log every cycle
+    slot_cycle.delete();
+    slot_frame.delete();
+    slot_issued.delete();
+    slot_binv.delete();
+    slot_op.delete();
+    @(negedge clk);
+    while (frame != 3'd7) @(negedge clk);
+    slots_watch = 1'b1;
+    hold_issue  = 1'b0;
+    credit_shut = 1'b1;
+    @(negedge clk);
+    credit_shut = 1'b0;
+    repeat (SlotsWindow - 1) @(posedge clk);
+    slots_watch = 1'b0;
+    credit_open = 1'b0;
+
+    foreach (slot_cycle[s]) begin
+      $display("[%0d] cycle %0d, slot %0d: %s", cycle, slot_cycle[s], slot_frame[s], slot_text(s));
+    end
+    check(binv_passes.size() == 0, $sformatf("slots: %0d back-invalidation passes not issued",
+                                             binv_passes.size()));
+
+    // Count the slots before each grant back to the previous grant of its kind
+    violations = 0;
+    waiting_slots = -1;
+    waiting_after = -1;
+    foreach (slot_cycle[s]) begin
+      int previous;
+      int between;
+      if (!slot_tracker(s)) continue;
+      for (int k = 0; k < Passes; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
+      previous = -1;
+      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
+        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
+      end
+      if (previous < 0) continue;
+      between = 0;
+      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
+      if (slot_op[s].id == ids[1]) begin
+        waiting_slots = between;
+        waiting_after = slot_op[previous].id;
+      end
+      if (between > SlotsAllowed) begin
+        violations++;
+        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
+                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
+                 slot_cycle[previous]);
+      end
+    end
+    for (int k = 0; k < Passes; k++) begin
+      check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
+    end
+    $display("[%0d] waiting update granted %0d slots after tracker %0d, at most %0d allowed",
+             cycle, waiting_slots, waiting_after, SlotsAllowed);
+    check(violations == 0, $sformatf(
+          "slots: %0d grants more than %0d slots after the previous grant of their kind",
+          violations, SlotsAllowed));
+
+    // Check that the case was made: both updates waited as filter updates and the update of
+    // domain 5 took the first slot
+    check(grant[0] >= 0 && grant[1] > grant[0] && slot_op[grant[0]].kind == PopSfUpdate &&
+          slot_op[grant[1]].kind == PopSfUpdate && slot_frame[grant[0]] == 3'd0 &&
+          grant[0] <= 1, "slots: the case was not made");
+
+    // Check that every read completed without an error
+    for (int k = 2; k < Passes; k++) begin
+      wait_done(k, txns[k], roles[k]);
+    end
+    for (int k = 0; k < Passes; k++) begin
+      check(!txn_error[k][txns[k]], $sformatf("slots: %s error completion", roles[k]));
+    end
+  endtask
+
+
   initial begin
     txn_id_t txn;
     txn_id_t second;
@@ -1518,6 +1689,7 @@ module tb_home #(
     binv_avail    = 1'b1;
     hold_issue    = 1'b0;
     credit_open   = 1'b0;
+    credit_shut   = 1'b0;
     backlog_check = 1'b0;
     turn_watch    = 1'b0;
     slots_watch   = 1'b0;
@@ -1578,6 +1750,7 @@ module tb_home #(
     if (SlotsOnly) begin
       run_slots(1, 3);
       run_slots(4, 4);
+      run_slots_updates();
       if (errors != 0) begin
         $fatal(1, "FAIL %0d checks failed", errors);
       end

@@ -215,13 +215,14 @@ this tree.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt`, so CI reports it without failing. The runs
 listed there today are named in the rows below (`all_hit_mix` and
-`all_hit_mix_din_loop` on the small build, `hold_turn_kept` and
-`unit/home_turn`).
+`all_hit_mix_din_loop` on the small build, `hold_turn_kept`,
+`unit/home_turn` and `unit/home_slots`).
 
 | Issue | Reason |
 |---|---|
 | All-hit throughput of the small build | The home never issues two passes of one domain in adjacent cycles, which takes the tag pipeline's P5-to-P4 loop off the clock path. With four domains of two cores each, the small build's `all_hit_mix` and `all_hit_mix_din_loop` reach 0.873 lookups a cycle in `make test` (target 0.875), because after a domain's read the next cycle can take only a write-back, and a cycle stays empty when the only write-backs waiting are of the same domain. A hold on the domain and the chunk offset reached 3,500 on both builds and 0.416 in `miss_rate`, but it was not taken, because it makes another domain's issue times depend on a domain's chunk offsets. See `doc/synthesis.rst`, Remaining paths. |
 | A pass can wait behind two passes of one tracker | The issue arbiter keeps a round-robin pointer for each kind of pass and masks that keep the turn of a held pass (design review, rows A0 to A6). In `hold_turn_kept` every first pass of the flushed domain issues within the 223-cycle pass-issue term (longest 112 cycles large, 108 small), but 2 of 597 passes (large) and 1 of 594 (small) wait behind two passes of one other tracker, whose held pass had been passed over just before the waiting pass came ready and is then granted from the kept mask (row A6), against the one pass of each other tracker that the interface specification allows; `unit/home_turn` shows the same case. The test also counts fewer passes issued right after the held cycle than its floor (15 of 20 on the large build). The flush ends within its bound. A pass that its own domain holds again before every cycle of its kind (the domain issues a pass of the other kind in each cycle before) waits as long as its domain goes on doing so; no other domain can cause that wait (interface specification, FLUSH_DOMAIN). |
+| A pass can wait 6 slots after the last grant of its kind | The interface specification (FLUSH_DOMAIN) lets a back-invalidation pass, a pass of the other kind and another back-invalidation pass come between two grants of one kind. In the third run of `unit/home_slots`, a filter update of domain 1 waits 6 slots after the update of domain 5, because the read and the back-invalidation pass of domain 1 each hold it in a cycle that it could take, and reads of domains 6 and 7 and a back-invalidation pass take the other cycles. A waiting write-back claims the cycle after a read and is not delayed this way (first two runs). See the test plan, Issue hold tests. |
 | Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after two attempts. The first (40 % utilization) routed every net with no DRC violation and met hold, but missed setup by 110.7 ps at WC on paths from registers to its output ports, whose 900 ps output delay is measured from the clock at `clk_i` while the unit's own clock tree has 620 ps to 970 ps of latency; its routed netlist was not proved. The second (30 %) had a later clock tree and was stopped after it at -349.1 ps. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See `doc/layout.rst`. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. Its k-induction attempt of depth 10 passed its base case (10 steps) and ended in an induction counterexample from a row in flight that no run reaches, so the proof is not unbounded. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants; its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in `doc/formal.rst`, not checked by a tool. Ownership assumes software rules that the block does not check: a slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See `doc/formal.rst`. |
