@@ -13,7 +13,7 @@ whatever other domains do, rows T1 to T3 from a review of the timing
 fixes after their RTL was written, rows T4 to T6 from the change of the
 allocation path, rows H1 to H6 from a review of the issue hold that takes
 the tag pipeline's P5-to-P4 forward off the lookup, made before its RTL was
-written, rows A0 to A7 from the change of the issue arbiter to one
+written, rows A0 to A8 from the change of the issue arbiter to one
 round-robin pointer for each kind of pass, and rows G1 to G5 from a review of
 the data-out gap for forwarded fills, made before its RTL was committed. The
 interface specification states the visible result of every fix.
@@ -811,9 +811,9 @@ past it. Row A0 is that analysis, and its fix keeps a pointer for each kind.
 Rows A1 to A5 come from a review of that fix before its RTL was written, and
 their fixes are the design that is built. Row A6 was found by
 ``hold_turn_kept`` once it was built. The design was withdrawn once for the
-failure of row A7, which was then traced to the reference model. It is built
-again unchanged and kept, with the arbiter in a module of its own
-(``rl_home_issue``). Lint, elaboration and the home unit testbenches ran on
+failure of row A7, which was then traced to the reference model. It is
+built again unchanged and kept, with the arbiter in a module of its own
+(``rl_home_issue``). Row A8 came from a later review of the arbiter's RTL. Lint, elaboration and the home unit testbenches ran on
 a development tree of the change. The top-level tests that the rows name,
 with the flush tests, ``smoke_mix`` and ``all_hit_mix_din_loop``, ran there
 and again on a second tree that adds the reference model's fix of row A7, on
@@ -971,6 +971,26 @@ the test of row A7.
        passed there in Verilator too. With the class pointers seeds 56 and
        11 pass on both builds in the simulator and in Verilator.
      - ``mig_fold_min_partition`` at seeds 56 and 11, both builds
+   * - A8
+     - Found by a later review of the arbiter's RTL, and shown first in a
+       testbench of ``rl_home_issue`` alone. A filter update of domain 1
+       waits in the other kind after that of domain 5 is granted. A
+       back-invalidation pass takes its turn, a read of domain 1 issues,
+       the next cycle of the other kind stays empty because the update
+       and a back-invalidation pass of domain 1 are both held, a read of
+       domain 6 issues, the back-invalidation pass of domain 1 takes the
+       alternation's turn while the update is ready, and a read of domain
+       7 issues while the update is held again. The update is granted 6
+       slots after the last grant of its kind, where the pass-issue term
+       allows 3.
+     - bound missed
+     - None built. Counting an empty held cycle after a read as the turn of
+       the other passes in the alternation, or a term of 7 slots for each
+       grant (384 cycles instead of 223), are the candidates. Neither has
+       been reviewed.
+     - ``unit/home_slots`` (third run fails and is listed in
+       ``dv/tests/known_failures.txt``; the first two runs, with a
+       write-back in place of the update, pass)
 
 Data-out forwards
 -----------------
