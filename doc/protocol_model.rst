@@ -169,6 +169,14 @@ rumur runs on one thread after the search. The whole target took 14 min 51 s
 with two threads and 12 min 41 s with one, from an empty build folder, most of
 it in generating and compiling the verifiers.
 
+``make model`` ran again on commit 99ec6e9, whose models are those of this
+tree, with two threads at a load average of about 15. Every run gave the
+states and rules of the table, in 6 s to 31 s (``rl_pipeline_other`` the
+longest), and each mutant ended with its error. An earlier attempt of the
+same run at a load average near 80 stopped ``rl_protocol`` at the five-minute
+limit of the target, which counts as a failure, so the run was repeated once
+the load had fallen.
+
 Message model
 -------------
 

@@ -274,10 +274,15 @@ module rl_home_issue
                    op_valid_o && op_ready_i && op_o.books_room |-> room_i)
   else $error("rl_home_issue: pass that can place a line issued without buffer room");
 
-  // Never issue two passes of one domain in adjacent cycles
+  // Never issue two passes of one domain in adjacent cycles, checked against the held domain
+  // and again against the issued pass itself, so a fault in the held register is seen too
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid_o && op_ready_i |-> !(held_valid && (op_o.domain == held_domain)))
   else $error("rl_home_issue: two passes of domain %0d issued in adjacent cycles", op_o.domain);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_o && op_ready_i ##1 op_valid_o && op_ready_i
+                   |-> op_o.domain != $past(op_o.domain))
+  else $error("rl_home_issue: pass of domain %0d issued right after one of its own", op_o.domain);
 
   // Grant within each class as the reference does: a kept pass first, lowest index, otherwise
   // the first ready pass at or after the pointer. The pointer moves past a round-robin grant and
