@@ -1420,12 +1420,19 @@ or the write queue has room does not matter. The model counts a placement
 when the observation port shows the pass that writes the line (a fill,
 RD_SHARED snoop data or a write-back), not when the memory read or the snoop
 answer is seen, because a fill pass can issue hundreds of cycles after its
-read. A pass that a closed block turned back is counted again when it is
-issued again. The port names a pass by its requester's core and ``txn``, and
-a core can reuse the ``txn`` while an older line still waits, so the model
-counts the pass for every line of that ID that may still be waiting. A line
-stops waiting when its pass issued while no LLC block was closed and none
-closed in the 16 cycles after, or when the next request of the line issues.
+read. Each waiting line is counted once. The port names a pass by its
+requester's core and ``txn`` but not by its line, and a core can reuse the
+``txn`` while an older line still waits, so the model gives each pass to one
+line of that ID. It must be a line whose data the block holds (a fill after
+its second read beat, snoop data once it has arrived) and that has not had a
+pass yet, and the line of the request open under the ID goes before the
+oldest. A pass that finds no such line is taken as a pass that a closed block
+turned back and issues again, and it counts nothing. A line is therefore
+counted at its first pass, which can come up to a window before the pass that
+places it. A line stops waiting when its pass issued while no LLC block was
+closed and none closed in the 16 cycles after, or when the next request of
+the line issues. Each test prints the placements counted this way and the
+passes that found no line.
 The model marks a fill as kept once both its grant and its first pass have
 been seen, if no placement of the domain in the same physical set since that
 pass could have evicted a line. A placement can evict only when the domain's

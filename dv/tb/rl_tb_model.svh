@@ -44,6 +44,7 @@ typedef struct {
   line_addr_t      addr;
   int unsigned     domain;
   bit              fill;
+  bit              ready;
   bit              keep;
   bit              passed;
   int unsigned     epoch;
@@ -135,6 +136,8 @@ class rl_tb_model;
   int unsigned snoops_checked;
   int unsigned capacity_checks;
   int unsigned fills_kept;
+  int unsigned landings_placed;
+  int unsigned passes_again;
   int unsigned fills_checked;
 
   // Line versions: the newest one written anywhere, and the one in memory
@@ -696,8 +699,23 @@ class rl_tb_model;
   function void await_landing(int unsigned key, int unsigned domain, line_addr_t addr, bit fill);
     expect_line(domain, addr);
     drop_landed(key);
-    landings[key].push_back('{addr: addr, domain: domain, fill: fill, keep: 1'b0, passed: 1'b0,
-                              epoch: 0, shown: 0});
+    if (landings.exists(key))
+      foreach (landings[key][index])
+        if (landings[key][index].addr == addr && landings[key][index].fill == fill &&
+            !landings[key][index].passed)
+          return;
+
+    // Snoop data is in hand, and a fill waits for its memory data
+    landings[key].push_back('{addr: addr, domain: domain, fill: fill, ready: !fill, keep: 1'b0,
+                              passed: 1'b0, epoch: 0, shown: 0});
+  endfunction
+
+  // Memory data of a line: only now can a fill pass of the line issue
+  function void fill_ready(line_addr_t addr);
+    foreach (landings[key])
+      foreach (landings[key][index])
+        if (landings[key][index].fill && landings[key][index].addr == addr)
+          landings[key][index].ready = 1'b1;
   endfunction
 
   // Only a closed block turns a placing pass back. Drop the landings whose last pass
@@ -727,12 +745,15 @@ class rl_tb_model;
   endfunction
 
   // Observation port, every cycle: closed blocks, and a fill or RD_SHARED snoop-data
-  // pass entering the pipeline. A pass turned back by a closed block is shown again,
-  // and each showing counts.
+  // pass entering the pipeline. The port shows no line, so a pass is matched to a landing
+  // of its transaction ID whose data is in hand and which has not passed yet, that of the
+  // request open under the ID first and then the oldest. Each landing counts one
+  // placement, at its first pass.
   function void note_pass(obs_t obs);
     int unsigned key;
     int unsigned epoch;
-    bit fill;
+    int          pick;
+    bit          fill;
     if (obs.llc_any_closed) llc_closed_at = tb_cycle;
     if (!obs.issue_valid) return;
     if (obs.issue_kind == PopFill) fill = 1'b1;
@@ -742,19 +763,38 @@ class rl_tb_model;
     drop_landed(key);
     if (!landings.exists(key)) return;
 
-    // Only the first showing dates a kept fill. A core can reuse the transaction ID for
-    // another line while an old landing waits here, so a later pass of that ID may
-    // belong to the other line. It then only ends an epoch, which is the safe side.
-    for (int index = 0; index < landings[key].size(); index++) begin
-      if (landings[key][index].fill != fill) continue;
-      epoch = count_placement(landings[key][index].domain, landings[key][index].addr);
-      landings[key][index].shown = tb_cycle;
-      if (landings[key][index].passed) continue;
-      landings[key][index].passed = 1'b1;
-      landings[key][index].epoch = epoch;
-      if (landings[key][index].keep)
-        kept_fill[landings[key][index].domain][landings[key][index].addr] = epoch;
+    // Find the landing of this pass
+    pick = -1;
+    foreach (landings[key][index])
+      if (landings[key][index].fill == fill && landings[key][index].ready &&
+          !landings[key][index].passed) begin
+        if (pick < 0) pick = index;
+        if (txns.exists(key) && txns[key].addr == landings[key][index].addr) begin
+          pick = index;
+          break;
+        end
+      end
+
+    // A pass that a closed block turned back is shown again when the block reopens. The
+    // landing was counted at its first pass, so the repeat places nothing new and only
+    // keeps the landing until its last pass is known to have placed.
+    if (pick < 0) begin
+      passes_again++;
+      foreach (landings[key][index])
+        if (landings[key][index].fill == fill && landings[key][index].passed &&
+            llc_closed_at >= landings[key][index].shown)
+          landings[key][index].shown = tb_cycle;
+      return;
     end
+
+    // Count the placement and date a kept fill
+    landings_placed++;
+    epoch = count_placement(landings[key][pick].domain, landings[key][pick].addr);
+    landings[key][pick].shown  = tb_cycle;
+    landings[key][pick].passed = 1'b1;
+    landings[key][pick].epoch  = epoch;
+    if (landings[key][pick].keep)
+      kept_fill[landings[key][pick].domain][landings[key][pick].addr] = epoch;
   endfunction
 
   // Whether a memory fill of the request is still to issue its pass
@@ -795,6 +835,7 @@ class rl_tb_model;
 
   function void note_mem_result(line_addr_t addr, bit error);
     mem_error[addr] = error;
+    fill_ready(addr);
   endfunction
 
   // A memory read of a kept fill shows that the LLC dropped it

@@ -168,6 +168,9 @@ module tb_top;
 
   task automatic finish_test();
     finished = 1'b1;
+    if (model.landings_placed > 0)
+      tb_info($sformatf("model: %0d fill and snoop-data placements, %0d passes shown again",
+                        model.landings_placed, model.passes_again));
     if (tb_errors == 0 && checks == 0 && model.grants_checked == 0)
       tb_error("the test checked nothing");
     if (tb_errors == 0) begin
