@@ -741,9 +741,11 @@ specification as follows:
    round-robin among the trackers within each kind of pass, and the first
    pass of a read books data-out cycles, so the pass waits at most 1,069
    cycles, the booking pass issue term of the flush bound above.
-#. The rest is the latency of the same request on the idle block, which the
-   test measures first with domain 3 alone and one request at a time (W0 for
-   the WRITEBACK, R0 for the read).
+#. The rest is the latency of the same request on the idle block, W0 = 8
+   cycles from the flit to WB_PULL and R0 = 5 from the flit to the first
+   issue on both builds. The test measures both first, with domain 3 alone
+   and one request at a time, and fails if either is longer, so a slower
+   idle path cannot widen the bounds.
 
 The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,069 for
 a read.
@@ -797,7 +799,7 @@ raise, whose figure is measured on a read sent after PREADY. The interface
 specification gives no bound from the retirement of a tracker to the effect of
 a waiting raise, so the test checks the spec's bound of the last retirement of
 the trackers held beyond the reservations and reports the time from the first
-CompAck. W0 is 8 cycles and R0 is 5 on both builds. The rows of
+CompAck. The rows of
 ``reservation_hold`` were measured again on commit ab35a13. In ``reservation_hold`` domain 1 waited 245 cycles on average
 for its first issue on the large build and 195 on the small build. With
 domain 3's reservation set to 0 in a copy of the test, its write-backs waited
@@ -982,9 +984,11 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        two blocks of each array), and the domain must then have no slot or
        blocks and every line must read back. For each first pass of domain 1
        the test takes the cycle from which it could issue: for a read the
-       cycle in which its request credit came back, and for a write-back the
-       second pulled beat, each plus the delay to the pass measured on the
-       idle block. From 2 cycles after that cycle to its issue, no other
+       cycle in which its request credit came back plus 2, and for a
+       write-back the second pulled beat plus 4. These are the delays to the
+       pass on the idle block, which the test measures first with the domain
+       alone and fails if either is longer. From 2 cycles after that cycle to
+       its issue, no other
        tracker may be granted twice with a pass of the same kind (booking
        passes, which are the first passes of reads and upgrades, or the other
        passes). The wait of a write-back must stay within the pass-issue term

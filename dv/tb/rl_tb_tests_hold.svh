@@ -553,6 +553,11 @@ localparam int unsigned TurnSlack = 2;
 localparam int unsigned TurnCycles = 9000;
 localparam int unsigned TurnOthersOpen = 44;
 
+// Idle delays that the ready cycle of a first pass takes: request credit to first pass, and
+// second pulled beat to the write-back pass
+localparam int unsigned TurnCreditToPass = 2;
+localparam int unsigned TurnPullToPass = 4;
+
 typedef struct {
   int unsigned     core;
   int unsigned     txn;
@@ -827,6 +832,17 @@ task automatic test_hold_turn_kept();
     turn_record();
   join_none
   turn_calibrate(to_first, to_writeback, to_credit);
+  $display("MEASURE turn_kept_idle_credit_to_pass %0d %0d", int'(to_first) - int'(to_credit),
+           TurnCreditToPass);
+  $display("MEASURE turn_kept_idle_pull_to_pass %0d %0d", to_writeback, TurnPullToPass);
+
+  // A slower idle path fails here rather than moving the ready cycles later
+  expect_true(int'(to_first) - int'(to_credit) <= int'(TurnCreditToPass), $sformatf(
+              "idle block: first pass %0d cycles after the request credit, at most %0d allowed",
+              int'(to_first) - int'(to_credit), TurnCreditToPass));
+  expect_true(to_writeback <= TurnPullToPass, $sformatf(
+              "idle block: write-back pass %0d cycles after its second beat, at most %0d allowed",
+              to_writeback, TurnPullToPass));
 
   // The other domains keep 44 requests open, so that with the domain's 3 a tracker is always
   // free for the oldest request and the queue never holds one back
@@ -905,8 +921,8 @@ task automatic test_hold_turn_kept();
       skipped++;
       continue;
     end
-    ready = request.op == ReqWriteback ? request.pulled + to_writeback
-          : request.taken - to_credit + to_first;
+    ready = request.op == ReqWriteback ? request.pulled + TurnPullToPass
+          : request.taken + TurnCreditToPass;
 
     // Held in the cycle after the domain's last pass, and issued in the next
     if (last >= 0 && pass.cycle == turn_passes[last].cycle + 2 && ready < pass.cycle) begin

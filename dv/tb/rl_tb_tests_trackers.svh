@@ -449,6 +449,10 @@ localparam int unsigned RhReserve = 8;
 localparam int unsigned RhVictimOpen = 3;
 localparam int unsigned RhQueueAhead = 15;
 
+// Idle latencies of domain 3 that the bounds take: request flit to WB_PULL, and to first issue
+localparam int unsigned RhIdleWriteback = 8;
+localparam int unsigned RhIdleRead = 5;
+
 // Requests that each domain keeps open: domains 1 and 2 ask for every tracker that domain 3's
 // reservation leaves them, and leave the request queue room for domain 3's requests
 int unsigned rh_open_limit[int unsigned] = '{1: 40, 2: 8, 3: 2 * RhVictimOpen};
@@ -744,10 +748,20 @@ task automatic test_reservation_hold();
   rd_idle = rh_rd_max;
   expect_true(rh_wb_count == 32 && rh_rd_count == 32, $sformatf(
               "idle waits measured for %0d write-backs and %0d reads", rh_wb_count, rh_rd_count));
-  rh_wb_bound = wb_idle + RhQueueAhead + (2 * RhVictimOpen - 1);
-  rh_rd_bound = rd_idle + RhQueueAhead + booking_issue_term();
+  rh_wb_bound = RhIdleWriteback + RhQueueAhead + (2 * RhVictimOpen - 1);
+  rh_rd_bound = RhIdleRead + RhQueueAhead + booking_issue_term();
   tb_info($sformatf("domain %0d alone: WB_PULL %0d and first issue %0d cycles after the request; bounds %0d and %0d",
                     RhVictim, wb_idle, rd_idle, rh_wb_bound, rh_rd_bound));
+  $display("MEASURE reserved_idle_writeback_wait %0d %0d", wb_idle, RhIdleWriteback);
+  $display("MEASURE reserved_idle_read_issue_wait %0d %0d", rd_idle, RhIdleRead);
+
+  // A slower idle path fails here rather than widening the bounds
+  expect_true(wb_idle <= RhIdleWriteback, $sformatf(
+              "domain %0d alone: WB_PULL %0d cycles after the request, at most %0d allowed",
+              RhVictim, wb_idle, RhIdleWriteback));
+  expect_true(rd_idle <= RhIdleRead, $sformatf(
+              "domain %0d alone: first issue %0d cycles after the request, at most %0d allowed",
+              RhVictim, rd_idle, RhIdleRead));
   foreach (cores[core]) begin
     cores[core].keep_log = 1'b0;
     if (rh_role(core) == RhVictim) cores[core].max_txns = RhVictimOpen;
