@@ -1177,8 +1177,8 @@ write-back). It must complete without error, a read with the reference
 model's data and state E for RD_SHARED or M for RD_UNIQUE (no core holds the
 line). Every line must read back its latest value at the end. The bound adds
 the waits that the interface specification allows on each step
-(FLUSH_DOMAIN, Transfer rules and Limits of isolation) to the fixed times of
-the pipeline and of the testbench's models:
+(FLUSH_DOMAIN, Transfer rules, Per-address order and Limits of isolation) to
+the fixed times of the pipeline and of the testbench's models:
 
 .. list-table:: Bound of a request of domain 1
    :header-rows: 1
@@ -1195,9 +1195,6 @@ the pipeline and of the testbench's models:
      - 1,069 + 11 = 1,080
      - the booking pass issue term of the flush bound, with 94 lines
        forwarded during the wait, and the stages P0 to P10
-   * - pass of a write-back
-     - 223 + 11 = 234
-     - the pass-issue term of the flush bound, and the stages P0 to P10
    * - memory read
      - 47 + 80 + 2 x 48 = 223
      - one AR of every other tracker, the read latency, and two read beats of
@@ -1205,30 +1202,58 @@ the pipeline and of the testbench's models:
    * - forward of the fill
      - 11 + 9 = 20
      - the credits of the reads issued before the fill was ready, and the
-       fill's own wait of 9 cycles for two free link cycles (see Flush time
-       bound)
-   * - completion
-     - 47 + 10 = 57
-     - one completion of every other tracker, and the data beats
+       fill's own wait of at most 9 cycles to its beat 0 (Transfer rules, and
+       Flush time bound above)
+   * - beat 1 of the fill
+     - 1
+     - the two beats of a line go in consecutive cycles (Transfer rules), and
+       the forward term ends with beat 0
+   * - line held before a WRITEBACK
+     - 234 + S + 234 + 130
+     - the read that granted the line holds it until its fill pass has
+       placed it (Per-address order), and that pass waits the pass-issue
+       term and the stages. A filter victim of domain 1's own misses can
+       then make a back-invalidation entry of the line, which the WRITEBACK
+       waits behind before its WB_PULL (Per-address order). The entry takes
+       the snoop round S = (48 + 16) x C + 3 + 4 of the flush bound with C
+       the domain's cores, a pass for the core's data, and a write-back
+       buffer entry (130, as in the flush bound) for the write to memory,
+       because the specification does not say whether the entry ends before
+       that write
+   * - WB_PULL or WB_DONE
+     - 47 + 1 = 48
+     - one completion of every other tracker on the completion link, which
+       is granted round-robin among the trackers (FLUSH_DOMAIN), and its own
    * - pulled beats of a write-back
      - 2 x N + 4
      - the mesh model sends the pulled lines of the cores in turn, so one
        line of every core (N of them) and the data-in credit loop
+   * - pass of a write-back
+     - 223 + 11 = 234
+     - the pass-issue term of the flush bound, and the stages P0 to P10
    * - links
      - 2
      - the request flit into the queue, and the last beat or WB_DONE to the
        core
 
-A memory fill goes to the requester before its fill pass, so a miss needs its
-first pass, the memory read, the forward of its fill and the completion. Its
-bound is 16 + 1,080 + 223 + 20 + 57 + 2 = 1,398 cycles on both builds. A
-WRITEBACK needs WB_PULL, its pulled beats, its pass and WB_DONE, which gives
-16 + 57 + 68 + 234 + 57 + 2 = 434 cycles on the large build (N = 32) and 386
-on the small (N = 8). The wait for a request credit
+A read miss needs its first pass, the memory read and the forward of its
+fill. Its grant travels with the fill, which goes to the requester before the
+fill pass, so no completion flit is added. The forward term counts from the
+last read beat, which the bound takes as the cycle in which the block has
+the line ready, because the specification gives no delay between them.
+Domain 1 reads only lines that no core has read before, so no tracker or
+back-invalidation entry holds the line ahead of the read. Its bound is
+16 + 1,080 + 223 + 20 + 1 + 2 = 1,342 cycles on both builds. A WRITEBACK
+waits for its line, then needs WB_PULL, its pulled beats, its pass and
+WB_DONE. No other core requests domain 1's lines, so only the read that
+granted the line and one back-invalidation entry can hold it. With C = 8
+(S = 519) and N = 32 the bound is 16 + 1,117 + 48 + 68 + 234 + 48 + 2 = 1,533
+cycles on the large build, and with C = 2 (S = 135) and N = 8 it is
+16 + 733 + 48 + 20 + 234 + 48 + 2 = 1,101 on the small build. The wait for a request credit
 comes before the flit and is not bounded, because the credits come back as
 the other domains' requests get trackers. The test reports it. When the
-traffic stops, the test waits 1,398 cycles more and then fails for each
-request of domain 1 that has not completed. It also fails when fewer than 5
+traffic stops, the test waits for the larger of the two bounds and then fails
+for each request of domain 1 that has not completed. It also fails when fewer than 5
 requests of any kind complete in a phase, or when the cycle watchdog ends
 the run.
 
@@ -1252,25 +1277,25 @@ over its bound or was left open at the end.
      - 213 (215)
      - 213 (215)
      - 32 (25)
-     - 1,398, 434
+     - 1,342, 1,533
    * - read hits
      - small
      - 191 (201)
      - 198 (201)
      - 32 (32)
-     - 1,398, 386
+     - 1,342, 1,101
    * - all-hit mix
      - large
      - 217 (210)
      - 229 (203)
      - 82 (104)
-     - 1,398, 434
+     - 1,342, 1,533
    * - all-hit mix
      - small
      - 209 (213)
      - 215 (227)
      - 54 (50)
-     - 1,398, 386
+     - 1,342, 1,101
 
 A request waited at most 56 cycles (large) and 13 (small) for its request
 credit, and the block granted 0.451 requests a cycle over both phases on the

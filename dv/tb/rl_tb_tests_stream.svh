@@ -6,7 +6,7 @@ localparam int unsigned StreamReserve = 8;
 localparam int unsigned StreamPhaseCycles = 8000;
 localparam int unsigned StreamStages = 11;
 localparam int unsigned StreamLink = 2;
-localparam int unsigned StreamBeats = 10;
+localparam int unsigned StreamLastBeat = 1;
 
 typedef struct {
   int unsigned     core;
@@ -55,17 +55,37 @@ function automatic int unsigned stream_bound(req_op_e op);
   int unsigned memory_read;
   int unsigned completion;
   int unsigned pulled;
+  int unsigned snoop_round;
+  int unsigned buffer_wait;
+  int unsigned line_wait;
   others = TbCfg.NumTrackers - 1;
   queue = TbCfg.ReqQueueDepth;
   pass = pass_issue_term() + StreamStages;
   first_pass = booking_issue_term() + StreamStages;
   memory_read = others + memory.latency + 2 * TbCfg.NumTrackers;
-  completion = others + StreamBeats;
+  completion = others + 1;
   pulled = 2 * NumCores + SpecDinCredits;
-  if (op == ReqWriteback) return queue + completion + pulled + pass + completion + StreamLink;
 
-  // The fill goes to the requester ahead of its fill pass
-  return queue + first_pass + memory_read + fill_forward_time() + completion + StreamLink;
+  // A write-back can find its line held by the read that granted it, until that read's fill
+  // pass has placed the line, and then by a back-invalidation entry from one of the domain's
+  // own filter victims, until the entry has written the core's data
+  snoop_round = (TbCfg.NumTrackers + TbCfg.BinvShared) * stream_d1_cores() +
+                cores[0].snoop_delay_max + 4;
+  buffer_wait = 2 * others + memory.write_latency + TbCfg.WbEntries;
+  line_wait = pass + snoop_round + pass + buffer_wait;
+  if (op == ReqWriteback)
+    return queue + line_wait + completion + pulled + pass + completion + StreamLink;
+
+  // The grant travels with the fill, which goes to the requester ahead of its fill pass
+  return queue + first_pass + memory_read + fill_forward_time() + StreamLastBeat + StreamLink;
+endfunction
+
+function automatic int unsigned stream_drain_bound();
+  int unsigned read_bound;
+  int unsigned writeback_bound;
+  read_bound = stream_bound(ReqRdShared);
+  writeback_bound = stream_bound(ReqWriteback);
+  return read_bound > writeback_bound ? read_bound : writeback_bound;
 endfunction
 
 function automatic int unsigned stream_key(int unsigned core, int unsigned txn);
@@ -295,7 +315,7 @@ task automatic test_miss_under_hit_stream();
   begin
     longint unsigned drain_start;
     drain_start = tb_cycle;
-    while (stream_count_open() > 0 && tb_cycle - drain_start < stream_bound(ReqRdShared)) begin
+    while (stream_count_open() > 0 && tb_cycle - drain_start < stream_drain_bound()) begin
       tick(1);
       stream_collect();
     end

@@ -200,7 +200,7 @@ this tree.
 | Owner writes past the build's chunks (small build: LLC chunks 32 to 127, filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event | refused in every case on the small build (8 writes), every owner entry as written; the large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds, at 875 lookups in each 1,000-cycle interval | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12: rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large, 15 small; `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
-| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,398 cycles for a read (a WRITEBACK within 434 large, 386 small) | met at seeds 90 and 5: longest read 229 cycles large, 227 small; longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
+| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read (a WRITEBACK within 1,533 large, 1,101 small) | met at seeds 90 and 5: longest read 229 cycles large, 227 small; longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | met: small +158.3 ps (static report), +35 ps (layout estimate); large +81.4 ps (static report), +106 ps (layout estimate); no failing endpoint | `make synth` |
 | Synthesized netlist in the simulator, on the macro models: reset from unknown values, and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
 | Unit layouts, 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build (`rl_profile`, `rl_mesh_port`, `rl_regs`, `rl_mem_if`, `rl_migrate`, `rl_binv_buf`, `rl_data_array`, `rl_snoop_filter`, `rl_home`, and `rl_tag_pipe`, which holds the address translation, replacement, filter and data array) and by `rl_profile`, `rl_regs`, `rl_migrate`, `rl_binv_buf`, `rl_snoop_filter` and `rl_home` of the large build; the tag pipeline and its levels at 256 sets. `rl_home`, `rl_mesh_port`, `rl_regs` and `rl_migrate` were laid out again on the release RTL, and the other units' RTL has not changed since their runs. Not met by the large `rl_tag_pipe` after two attempts: every net routed, no DRC violation, hold met, setup -110.7 ps at WC on paths to its output ports (known issue). `rl_mesh_port` and `rl_mem_if` take no field that differs between the builds, so they were laid out for the small build only | `make pnr` |
