@@ -654,10 +654,14 @@ Flush, credit loop and owner range tests
        and leave the folded block's owner. An in-range owner write right
        after each refusal must be taken and close its block. Map writes of
        slot 1 with physical chunks past the count (the same four values of
-       each array, domain 2 restoring) must be refused and logged in the same
-       way, with ``TBL_DATA`` holding the written data, and an in-range map
-       write after each must be taken. Every owner entry of the build is read
-       back before and after, and every map entry after the map writes, and
+       each array, domain 2 restoring) must complete with PSLVERR, close no
+       block and log one ``ErrRegister`` event, with ``TBL_DATA`` holding the
+       written data, and an in-range map write after each must be taken. The
+       table refuses a map write, which waits for the migration slot like
+       every table access, so the test prints its wait states (13 on the
+       small build) but does not hold it to the two of an owner refusal,
+       which the register port refuses before the table. Every owner entry
+       of the build is read back before and after, and every map entry after the map writes, and
        compared with what the test wrote. The ``TBL_INDEX`` write that
        precedes an owner write past the count must itself be refused, because
        the table refuses the read of a chunk out of range. The large build's fields name no chunk past its 128, so

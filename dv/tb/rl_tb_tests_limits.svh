@@ -426,6 +426,7 @@ bit range_map_written[2][NumSlots][RangeMaxChunks];
 int unsigned range_chunks[2];
 int unsigned range_turn;
 int unsigned range_max_waits;
+int unsigned range_map_max_waits;
 
 function automatic tbl_sel_e range_owner_sel(bit sf);
   return sf ? TblSfOwner : TblLlcOwner;
@@ -604,6 +605,7 @@ endtask
 task automatic range_map_refusal(bit sf, int unsigned pchunk);
   logic [31:0] data;
   logic [31:0] value;
+  longint unsigned closed;
   int unsigned waits;
   int unsigned folded;
   string what;
@@ -617,10 +619,19 @@ task automatic range_map_refusal(bit sf, int unsigned pchunk);
   reg_write(RegTblIndex, tbl_index_value(range_map_sel(sf), RangeSlot, RangeLchunk, 0), error);
   expect_true(!error, $sformatf("%s: TBL_INDEX write taken", what));
   data = map_value(pchunk, 1, 1'b1, RangeOwner);
+  closed = mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles;
   reg_write(RegTblData, data, error);
   waits = apb_last_waits;
+  tick(4);
+  if (waits > range_map_max_waits) range_map_max_waits = waits;
+
+  // The table refuses a map write, so it waits for the migration slot like any table access
+  // and is not held to the two wait states of an owner refusal
   expect_true(error, $sformatf("%s: refused with PSLVERR", what));
   tb_info($sformatf("%s: completed after %0d wait states", what, waits));
+  expect_true(mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles == closed, $sformatf(
+              "%s: closed a block for %0d cycles, expected none", what,
+              mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles - closed));
 
   reg_read(RegTblData, value, error);
   expect_true(value == data, $sformatf("%s: TBL_DATA reads 0x%0h, written 0x%0h", what, value,
@@ -670,6 +681,7 @@ task automatic test_owner_index_range();
   foreach (range_map_written[sf, slot, lchunk]) range_map_written[sf][slot][lchunk] = 1'b0;
   range_turn = 0;
   range_max_waits = 0;
+  range_map_max_waits = 0;
 
   // Take the chunk counts from the build registers
   reg_read(ApbAddrWidth'(RL_LLC_CFG_SETS_OFFSET), sets, error);
@@ -724,6 +736,7 @@ task automatic test_owner_index_range();
   end
   if (owner_cases > 0)
     $display("MEASURE owner_range_refusal_waits %0d %0d", range_max_waits, RangeRefusalWaits);
+  if (map_cases > 0) $display("MEASURE map_range_refusal_waits %0d -", range_map_max_waits);
   range_check_owners("after the out-of-range writes");
   tb_info($sformatf("%0d owner writes and %0d map writes past the chunk count", owner_cases,
                     map_cases));
