@@ -648,10 +648,14 @@ Flush, credit loop and owner range tests
        and leave the folded block's owner. An in-range owner write right
        after each refusal must be taken and close its block. Map writes of
        slot 1 with physical chunks past the count (the same four values of
-       each array, domain 2 restoring) must be refused and logged in the same
-       way, with ``TBL_DATA`` holding the written data, and an in-range map
-       write after each must be taken. Every owner entry of the build is read
-       back before and after, and every map entry after the map writes, and
+       each array, domain 2 restoring) must complete with PSLVERR, close no
+       block and log one ``ErrRegister`` event, with ``TBL_DATA`` holding the
+       written data, and an in-range map write after each must be taken. The
+       table refuses a map write, which waits for the migration slot like
+       every table access, so the test prints its wait states (13 on the
+       small build) but does not hold it to the two of an owner refusal,
+       which the register port refuses before the table. Every owner entry
+       of the build is read back before and after, and every map entry after the map writes, and
        compared with what the test wrote. The ``TBL_INDEX`` write that
        precedes an owner write past the count must itself be refused, because
        the table refuses the read of a chunk out of range. The large build's fields name no chunk past its 128, so
@@ -735,9 +739,11 @@ specification as follows:
    round-robin among the trackers within each kind of pass, and the first
    pass of a read books data-out cycles, so the pass waits at most 1,069
    cycles, the booking pass issue term of the flush bound above.
-#. The rest is the latency of the same request on the idle block, which the
-   test measures first with domain 3 alone and one request at a time (W0 for
-   the WRITEBACK, R0 for the read).
+#. The rest is the latency of the same request on the idle block, W0 = 8
+   cycles from the flit to WB_PULL and R0 = 5 from the flit to the first
+   issue on both builds. The test measures both first, with domain 3 alone
+   and one request at a time, and fails if either is longer, so a slower
+   idle path cannot widen the bounds.
 
 The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,069 for
 a read.
@@ -791,7 +797,7 @@ raise, whose figure is measured on a read sent after PREADY. The interface
 specification gives no bound from the retirement of a tracker to the effect of
 a waiting raise, so the test checks the spec's bound of the last retirement of
 the trackers held beyond the reservations and reports the time from the first
-CompAck. W0 is 8 cycles and R0 is 5 on both builds. The rows of
+CompAck. The rows of
 ``reservation_hold`` were measured again on commit 99ec6e9. In
 ``reservation_hold`` domain 1 waited 245 cycles on average
 for its first issue on the large build and 195 on the small build. With
@@ -977,9 +983,11 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        two blocks of each array), and the domain must then have no slot or
        blocks and every line must read back. For each first pass of domain 1
        the test takes the cycle from which it could issue: for a read the
-       cycle in which its request credit came back, and for a write-back the
-       second pulled beat, each plus the delay to the pass measured on the
-       idle block. From 2 cycles after that cycle to its issue, no other
+       cycle in which its request credit came back plus 2, and for a
+       write-back the second pulled beat plus 4. These are the delays to the
+       pass on the idle block, which the test measures first with the domain
+       alone and fails if either is longer. From 2 cycles after that cycle to
+       its issue, no other
        tracker may be granted twice with a pass of the same kind (booking
        passes, which are the first passes of reads and upgrades, or the other
        passes). The wait of a write-back must stay within the pass-issue term
@@ -1236,8 +1244,8 @@ write-back). It must complete without error, a read with the reference
 model's data and state E for RD_SHARED or M for RD_UNIQUE (no core holds the
 line). Every line must read back its latest value at the end. The bound adds
 the waits that the interface specification allows on each step
-(FLUSH_DOMAIN, Transfer rules and Limits of isolation) to the fixed times of
-the pipeline and of the testbench's models:
+(FLUSH_DOMAIN, Transfer rules, Per-address order and Limits of isolation) to
+the fixed times of the pipeline and of the testbench's models:
 
 .. list-table:: Bound of a request of domain 1
    :header-rows: 1
@@ -1254,9 +1262,6 @@ the pipeline and of the testbench's models:
      - 1,069 + 11 = 1,080
      - the booking pass issue term of the flush bound, with 94 lines
        forwarded during the wait, and the stages P0 to P10
-   * - pass of a write-back
-     - 223 + 11 = 234
-     - the pass-issue term of the flush bound, and the stages P0 to P10
    * - memory read
      - 47 + 80 + 2 x 48 = 223
      - one AR of every other tracker, the read latency, and two read beats of
@@ -1264,30 +1269,58 @@ the pipeline and of the testbench's models:
    * - forward of the fill
      - 11 + 9 = 20
      - the credits of the reads issued before the fill was ready, and the
-       fill's own wait of 9 cycles for two free link cycles (see Flush time
-       bound)
-   * - completion
-     - 47 + 10 = 57
-     - one completion of every other tracker, and the data beats
+       fill's own wait of at most 9 cycles to its beat 0 (Transfer rules, and
+       Flush time bound above)
+   * - beat 1 of the fill
+     - 1
+     - the two beats of a line go in consecutive cycles (Transfer rules), and
+       the forward term ends with beat 0
+   * - line held before a WRITEBACK
+     - 234 + S + 234 + 130
+     - the read that granted the line holds it until its fill pass has
+       placed it (Per-address order), and that pass waits the pass-issue
+       term and the stages. A filter victim of domain 1's own misses can
+       then make a back-invalidation entry of the line, which the WRITEBACK
+       waits behind before its WB_PULL (Per-address order). The entry takes
+       the snoop round S = (48 + 16) x C + 3 + 4 of the flush bound with C
+       the domain's cores, a pass for the core's data, and a write-back
+       buffer entry (130, as in the flush bound) for the write to memory,
+       because the specification does not say whether the entry ends before
+       that write
+   * - WB_PULL or WB_DONE
+     - 47 + 1 = 48
+     - one completion of every other tracker on the completion link, which
+       is granted round-robin among the trackers (FLUSH_DOMAIN), and its own
    * - pulled beats of a write-back
      - 2 x N + 4
      - the mesh model sends the pulled lines of the cores in turn, so one
        line of every core (N of them) and the data-in credit loop
+   * - pass of a write-back
+     - 223 + 11 = 234
+     - the pass-issue term of the flush bound, and the stages P0 to P10
    * - links
      - 2
      - the request flit into the queue, and the last beat or WB_DONE to the
        core
 
-A memory fill goes to the requester before its fill pass, so a miss needs its
-first pass, the memory read, the forward of its fill and the completion. Its
-bound is 16 + 1,080 + 223 + 20 + 57 + 2 = 1,398 cycles on both builds. A
-WRITEBACK needs WB_PULL, its pulled beats, its pass and WB_DONE, which gives
-16 + 57 + 68 + 234 + 57 + 2 = 434 cycles on the large build (N = 32) and 386
-on the small (N = 8). The wait for a request credit
+A read miss needs its first pass, the memory read and the forward of its
+fill. Its grant travels with the fill, which goes to the requester before the
+fill pass, so no completion flit is added. The forward term counts from the
+last read beat, which the bound takes as the cycle in which the block has
+the line ready, because the specification gives no delay between them.
+Domain 1 reads only lines that no core has read before, so no tracker or
+back-invalidation entry holds the line ahead of the read. Its bound is
+16 + 1,080 + 223 + 20 + 1 + 2 = 1,342 cycles on both builds. A WRITEBACK
+waits for its line, then needs WB_PULL, its pulled beats, its pass and
+WB_DONE. No other core requests domain 1's lines, so only the read that
+granted the line and one back-invalidation entry can hold it. With C = 8
+(S = 519) and N = 32 the bound is 16 + 1,117 + 48 + 68 + 234 + 48 + 2 = 1,533
+cycles on the large build, and with C = 2 (S = 135) and N = 8 it is
+16 + 733 + 48 + 20 + 234 + 48 + 2 = 1,101 on the small build. The wait for a request credit
 comes before the flit and is not bounded, because the credits come back as
 the other domains' requests get trackers. The test reports it. When the
-traffic stops, the test waits 1,398 cycles more and then fails for each
-request of domain 1 that has not completed. It also fails when fewer than 5
+traffic stops, the test waits for the larger of the two bounds and then fails
+for each request of domain 1 that has not completed. It also fails when fewer than 5
 requests of any kind complete in a phase, or when the cycle watchdog ends
 the run.
 
@@ -1311,25 +1344,25 @@ over its bound or was left open at the end.
      - 213 (215)
      - 213 (215)
      - 32 (25)
-     - 1,398, 434
+     - 1,342, 1,533
    * - read hits
      - small
      - 191 (201)
      - 198 (201)
      - 32 (32)
-     - 1,398, 386
+     - 1,342, 1,101
    * - all-hit mix
      - large
      - 217 (210)
      - 229 (203)
      - 82 (104)
-     - 1,398, 434
+     - 1,342, 1,533
    * - all-hit mix
      - small
      - 209 (213)
      - 215 (227)
      - 54 (50)
-     - 1,398, 386
+     - 1,342, 1,101
 
 A request waited at most 56 cycles (large) and 13 (small) for its request
 credit, and the block granted 0.451 requests a cycle over both phases on the
@@ -1483,12 +1516,19 @@ or the write queue has room does not matter. The model counts a placement
 when the observation port shows the pass that writes the line (a fill,
 RD_SHARED snoop data or a write-back), not when the memory read or the snoop
 answer is seen, because a fill pass can issue hundreds of cycles after its
-read. A pass that a closed block turned back is counted again when it is
-issued again. The port names a pass by its requester's core and ``txn``, and
-a core can reuse the ``txn`` while an older line still waits, so the model
-counts the pass for every line of that ID that may still be waiting. A line
-stops waiting when its pass issued while no LLC block was closed and none
-closed in the 16 cycles after, or when the next request of the line issues.
+read. Each waiting line is counted once. The port names a pass by its
+requester's core and ``txn`` but not by its line, and a core can reuse the
+``txn`` while an older line still waits, so the model gives each pass to one
+line of that ID. It must be a line whose data the block holds (a fill after
+its second read beat, snoop data once it has arrived) and that has not had a
+pass yet, and the line of the request open under the ID goes before the
+oldest. A pass that finds no such line is taken as a pass that a closed block
+turned back and issues again, and it counts nothing. A line is therefore
+counted at its first pass, which can come up to a window before the pass that
+places it. A line stops waiting when its pass issued while no LLC block was
+closed and none closed in the 16 cycles after, or when the next request of
+the line issues. Each test prints the placements counted this way and the
+passes that found no line.
 The model marks a fill as kept once both its grant and its first pass have
 been seen, if no placement of the domain in the same physical set since that
 pass could have evicted a line. A placement can evict only when the domain's

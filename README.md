@@ -204,7 +204,7 @@ from one simulation-only assertion in `rl_home_issue`.
 | Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event | refused in every case on the small build (8 writes), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large and 15 small, `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
-| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,398 cycles for a read and 434 large or 386 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
+| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read and 1,533 large or 1,101 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small +158.3 ps in the static report and +35 ps in the layout estimate, large +81.4 ps and +106 ps, no failing endpoint | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by the six units of the large build whose RTL differs, except the large `rl_tag_pipe` (setup -110.7 ps at WC after two attempts, known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
