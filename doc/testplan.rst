@@ -8,6 +8,14 @@ listed by name, build and seed in ``dv/tests/tests.txt`` and run with
 several seeds gets one run for each, named with its seed (for example
 ``top/small/mig_fold_min_partition/seed11/sim``).
 
+A test that fails today stays in the suite and has a row in
+``dv/tests/known_failures.txt``: its name, the failure that it shows as a
+pattern between slashes, and the reason. The runner reports such a run as a
+known failure, which does not fail ``make test``, only when the run ended by
+itself and every failure line of its log matches the pattern, apart from the
+closing lines of the testbench and the simulator. A listed test that times
+out, fails to build or fails another check is reported as a failure.
+
 RAM models
 ----------
 
