@@ -289,9 +289,9 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units below were laid out with ``make pnr BUILD_DIR=build``, at 2 or 3
-cores each and up to four units at a time, on a shared machine whose load
-average stood between 5 and 32 on 8 cores, so the run times are longer than
+The units below were laid out with ``make pnr`` on commit 99ec6e9, at 2
+cores each and three or four units at a time, on a shared machine whose load
+average stood between 5 and 80 on 8 cores, so the run times are longer than
 on a quiet machine. Slack is in ps, area in um2 and run time in minutes for
 all steps of the unit. The cell counts are those of the synthesized netlist
 and of the routed design, which adds the clock tree, hold buffers and repair.
@@ -320,17 +320,17 @@ configuration.
      - Minutes
    * - ``rl_profile``
      - small
-     - d647d65
-     - none
+     - 99ec6e9
+     - 20 ps
      - 3,984
-     - 5,462
+     - 5,437
      - 14
-     - 2,071.9
-     - 974.3
-     - 63.6
-     - 1,074.2
-     - 20.5
-     - 3.6
+     - 2,070.5
+     - 907.7
+     - 61.0
+     - 1,036.0
+     - 20.9
+     - 3.5
    * - ``rl_mesh_port``
      - small
      - 99ec6e9
@@ -359,17 +359,17 @@ configuration.
      - 1.7
    * - ``rl_mem_if``
      - small
-     - d647d65
-     - none
+     - 99ec6e9
+     - 20 ps
      - 18,587
-     - 32,239
+     - 31,934
      - 12
-     - 5,155.7
-     - 316.2
-     - 30.1
-     - 741.8
-     - 20.8
-     - 5.5
+     - 5,131.4
+     - 390.1
+     - 34.8
+     - 774.4
+     - 20.2
+     - 4.7
    * - ``rl_migrate``
      - small
      - 99ec6e9
@@ -385,17 +385,17 @@ configuration.
      - 3.7
    * - ``rl_binv_buf``
      - small
-     - c080a99
-     - none
+     - 99ec6e9
+     - 20 ps
      - 35,835
-     - 49,800
+     - 49,803
      - 8
-     - 8,533.6
-     - 222.5
-     - 30.8
-     - 707.5
-     - 19.9
-     - 15.4
+     - 8,533.0
+     - 234.3
+     - 30.5
+     - 709.5
+     - 20.0
+     - 6.6
    * - ``rl_data_array``
      - small
      - 99ec6e9
@@ -411,17 +411,17 @@ configuration.
      - 30.2
    * - ``rl_snoop_filter``
      - small
-     - 35e9bb6
-     - none
+     - 99ec6e9
+     - 20 ps
      - 71,077
-     - 137,145
+     - 134,491
      - 28
-     - 22,151.7
-     - 110.7
-     - 71.9
-     - 643.7
-     - 22.3
-     - 29.4
+     - 21,935.8
+     - 55.1
+     - 68.3
+     - 618.5
+     - 20.6
+     - 15.9
    * - ``rl_home``
      - small
      - 99ec6e9
@@ -437,30 +437,30 @@ configuration.
      - 5.6
    * - ``rl_tag_pipe``
      - small
-     - 35e9bb6
-     - none
+     - 99ec6e9
+     - 20 ps
      - 180,240
-     - 311,505
+     - 332,308
      - 196
-     - 152,783.6
-     - 48.2
-     - 13.8
-     - 806.6
-     - 13.8
-     - 53.1
+     - 154,397.8
+     - 66.9
+     - 0.9
+     - 808.6
+     - 12.9
+     - 38.5
    * - ``rl_profile``
      - large
-     - d647d65
-     - none
+     - 99ec6e9
+     - 20 ps
      - 4,509
-     - 5,845
+     - 6,115
      - 10
-     - 3,053.3
-     - 955.4
-     - 63.0
-     - 1,064.6
-     - 20.2
-     - 3.6
+     - 3,073.9
+     - 869.4
+     - 64.5
+     - 1,019.1
+     - 19.9
+     - 2.8
    * - ``rl_regs``
      - large
      - 99ec6e9
@@ -489,8 +489,8 @@ configuration.
      - 19.7
    * - ``rl_binv_buf``
      - large
-     - c080a99
-     - none
+     - 99ec6e9
+     - 20 ps
      - 53,090
      - 73,404
      - 8
@@ -499,20 +499,20 @@ configuration.
      - 45.6
      - 720.2
      - 20.4
-     - 12.9
+     - 7.8
    * - ``rl_snoop_filter``
      - large
-     - 35e9bb6
-     - none
+     - 99ec6e9
+     - 20 ps
      - 83,797
-     - 172,573
+     - 172,466
      - 40
-     - 29,548.4
-     - 76.8
-     - 34.9
-     - 604.1
-     - 24.8
-     - 36.1
+     - 29,535.7
+     - 68.6
+     - 35.7
+     - 607.3
+     - 23.2
+     - 14.9
    * - ``rl_home``
      - large
      - 99ec6e9
@@ -527,18 +527,12 @@ configuration.
      - 20.2
      - 36.6
 
-The RTL of every unit in the table is that of the release tree.
-``rl_home``, ``rl_mesh_port``, ``rl_regs`` and ``rl_migrate`` changed last
-(the issue arbiter's pointer for each kind of pass, the data-out gap for
-forwarded lines, and the register file and migration engine split into more
-modules), and were laid out again on commits 3238d1b, 5e276c1 and fda3b06,
-whose RTL of these units is that of the release. The other units and
-``rl_pkg`` have not changed since commit 5f9119f. Commits d647d65 and c080a99
-differ from it for those units only by the layout configurations in
-``rl_pkg``, which they do not use. The routed netlists of ``rl_profile``,
-``rl_mem_if`` and ``rl_binv_buf`` run on those two commits were proved equal
-to the RTL of commit 5f9119f again with ``PNR_ARGS=--prove-only``, and those
-proofs passed.
+Every unit in the table was laid out on commit 99ec6e9, with the setup
+margin. Its RTL is that of the release, apart from one simulation-only
+assertion in ``rl_home_issue``, which synthesis does not read. Earlier runs
+of ``rl_profile``, ``rl_mem_if``, ``rl_binv_buf``, ``rl_snoop_filter`` and the
+small ``rl_tag_pipe`` without the setup margin, on commits d647d65, c080a99
+and 35e9bb6, had passed as well, with setup slacks within 90 ps of these.
 
 The tag pipeline contains the filter and the data array, so these two also
 pass inside it. They were laid out alone as well, to see their own figures.
@@ -563,7 +557,8 @@ README with the figures of the first.
      - every net routed, no DRC violation, 372,433 routed cells and 208
        macros in 162,822 um2; setup -110.7 ps at WC (total -675.7 ps) and
        854.0 ps at BC, hold 11.8 ps at WC and 15.1 ps at BC; not proved
-   * - 2 (commit c8c2d18, setup margin 20 ps)
+   * - 2 (a commit that is not in the history, whose tag pipeline RTL and
+       ``rl_pkg`` are those of 35e9bb6, setup margin 20 ps)
      - 30 %
      - 640 ps to 1,073 ps, 27 levels
      - stopped after the clock tree with setup -349.1 ps at WC on 707
