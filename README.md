@@ -207,7 +207,7 @@ from one simulation-only assertion in `rl_home_issue`.
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read and 1,533 large or 1,101 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small +158.3 ps in the static report and +35 ps in the layout estimate, large +81.4 ps and +106 ps, no failing endpoint | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by the six units of the large build whose RTL differs, except the large `rl_tag_pipe` (setup -110.7 ps at WC after two attempts, known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by six of the seven units of the large build whose RTL differs. The large `rl_tag_pipe` misses setup by 110.7 ps at WC after two attempts (known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.2% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator, and the 4 listed known failures failed as listed | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35) and 1 proved equivalent (m19) of 30 live rows | `make mutants` |
