@@ -78,14 +78,17 @@ which was added after it, passed with the macro models on both builds in a
 run of its own (``dv/run_tests.py --ram-models behavioral,macros --only
 smoke_mix``).
 
-On commit 99ec6e9, whose RTL and tests are those of the release, ``make
-test-macros JOBS=3`` ran 229 runs in 2,006 seconds of wall time, at a load
+On commit 99ec6e9, whose RTL is that of the release, ``make test-macros
+JOBS=3`` ran 229 runs in 2,006 seconds of wall time, at a load
 average of 40 to 80 on the 8 cores. 225 passed and the 4 listed known
 failures failed as listed (``all_hit_mix`` and ``all_hit_mix_din_loop`` on
 the small build, ``hold_turn_kept`` on both). The figures of the known
 failures are those of the behavioural runs, except that the small build's
 ``all_hit_mix`` and ``all_hit_mix_din_loop`` reached 3,492 lookups in 4,000
-cycles with the macro models in both runs.
+cycles with the macro models in both runs. The reference model's single
+placement count and the later changes of ``reservation_hold``,
+``hold_turn_kept``, ``miss_under_hit_stream`` and ``owner_index_range`` came
+after that commit and have not been run on the macro models.
 
 Netlist runs
 ------------
