@@ -88,7 +88,9 @@ failures are those of the behavioural runs, except that the small build's
 cycles with the macro models in both runs. The reference model's single
 placement count and the later changes of ``reservation_hold``,
 ``hold_turn_kept``, ``miss_under_hit_stream`` and ``owner_index_range`` came
-after that commit and have not been run on the macro models.
+after that commit. ``make test-macros JOBS=5`` on commit a060bed, which holds
+them, ran the same 229 runs in 572 seconds at a load average of 15 to 25,
+with the same result: 225 passed and the same 4 known failures.
 
 Netlist runs
 ------------

@@ -176,15 +176,12 @@ Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
 of commit a060bed with an empty home folder, which passed in 1,346 s with 481
-checks and none failed, the listed known failures apart. Later commits change
-only the documents and the layout list's comments. The synthesis, netlist,
-macro-model, layout and protocol-model rows come from commit 99ec6e9, whose
-RTL is that of this tree apart from one simulation-only assertion in
-`rl_home_issue`. Its testbench differs from this tree's in the reference
-model's placement count and in `reservation_hold`, `hold_turn_kept`,
-`miss_under_hit_stream`, `owner_index_range` and the new `unit/home_slots`,
-so the macro-model run has not seen those changes. `.ci/run` passed on that
-commit too (1,961 s).
+checks and none failed, the listed known failures apart. The macro-model row
+comes from the same commit. Later commits change only the documents and the
+layout list's comments. The synthesis, netlist, layout and protocol-model
+rows come from commit 99ec6e9, whose RTL is that of this tree apart from one
+simulation-only assertion in `rl_home_issue`, and on which `.ci/run` passed
+too (1,961 s).
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
