@@ -195,7 +195,7 @@ too (1,961 s).
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 large, 0.873 small (known issue) | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,800 of 9,052 cycles large, 4,200 of 6,864 small | `make test` (`flush_request_storm`) |
 | A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 38 of 71 fills (large) and 41 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
-| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (14,374 port events of B and 4,028 issue times of A large, 9,882 and 5,760 small) | `make test` (`hold_address_independent`) |
+| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (14,374 port events of B and 4,028 timing events of A large, 9,882 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
 | A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given until the first CompAck, over 400 cycles later, and the raised domain's read went first, 11 cycles after it | `make test` (`reservation_change_latency`) |
