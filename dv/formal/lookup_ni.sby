@@ -19,7 +19,8 @@ cover: smtbmc --nopresat --stbv yices
 ~cover: smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+~induction: read_slang -D FORMAL -D SYNTHESIS -G CutData=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
+induction: read_slang -D FORMAL -D SYNTHESIS -G CutData=1 -G CarriedRows=1 --top rl_fv_lookup_ni rl_pkg.sv rl_secded_pkg.sv rl_onehot_pkg.sv rl_secded_enc.sv rl_secded_dec.sv rl_ram_1r1w.sv rl_ram_sp.sv rl_repl.sv rl_xlate.sv rl_tag_pipe_llc.sv rl_snoop_filter.sv rl_pipe_decode.sv rl_fv_data_cut.sv rl_tag_pipe.sv rl_check_lookup_ni.sv rl_fv_lookup_ni.sv
 prep -top rl_fv_lookup_ni
 memory_map
 opt -fast

@@ -4,7 +4,8 @@ module rl_fv_lookup_ni
   import rl_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgProof,
-    parameter bit CutData = 1'b0
+    parameter bit CutData = 1'b0,
+    parameter bit CarriedRows = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -583,6 +584,7 @@ module rl_fv_lookup_ni
   localparam int unsigned BadCheck = 3;
 
   logic [Copies-1:0][LlcSets-1:0][Cfg.LlcWays-1:0] llc_coded;
+  logic [Copies-1:0][LlcSets-1:0][Cfg.LlcWays-1:0] llc_bad;
   logic [Copies-1:0][ SfSets-1:0][ Cfg.SfWays-1:0] sf_coded;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_coded
@@ -601,6 +603,7 @@ module rl_fv_lookup_ni
         assign stored = llc_rows[copy][set][way*LlcCodeWidth+LlcEntryWidth+:LlcCheckWidth];
         assign llc_coded[copy][set][way] = (stored == check)
             || (stored == (check ^ LlcCheckWidth'(BadCheck)));
+        assign llc_bad[copy][set][way] = stored != check;
       end
     end
     for (genvar set = 0; set < SfSets; set++) begin : g_sf_set
@@ -683,6 +686,113 @@ module rl_fv_lookup_ni
     end
   end
 
+  // Tie the rows that each copy carries from P3 to P6 to its stored rows. Both the LLC tags and
+  // the replacement trees write back the whole row that a pass carries, so a carried row that
+  // differs from the stored one in A's ways would change them through a pass of B. A stored
+  // LLC entry is a clean or marked code word, so a carried way holds it with the
+  // uncorrectable flag set exactly for the marked one and the corrected flag clear.
+  localparam int unsigned LlcWayBits = LlcCodeWidth + 2;
+  localparam int unsigned LlcRowBits = Cfg.LlcWays * LlcWayBits;
+
+  logic [Copies-1:0] carried;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_carried
+    logic llc_p5_valid_q = 1'b0;
+
+    always_ff @(posedge clk_i) llc_p5_valid_q <= g_copy[copy].u_pipe.u_llc.p4_valid;
+
+    // Compare one carried LLC row with the stored row of its set
+    function automatic logic llc_held(logic [LlcRowBits-1:0] row, logic [SetWidth-1:0] set);
+      logic [LlcWayBits-1:0] state;
+      logic                  held;
+      held = 1'b1;
+      for (int way = 0; way < Cfg.LlcWays; way++) begin
+        state = row[way*LlcWayBits+:LlcWayBits];
+        held &= (state[2+LlcCheckWidth+:LlcEntryWidth]
+                 == llc_rows[copy][set][way*LlcCodeWidth+:LlcEntryWidth])
+            && (state[2+:LlcCheckWidth]
+                == llc_rows[copy][set][way*LlcCodeWidth+LlcEntryWidth+:LlcCheckWidth])
+            && !state[1] && (state[0] == llc_bad[copy][set][way]);
+      end
+      return held;
+    endfunction
+
+    logic llc_held_all;
+    logic llc_plru_held;
+    logic sf_plru_held;
+
+    always_comb begin
+      llc_held_all = 1'b1;
+      if (g_copy[copy].u_pipe.u_llc.p3_valid
+          && !(g_copy[copy].u_pipe.u_llc.p6_write
+               && (g_copy[copy].u_pipe.u_llc.p6_set == g_copy[copy].u_pipe.u_llc.p3_set))) begin
+        llc_held_all &= g_copy[copy].u_pipe.u_llc.ram_rdata
+            == llc_rows[copy][g_copy[copy].u_pipe.u_llc.p3_set];
+      end
+      if (g_copy[copy].u_pipe.u_llc.p4_valid) begin
+        llc_held_all &= llc_held(g_copy[copy].u_pipe.u_llc.p4_row_q,
+                                 g_copy[copy].u_pipe.u_llc.p4_set);
+      end
+      if (llc_p5_valid_q) begin
+        llc_held_all &= llc_held(g_copy[copy].u_pipe.u_llc.p5_row,
+                                 g_copy[copy].u_pipe.u_llc.p5_set);
+      end
+      if (g_copy[copy].u_pipe.u_llc.p6_write) begin
+        llc_held_all &= llc_held(g_copy[copy].u_pipe.u_llc.p6_row,
+                                 g_copy[copy].u_pipe.u_llc.p6_set);
+      end
+    end
+
+    // Replacement trees, which carry no code
+    always_comb begin
+      llc_plru_held = 1'b1;
+      if (g_copy[copy].u_pipe.u_llc.u_repl.p3_valid
+          && !(g_copy[copy].u_pipe.u_llc.u_repl.p6_write
+               && (g_copy[copy].u_pipe.u_llc.u_repl.p6_set
+                   == g_copy[copy].u_pipe.u_llc.u_repl.p3_set))) begin
+        llc_plru_held &= g_copy[copy].u_pipe.u_llc.u_repl.ram_row
+            == llc_plru_rows[copy][g_copy[copy].u_pipe.u_llc.u_repl.p3_set];
+      end
+      if (g_copy[copy].u_pipe.u_llc.u_repl.p4_valid) begin
+        llc_plru_held &= g_copy[copy].u_pipe.u_llc.u_repl.p4_row
+            == llc_plru_rows[copy][g_copy[copy].u_pipe.u_llc.u_repl.p4_set];
+      end
+      if (g_copy[copy].u_pipe.u_llc.u_repl.p5_valid) begin
+        llc_plru_held &= g_copy[copy].u_pipe.u_llc.u_repl.p5_row
+            == llc_plru_rows[copy][g_copy[copy].u_pipe.u_llc.u_repl.p5_set];
+      end
+      if (g_copy[copy].u_pipe.u_llc.u_repl.p6_write) begin
+        llc_plru_held &= g_copy[copy].u_pipe.u_llc.u_repl.p6_row
+            == llc_plru_rows[copy][g_copy[copy].u_pipe.u_llc.u_repl.p6_set];
+      end
+    end
+
+    always_comb begin
+      sf_plru_held = 1'b1;
+      if (g_copy[copy].u_pipe.u_sf.u_repl.p3_valid
+          && !(g_copy[copy].u_pipe.u_sf.u_repl.p6_write
+               && (g_copy[copy].u_pipe.u_sf.u_repl.p6_set
+                   == g_copy[copy].u_pipe.u_sf.u_repl.p3_set))) begin
+        sf_plru_held &= g_copy[copy].u_pipe.u_sf.u_repl.ram_row
+            == sf_plru_rows[copy][g_copy[copy].u_pipe.u_sf.u_repl.p3_set];
+      end
+      if (g_copy[copy].u_pipe.u_sf.u_repl.p4_valid) begin
+        sf_plru_held &= g_copy[copy].u_pipe.u_sf.u_repl.p4_row
+            == sf_plru_rows[copy][g_copy[copy].u_pipe.u_sf.u_repl.p4_set];
+      end
+      if (g_copy[copy].u_pipe.u_sf.u_repl.p5_valid) begin
+        sf_plru_held &= g_copy[copy].u_pipe.u_sf.u_repl.p5_row
+            == sf_plru_rows[copy][g_copy[copy].u_pipe.u_sf.u_repl.p5_set];
+      end
+      if (g_copy[copy].u_pipe.u_sf.u_repl.p6_write) begin
+        sf_plru_held &= g_copy[copy].u_pipe.u_sf.u_repl.p6_row
+            == sf_plru_rows[copy][g_copy[copy].u_pipe.u_sf.u_repl.p6_set];
+      end
+    end
+
+    assign carried[copy] = llc_held_all && llc_plru_held && sf_plru_held;
+  end
+
   logic invariant;
 
   assign invariant = sweeps_alike && tables_legal && (&cam_unique) && a_alike;
@@ -696,6 +806,12 @@ module rl_fv_lookup_ni
   end
 
   assert property (@(posedge clk_i) !rst_ni || invariant);
+
+  // Prove the carried rows and the stored LLC code words in the unbounded task only. The setup
+  // phase is checked too, because both copies take its free slot operations.
+  if (CarriedRows) begin : g_carried_check
+    assert property (@(posedge clk_i) !rst_ni || (!setup_q && (&carried) && (&llc_coded)));
+  end
 `endif
 
   assign init_done_o = &init_done;
