@@ -330,6 +330,25 @@ hold for good:
   LFSRs in both arrays, and A's columns of the tag, filter and replacement
   arrays.
 
+The ``induction`` task builds the harness with ``CarriedRows`` set, and the
+harness then also asserts at every step, in each copy:
+
+* the harness has left its setup phase, in which both copies take free slot
+  operations,
+* every stored LLC tag entry is a code word, clean or with the uncorrectable
+  mark,
+* every row that the LLC tag array and the two replacement units carry holds
+  the stored row of its set. This covers the RAM output at P3 (unless the
+  write of the last cycle went to that set), the rows at P4 and P5, and the
+  row written in the last cycle. A carried LLC way holds the stored entry and
+  check bits, its corrected flag is clear, and its uncorrectable flag is set
+  exactly for a marked entry.
+
+The LLC tags and the replacement trees write back the whole row that a pass
+carries, so a stale row in a pass of B could change A's ways in copy 1.
+These assertions hold on the start state, whose stages are empty. The other
+tasks leave them out, and their model is unchanged.
+
 Results
 ^^^^^^^
 
@@ -352,21 +371,24 @@ you run the others by name, for example::
    * - ``deep``
      - bounded, 10 steps
      - passed, as the base case of the ``induction`` run
-     - 26 min 7 s, beside the induction step
+     - 24 min 23 s, beside the induction step
    * - ``cover``
      - cover, 10 steps
      - every cover statement reached
      - 2 min 15 s (1 min 42 s of processor time)
    * - ``induction``
      - k-induction, depth 10
-     - induction counterexample, so undecided
-     - 19 min 35 s to the counterexample
+     - base case passed, induction step not finished, so undecided
+     - stopped by hand after 62 min, in the last step of the induction search
 
-The times are wall-clock times on the shared machine of eight cores at a load
-average of 30 to 35. The ``equal`` run was made by the runner of
-``make formal`` with one job. In it, steps 0 to 5 took 10 to 18 s each, step 6
-took 1 min 1 s, step 7 1 min 26 s and step 8 5 min 6 s. In the base case of
-the ``induction`` run, which checks the ``deep`` bound, steps 8 and 9 took
+The times are wall-clock times on the shared machine of eight cores. The
+``equal`` and ``cover`` runs were made at a load average of 30 to 35, and the
+``induction`` run (with its base case, which checks the ``deep`` bound and
+the carried-row assertions) at a load average that varied between 4 and 51.
+The ``equal`` run was made by the runner of ``make formal`` with one job. In
+it, steps 0 to 5 took 10 to 18 s each, step 6 took 1 min 1 s, step 7
+1 min 26 s and step 8 5 min 6 s. In the base case of an earlier
+``induction`` run, at a load average of 30 to 35, steps 8 and 9 took
 9 min 51 s and 9 min 13 s, so a tenth step would double the time of the job.
 The depth of ``equal`` is therefore the largest that finishes in about 15
 minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test
@@ -412,14 +434,38 @@ P5 in the cycle of step 5, so step 6 is the first at which its lookup is
 compared.
 
 The proof is not unbounded. The ``induction`` task (k-induction of depth 10
-with the SMT engine) was run once from this start state and ended in an
-induction counterexample after 19 min 35 s, so it is undecided. In the
-counterexample, a scrub write of B at P5 in copy 1 forwards a row to A's read
-at P3 that the free start state left in flight, with the stored code word but
-a clear uncorrectable flag on one of A's ways, so A's mark at P4 differs
-between the copies while the stored rows stay equal. No run from the start
-state reaches this. An unbounded proof would need invariants on the rows
-carried from P3 to P6 inside the pipeline.
+with the SMT engine) has been run three times from this start state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Result
+   * - without the carried-row assertions
+     - induction counterexample after 19 min 35 s
+   * - with the carried-row and code-word assertions
+     - induction counterexample after 26 min 5 s
+   * - with these and the setup-phase assertion (present form)
+     - base case passed after 24 min 23 s. The induction step failed at
+       every shorter depth, was still solving the full depth of 10 steps
+       after about 25 minutes and was stopped after 62 minutes, so it is
+       undecided.
+
+In the first counterexample, a scrub write of B at P5 in copy 1 forwards a
+row to A's read at P3 that the free start state left in flight, with the
+stored code word but a clear uncorrectable flag on one of A's ways, so A's
+mark at P4 differs between the copies while the stored rows stay equal. The
+carried-row assertions rule this out. In the second, the harness was still
+in its setup phase at the migration slot of step 7, where both copies take
+the same free slot operation, and no pass entered in the first eight steps.
+The tool had not written the failing steps of the trace after 25 minutes, so
+the run was stopped there, and the setup-phase assertion was added because
+the start state has left that phase for good.
+
+An unbounded proof still needs the induction step to close, and in every run
+so far no shorter depth has closed it. State that outlives the pipeline is the
+place to look next, for example copy 0's state of B, which the start state
+clears but the induction step leaves free.
 
 The simulation form runs in ``dv/unit/lookup_ni``, which ``make test`` runs in
 the simulator and in Verilator. The testbench drives the same harness with the
