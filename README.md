@@ -230,7 +230,7 @@ of time, still fails CI. The runs listed today are named in the rows below
 | A pass can wait 6 slots after the last grant of its kind | The interface specification (FLUSH_DOMAIN) lets a back-invalidation pass, a pass of the other kind and another back-invalidation pass come between two grants of one kind, which gives the 223-cycle pass-issue term. In the third run of `unit/home_slots` a filter update of domain 1 is granted 6 slots after that of domain 5, because a read and a back-invalidation pass of domain 1 each hold it in a cycle that it could take, and reads of domains 6 and 7 and a back-invalidation pass take the other cycles (design review, row A8). A waiting write-back takes the cycle after a read and is not delayed this way (the first two runs). If the pattern repeated for every other tracker, a pass could wait about 384 cycles instead of 223. No top-level test has shown it. |
 | Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after two attempts. The first (40 % utilization) routed every net with no DRC violation and met hold, but missed setup by 110.7 ps at the slow corner on paths from registers to its output ports, whose 900 ps output delay is measured from the clock at `clk_i` while the unit's own clock tree has 620 ps to 970 ps of latency. Its routed netlist was not proved. The second (30 %) had a later clock tree and was stopped after it at -349.1 ps. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See Layout, section The large tag pipeline. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
-| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. Its k-induction attempt of depth 10 passed its base case and ended in an induction counterexample from a row in flight that no run reaches, so the proof is not unbounded. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
+| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
 | Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted round robin among every domain's passes, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
 | Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.451 a cycle (large) and 0.449 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
