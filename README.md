@@ -237,5 +237,5 @@ of time, still fails CI. The runs listed today are named in the rows below
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. The waiver of m35 depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
-| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). The data-out gap's rule for a pending second beat is reached by no test (design review, row G4). |
+| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). The data-out gap's rule for a pending second beat is reached by no test (design review, row G4), and no test returns data-out credits later than the cycle after a beat. The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. A map write past the build's chunks is refused after 13 wait states on the small build, and the interface specification gives no bound for it, so none is checked. A review suspected, and did not show, that a pass waiting for buffer room loses its round-robin turn without being kept. |
 | Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
