@@ -541,8 +541,8 @@ The large tag pipeline
 ----------------------
 
 The large build's ``rl_tag_pipe`` at ``RlCfgLayoutLarge`` misses setup at the
-slow corner after two attempts, and is listed in the known issues of the
-README with the figures of the first.
+slow corner after three attempts, and is listed in the known issues of the
+README with the figures of the third.
 
 .. list-table::
    :header-rows: 1
@@ -563,6 +563,13 @@ README with the figures of the first.
      - 640 ps to 1,073 ps, 27 levels
      - stopped after the clock tree with setup -349.1 ps at WC on 707
        endpoints, worse than attempt 1 at that stage (-99.7 ps on 208)
+   * - 3 (commit a060bed, setup margin 20 ps)
+     - 40 %
+     - up to 960 ps, 2,567 clock buffers
+     - every net routed, no DRC violation, 382,188 routed cells and 208
+       macros in 163,555 um2; setup -85.5 ps at WC and 853.2 ps at BC, hold
+       6.6 ps at WC and 16.2 ps at BC; routed netlist proved equal to the RTL
+       (33.4 minutes on 4 cores)
 
 The failing paths of attempt 1 run from registers of the data array and the
 LLC level to the output ports (``unbook_o``, ``err_data_o``,
@@ -579,6 +586,15 @@ routing database with the same settings and finished there. Its hold repair
 added about 78,000 buffers after the clock tree, and its worst hold endpoints
 were the data array's write-queue registers behind input ports.
 
+The failing path of attempt 3 runs the other way, from the input port
+``lbuf_rd_data_i`` through a chain of buffers into the data input of a data
+array macro. Its 900 ps input delay is also measured from the clock at
+``clk_i``, while the macro's clock arrives about 600 ps later through the
+unit's tree, so hold repair lengthened the path until it missed setup.
+Attempts 1 and 3 fail on the two sides of one cause, port delays that take
+no account of the unit's own clock latency, which the constraints keep as
+they are for every unit.
+
 The first layout of the small ``rl_data_array`` (commit 35e9bb6, no setup
 margin) was routed with no DRC violation and proved equal, but ended 0.24 ps
 short of setup at WC on a path from ``wr_set_i`` through 8 hold buffers into
@@ -594,8 +610,8 @@ What was not run
   the small build only.
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
-* The large tag pipeline's routed netlist was not proved equal to its RTL,
-  because the layout fails on setup.
+* The routed netlist of the large tag pipeline's first attempt was not
+  proved. That of the third was, although that layout misses setup.
 * Every unit takes the block's port delays at its own ports rather than
   budgets from its neighbours, so a path between units is timed only by
   ``make synth``.

@@ -15,7 +15,7 @@ model and hypervisor driver, the formal proofs, the protocol models, the
 synthesis constraints and the unit layout scripts. Both builds meet the
 3.0 ns clock in synthesis on one tree, and every unit is laid out at 3.0 ns
 with its routed netlist proved equal to the RTL, except the large build's tag
-pipeline, which misses setup by 110.7 ps at the slow corner after two
+pipeline, which misses setup by 85.5 ps at the slow corner after three
 attempts. The known issues list that miss, the other unmet targets and the
 limits of the design, with their best figures. None of them is a data
 corruption or a hang. A line or sharer list whose entry has an uncorrectable
@@ -175,13 +175,14 @@ in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit a060bed with an empty home folder, which passed in 1,346 s with 481
-checks and none failed, the listed known failures apart. The macro-model row
-comes from the same commit. Later commits change only the documents and the
-layout list's comments. The synthesis, netlist, layout and protocol-model
-rows come from commit 99ec6e9, whose RTL is that of this tree apart from one
-simulation-only assertion in `rl_home_issue`, and on which `.ci/run` passed
-too (1,961 s).
+of commit 423f937 with an empty home folder, which passed in 1,038 s with 481
+checks and none failed, the listed known failures apart. Later commits change
+only the documents and the layout list's comments. The macro-model row comes
+from commit a060bed, whose RTL and top-level testbench are those of this
+tree. The synthesis, netlist, layout and protocol-model rows come from commit
+99ec6e9, whose RTL is that of this tree apart from one simulation-only
+assertion in `rl_home_issue`, except the large tag pipeline's third layout
+attempt, which ran on commit a060bed.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
@@ -207,7 +208,7 @@ too (1,961 s).
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read and 1,533 large or 1,101 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | small +158.3 ps in the static report and +35 ps in the layout estimate, large +81.4 ps and +106 ps, no failing endpoint | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by six of the seven units of the large build whose RTL differs. The large `rl_tag_pipe` misses setup by 110.7 ps at WC after two attempts (known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by six of the seven units of the large build whose RTL differs. The large `rl_tag_pipe` misses setup by 85.5 ps at WC after three attempts (known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.2% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator, and the 4 listed known failures failed as listed | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35) and 1 proved equivalent (m19) of 30 live rows | `make mutants` |
@@ -228,7 +229,7 @@ of time, still fails CI. The runs listed today are named in the rows below
 | All-hit throughput of the small build | The home never issues two passes of one domain in adjacent cycles, which takes the tag pipeline's P5-to-P4 loop off the clock path. With four domains of two cores each, the small build's `all_hit_mix` and `all_hit_mix_din_loop` reach 3,492 lookups in 4,000 cycles (0.873, target 0.875), because after a domain's read the next cycle can take only a write-back, and a cycle stays empty when the only write-backs waiting are of the same domain. A hold on the domain and the chunk offset reached 3,500 on both builds and 0.416 in `miss_rate`, but it was not taken, because it makes another domain's issue times depend on a domain's chunk offsets. See Synthesis, section Remaining paths. |
 | A pass can wait behind two passes of one tracker | The issue arbiter keeps a round-robin pointer for each kind of pass and masks that keep the turn of a held pass (design review, rows A0 to A8). In `hold_turn_kept` every first pass of the flushed domain issues within its term (write-backs within 52 cycles large and 49 small of the 223-cycle pass-issue term, reads within 112 and 103 of the 1,069-cycle term of a booking pass), and the flush ends within its bound. But 2 of 597 first passes (large) and 1 of 602 (small) wait behind two passes of one other tracker. The test holds every pass to one pass of each other tracker, with no exception for the two cases that the interface specification (FLUSH_DOMAIN) names as outside that bound. On an earlier tree such a case was traced to row A6, the first of those two cases, and the cases of this tree were not traced. `unit/home_turn` shows a case that the specification does not name: a pass held in the cycle after its own domain's grant, when every ready tracker has already been granted once in its wait. The test also counts fewer passes issued right after a held cycle than its floor (15 of 20 large, 19 small). A fix proposed for row A6 was reviewed and not built. |
 | A pass can wait 6 slots after the last grant of its kind | The interface specification (FLUSH_DOMAIN) lets a back-invalidation pass, a pass of the other kind and another back-invalidation pass come between two grants of one kind, which gives the 223-cycle pass-issue term. In the third run of `unit/home_slots` a filter update of domain 1 is granted 6 slots after that of domain 5, because a read and a back-invalidation pass of domain 1 each hold it in a cycle that it could take, and reads of domains 6 and 7 and a back-invalidation pass take the other cycles (design review, row A8). A waiting write-back takes the cycle after a read and is not delayed this way (the first two runs). If the pattern repeated for every other tracker, a pass could wait about 384 cycles instead of 223. No top-level test has shown it. |
-| Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after two attempts. The first (40 % utilization) routed every net with no DRC violation and met hold, but missed setup by 110.7 ps at the slow corner on paths from registers to its output ports, whose 900 ps output delay is measured from the clock at `clk_i` while the unit's own clock tree has 620 ps to 970 ps of latency. Its routed netlist was not proved. The second (30 %) had a later clock tree and was stopped after it at -349.1 ps. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See Layout, section The large tag pipeline. |
+| Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after three attempts. The best, the third (40 % utilization, commit a060bed), routed every net with no DRC violation and met hold, but missed setup by 85.5 ps at the slow corner on a path from an input port through a chain of hold buffers into a data array macro. The first missed by 110.7 ps on paths to output ports. Both come from the port delays (900 ps), which are measured from the clock at `clk_i` while the unit's own clock tree has up to about 970 ps of latency, and which the constraints keep as they are for every unit. Its routed netlist was proved equal to the RTL. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See Layout, section The large tag pipeline. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
