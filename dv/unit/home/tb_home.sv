@@ -1320,6 +1320,53 @@ module tb_home #(
     return slot_issued[s] && slot_op[s].kind != PopBinvData;
   endfunction
 
+  // Print the watched slots and check that every queued back-invalidation pass issued
+  task automatic show_slots();
+    foreach (slot_cycle[s]) begin
+      $display("[%0d] cycle %0d, slot %0d: %s", cycle, slot_cycle[s], slot_frame[s], slot_text(s));
+    end
+    check(binv_passes.size() == 0, $sformatf("slots: %0d back-invalidation passes not issued",
+                                             binv_passes.size()));
+  endtask
+
+  // Count the slots before each tracker grant back to the previous grant of its kind, report every
+  // grant that comes more than SlotsAllowed slots later, and give the gap before the waiting pass
+  task automatic check_slot_gaps(input string waiting_role, input home_id_t waiting_id,
+                                 output int waiting_after);
+    int violations;
+    int waiting_slots;
+    violations = 0;
+    waiting_slots = -1;
+    waiting_after = -1;
+    foreach (slot_cycle[s]) begin
+      int previous;
+      int between;
+      if (!slot_tracker(s)) continue;
+      previous = -1;
+      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
+        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
+      end
+      if (previous < 0) continue;
+      between = 0;
+      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
+      if (slot_op[s].id == waiting_id) begin
+        waiting_slots = between;
+        waiting_after = slot_op[previous].id;
+      end
+      if (between > SlotsAllowed) begin
+        violations++;
+        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
+                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
+                 slot_cycle[previous]);
+      end
+    end
+    $display("[%0d] waiting %s granted %0d slots after tracker %0d, at most %0d allowed",
+             cycle, waiting_role, waiting_slots, waiting_after, SlotsAllowed);
+    check(violations == 0, $sformatf(
+          "slots: %0d grants more than %0d slots after the previous grant of their kind",
+          violations, SlotsAllowed));
+  endtask
+
   // A read of domain 0 holds its back-invalidation pass for a cycle, so a write-back of domain 2
   // is granted while that pass waits, and a write-back of domain 1 waits behind it. A read of
   // domain 1 then holds the waiting write-back for a cycle, and two reads of domain 3 compete for
@@ -1336,8 +1383,6 @@ module tb_home #(
     int       grant   [SlotsPasses];
     bit       known;
     int       count;
-    int       violations;
-    int       waiting_slots;
     int       waiting_after;
     int       empty_slots;
     int       binv_issued;
@@ -1425,47 +1470,17 @@ module tb_home #(
     slots_watch = 1'b0;
     credit_open = 1'b0;
 
-    foreach (slot_cycle[s]) begin
-      $display("[%0d] cycle %0d, slot %0d: %s", cycle, slot_cycle[s], slot_frame[s], slot_text(s));
-    end
-    check(binv_passes.size() == 0, $sformatf("slots: %0d back-invalidation passes not issued",
-                                             binv_passes.size()));
+    show_slots();
 
-    // Count the slots before each grant back to the previous grant of its kind
-    violations = 0;
-    waiting_slots = -1;
-    waiting_after = -1;
+    // Find each pass's grant and count the slots back to the previous grant of its kind
     foreach (slot_cycle[s]) begin
-      int previous;
-      int between;
       if (!slot_tracker(s)) continue;
       for (int k = 0; k < SlotsPasses; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
-      previous = -1;
-      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
-        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
-      end
-      if (previous < 0) continue;
-      between = 0;
-      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
-      if (slot_op[s].id == ids[1]) begin
-        waiting_slots = between;
-        waiting_after = slot_op[previous].id;
-      end
-      if (between > SlotsAllowed) begin
-        violations++;
-        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
-                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
-                 slot_cycle[previous]);
-      end
     end
     for (int k = 0; k < SlotsPasses; k++) begin
       check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
     end
-    $display("[%0d] waiting write-back granted %0d slots after tracker %0d, at most %0d allowed",
-             cycle, waiting_slots, waiting_after, SlotsAllowed);
-    check(violations == 0, $sformatf(
-          "slots: %0d grants more than %0d slots after the previous grant of their kind",
-          violations, SlotsAllowed));
+    check_slot_gaps("write-back", ids[1], waiting_after);
     check(waiting_after == ids[0], "slots: the waiting write-back did not follow the earlier one");
 
     // Check that the case was made: a back-invalidation pass waited at the earlier grant, and a
@@ -1506,8 +1521,6 @@ module tb_home #(
     int       grant  [Passes];
     bit       known;
     int       count;
-    int       violations;
-    int       waiting_slots;
     int       waiting_after;
     pipe_op_t binv_pass;
 
@@ -1604,47 +1617,17 @@ module tb_home #(
     slots_watch = 1'b0;
     credit_open = 1'b0;
 
-    foreach (slot_cycle[s]) begin
-      $display("[%0d] cycle %0d, slot %0d: %s", cycle, slot_cycle[s], slot_frame[s], slot_text(s));
-    end
-    check(binv_passes.size() == 0, $sformatf("slots: %0d back-invalidation passes not issued",
-                                             binv_passes.size()));
+    show_slots();
 
-    // Count the slots before each grant back to the previous grant of its kind
-    violations = 0;
-    waiting_slots = -1;
-    waiting_after = -1;
+    // Find each pass's grant and count the slots back to the previous grant of its kind
     foreach (slot_cycle[s]) begin
-      int previous;
-      int between;
       if (!slot_tracker(s)) continue;
       for (int k = 0; k < Passes; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
-      previous = -1;
-      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
-        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
-      end
-      if (previous < 0) continue;
-      between = 0;
-      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
-      if (slot_op[s].id == ids[1]) begin
-        waiting_slots = between;
-        waiting_after = slot_op[previous].id;
-      end
-      if (between > SlotsAllowed) begin
-        violations++;
-        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
-                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
-                 slot_cycle[previous]);
-      end
     end
     for (int k = 0; k < Passes; k++) begin
       check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
     end
-    $display("[%0d] waiting update granted %0d slots after tracker %0d, at most %0d allowed",
-             cycle, waiting_slots, waiting_after, SlotsAllowed);
-    check(violations == 0, $sformatf(
-          "slots: %0d grants more than %0d slots after the previous grant of their kind",
-          violations, SlotsAllowed));
+    check_slot_gaps("update", ids[1], waiting_after);
 
     // Check that the case was made: both updates waited as filter updates and the update of
     // domain 5 took the first slot
