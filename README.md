@@ -175,9 +175,9 @@ in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit 423f937 with an empty home folder, which passed in 1,038 s with 481
+of commit 2eb041a with an empty home folder, which passed in 999 s with 481
 checks and none failed, the listed known failures apart. Later commits change
-only the documents and the layout list's comments. The macro-model row comes
+only the documents. The macro-model row comes
 from commit a060bed, whose RTL and top-level testbench are those of this
 tree. The synthesis, netlist, layout and protocol-model rows come from commit
 99ec6e9, whose RTL is that of this tree apart from one simulation-only
