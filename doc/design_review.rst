@@ -1061,16 +1061,21 @@ assertion in ``rl_mesh_port``, in every top-level test.
        first of them carries beat 1 of the previous line, and the proof
        then found a wait of 10 cycles.
      - minor (latent)
-     - The cycle just ahead counts as taken while a second beat is to go.
-       The review's proof showed the 9-cycle bound with that rule without
-       the output stage's empty cycle. In the block the rule never changes a
-       booking offer, because the home offers no forward in the cycle after
-       one starts, so it guards against a change of the output stage.
-     - None in the project. The bound assertion in ``rl_mesh_port`` runs in
-       every top-level test, but no test reaches the case, so the suite
-       would pass without the rule (derived, not run). A later review found
-       1,672 cycles of ``miss_under_hit_stream`` with a forward waiting and
-       a second beat due, none of them with the next cycle free.
+     - The review added a rule that counts the cycle just ahead as taken
+       while a second beat is to go, and its proof showed the 9-cycle bound
+       with that rule without the output stage's empty cycle. A later trace
+       of the RTL found that no state of the block reaches a case where the
+       rule changes an offer. After a booked line starts, the cycle just
+       ahead is still booked, and after a forward starts, the home's output
+       register is empty for a cycle, so no forward is offered then. The rule
+       was removed, and the Microarchitecture guide (Home and pipeline)
+       gives the reason.
+     - An assertion in ``rl_mesh_port`` that no forward is offered in the
+       cycle after one starts, and the 9-cycle bound assertion, in every
+       top-level test. An earlier count found 1,672 cycles of
+       ``miss_under_hit_stream`` with a forward waiting and a second beat
+       due, and the cycle just ahead booked in each. The review's proof was
+       not run on the port without the rule.
    * - G5
      - The documents still described the old rule and the old fault, and
        the cost to the other domains was stated nowhere: their read grants

@@ -225,13 +225,23 @@ free link cycles lies between 1 and 8 cycles ahead. A booking made now takes
 the cycles 9 and 10 ahead, so such a pair stays free until the line takes it.
 After at most three refused cycles a pair is free, and it reaches the link
 within six more, so the line starts within 9 cycles of being offered once two
-credits are unreserved. The cycle just ahead counts as taken while the second
-beat of a line is still to go. An assertion in ``rl_mesh_port`` checks the
+credits are unreserved. An assertion in ``rl_mesh_port`` checks the
 9-cycle bound in every test. A refused booking leaves its cycle to the other
 passes, as any cycle that cannot book does. Misses release their bookings at
 P4, before those reach the cycles 1 to 4 ahead, so in miss traffic a free pair
 is always there, and ``miss_rate`` gives the same figures with the rule as
-without it. The issue arbiter is work-conserving: a cycle goes to any
+without it.
+
+The search for a free pair does not count beat 1 of a line that started in the cycle before,
+although that beat takes the link cycle just ahead, because that cycle is
+already taken whenever the search is used. After a booked line starts, its
+second link cycle is still booked. After a forwarded line starts, the home's
+output register is empty, and it is loaded again two cycles later at the
+earliest (a line buffer read, then the register), so no forwarded line waits
+in the cycle after one starts and the port offers bookings by credits alone.
+A second assertion in ``rl_mesh_port`` checks that the home keeps this gap.
+
+The issue arbiter is work-conserving: a cycle goes to any
 ready pass when no booking pass can issue in it. When a booking pass and a
 write-back pass are both ready in a cycle that could book, the booking pass
 goes first unless the last tracker pass issued was itself a booking pass, and

@@ -364,16 +364,14 @@ module rl_mesh_port
 
   // A waiting forwarded line needs two free link cycles that no later booking can take. A
   // booking made now holds the cycles 9 and 10 ahead, so a free pair up to 8 ahead is safe.
-  // The cycle just ahead also counts as taken while beat 1 of a line is still to go.
-  logic [BookFirst-1:1] link_taken;
-  logic                 fwd_gap;
+  // Beat 1 of a line in progress is left out of the search. After a booked line the cycle just
+  // ahead is booked, and the home offers no forward in the cycle after one starts.
+  logic fwd_gap;
 
   always_comb begin
-    link_taken = booked[BookFirst-1:1];
-    link_taken[1] = booked[1] || second_beat_pending;
     fwd_gap = 1'b0;
     for (int unsigned k = 1; k + 1 < BookFirst; k++) begin
-      if (!link_taken[k] && !link_taken[k+1]) fwd_gap = 1'b1;
+      if (!booked[k] && !booked[k+1]) fwd_gap = 1'b1;
     end
   end
 
@@ -538,6 +536,10 @@ module rl_mesh_port
   else $error("rl_mesh_port: line at P8 without a booking");
   assert property (@(posedge clk_i) disable iff (!rst_ni) dout_valid_i |-> !second_beat_pending)
   else $error("rl_mesh_port: booked line meets a second beat");
+
+  // The gap search relies on no forward offer in the cycle after a forward starts
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_start |=> !fwd_valid_i)
+  else $error("rl_mesh_port: forwarded line offered in the cycle after one started");
 
   // A forwarded line starts within FwdWaitMax cycles once two credits are unreserved, because
   // a booking offered before the line came holds link cycles at most BookFirst ahead
