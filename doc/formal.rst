@@ -655,11 +655,13 @@ Software rules in the interface specification):
 
 The rules restrict the owner changes and CAM writes that software makes, not
 the state, so a fault that breaks a map entry in any other way fails the
-proof. The clause "since the domain's last flush" goes beyond the interface
-specification. Without it, a map restored for a domain in another slot
-before or during its flush can be made resident after the flush and point to
-chunks that the domain no longer owns, and its requests then complete with
-ERROR.
+proof. The clause "since the domain's last flush" is kept as an assumption
+and given as a software rule in the interface specification, because a flush
+frees every block of the domain, so software must restore the maps after it
+in any case for the domain's requests to complete without ERROR. Without the
+rule, a map restored for a domain in another slot before or during its flush
+can be made resident after the flush and point to chunks that the domain no
+longer owns.
 
 The block's own checks carry the rest: a restore is refused for a resident
 slot and for a domain that owns no column of the chunk, a commit writes the

@@ -1549,12 +1549,17 @@ stays correct only if the hypervisor keeps these rules:
 #. Restore a map exactly as you saved it, updated by any LLC migrations that
    you ran for the domain while it was not resident. A map that differs leaves
    lines unreachable. Before you write a valid CAM entry for a slot, restore
-   both of the slot's maps for the new domain. Every entry that is valid
-   afterwards must have been written with the new domain as the restore
-   domain, and an entry left valid from the slot's previous domain must be
-   written again, as invalid if the new domain does not map that chunk. The
-   block checks each restore against the owner table but does not check the
-   CAM write against the maps.
+   both of the slot's maps for the new domain. After a FLUSH_DOMAIN, restore
+   them again before you make the domain resident, in the slot that it held
+   too. Every entry that is valid when the CAM entry is written must have
+   been written with that domain as the restore domain since the slot last
+   held another domain and since the domain's last flush. An entry left
+   valid from before must be written again, as invalid if the domain does not
+   map that chunk. The flush frees every block of the domain, so an entry
+   restored before the flush ended can point to a chunk that the domain no
+   longer owns, and its requests there complete with ERROR. The block checks
+   each restore against the owner table but does not check the CAM write
+   against the maps.
 #. Write back a domain's private caches, and wait for all WB_DONE
    completions, before you release its slot. A WRITEBACK from a domain that
    is not resident is refused and its data is lost.
