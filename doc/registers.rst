@@ -726,6 +726,17 @@ PREADY stays low while an access waits for one of these:
 * The counter RAM, for a ``SNAP`` read (a few cycles, longer in the cycles
   right after an interval ends).
 
+After the initialization sweep and while no migration command runs, a table
+access other than an owner write completes after 8 to 15 wait states. The
+access reaches the migration engine in the fourth cycle of its access phase,
+the first migration slot after that comes 1 to 8 cycles later depending on
+the frame, and PREADY rises 4 cycles after the slot. A write that the table
+refuses takes the same time, a map write whose physical chunk is past the
+build's chunk count included, because the table refuses it in its migration
+slot. This is not the mechanism of the two wait states of an owner write
+refused for its block or its domain, which the register port refuses before
+the write reaches the table.
+
 Refused accesses
 ----------------
 

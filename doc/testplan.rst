@@ -664,10 +664,12 @@ Flush, credit loop and owner range tests
        each array, domain 2 restoring) must complete with PSLVERR, close no
        block and log one ``ErrRegister`` event, with ``TBL_DATA`` holding the
        written data, and an in-range map write after each must be taken. The
-       table refuses a map write, which waits for the migration slot like
-       every table access, so the test prints its wait states (13 on the
-       small build) but does not hold it to the two of an owner refusal,
-       which the register port refuses before the table. Every owner entry
+       table refuses a map write in its migration slot, so each refused map
+       write must complete after 8 to 15 wait states, the wait of a table
+       access in the interface specification (Register map, Wait states),
+       and not after the two of an owner refusal. Each refused map write
+       starts one cycle later in the frame than the one before, so the eight
+       of the small build must reach both 8 and 15. Every owner entry
        of the build is read back before and after, and every map entry after the map writes, and
        compared with what the test wrote. The ``TBL_INDEX`` write that
        precedes an owner write past the count must itself be refused, because

@@ -418,6 +418,10 @@ localparam int unsigned RangeScratchColumn = 2;
 localparam int unsigned RangeSlot = 1;
 localparam int unsigned RangeLchunk = 3;
 
+// Wait states of a table access served in the first migration slot that can take it
+localparam int unsigned TableWaitsMin = 8;
+localparam int unsigned TableWaitsMax = 15;
+
 // Expected owner and map entries, as this test wrote them
 logic [6:0] range_owner[2][RangeMaxChunks][NumColumns];
 bit range_owner_written[2][RangeMaxChunks][NumColumns];
@@ -427,6 +431,7 @@ int unsigned range_chunks[2];
 int unsigned range_turn;
 int unsigned range_max_waits;
 int unsigned range_map_max_waits;
+int unsigned range_map_min_waits;
 
 function automatic tbl_sel_e range_owner_sel(bit sf);
   return sf ? TblSfOwner : TblLlcOwner;
@@ -619,16 +624,23 @@ task automatic range_map_refusal(bit sf, int unsigned pchunk);
   reg_write(RegTblIndex, tbl_index_value(range_map_sel(sf), RangeSlot, RangeLchunk, 0), error);
   expect_true(!error, $sformatf("%s: TBL_INDEX write taken", what));
   data = map_value(pchunk, 1, 1'b1, RangeOwner);
+
+  // Start each refused write one cycle later in the frame than the one before
+  tick(range_turn % MigFrameCycles);
   closed = mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles;
   reg_write(RegTblData, data, error);
   waits = apb_last_waits;
   tick(4);
   if (waits > range_map_max_waits) range_map_max_waits = waits;
+  if (waits < range_map_min_waits) range_map_min_waits = waits;
 
-  // The table refuses a map write, so it waits for the migration slot like any table access
-  // and is not held to the two wait states of an owner refusal
+  // Check the wait of a table access, because the table refuses a map write in its migration
+  // slot, where the register port refuses an owner write before the table
   expect_true(error, $sformatf("%s: refused with PSLVERR", what));
   tb_info($sformatf("%s: completed after %0d wait states", what, waits));
+  expect_true(waits >= TableWaitsMin && waits <= TableWaitsMax, $sformatf(
+              "%s: completed after %0d wait states, expected %0d to %0d", what, waits,
+              TableWaitsMin, TableWaitsMax));
   expect_true(mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles == closed, $sformatf(
               "%s: closed a block for %0d cycles, expected none", what,
               mesh.llc_any_closed_cycles + mesh.sf_any_closed_cycles - closed));
@@ -682,6 +694,7 @@ task automatic test_owner_index_range();
   range_turn = 0;
   range_max_waits = 0;
   range_map_max_waits = 0;
+  range_map_min_waits = '1;
 
   // Take the chunk counts from the build registers
   reg_read(ApbAddrWidth'(RL_LLC_CFG_SETS_OFFSET), sets, error);
@@ -724,6 +737,13 @@ task automatic test_owner_index_range();
   if (map_cases > 0) range_check_maps("after the out-of-range map writes");
   else tb_info("no map write past the count in this build, so the map tables are not swept");
 
+  // Check that a full turn of start cycles reaches both ends of the table-access wait
+  if (map_cases >= MigFrameCycles)
+    expect_true(range_map_min_waits == TableWaitsMin && range_map_max_waits == TableWaitsMax,
+                $sformatf("map refusals from %0d start cycles waited %0d to %0d, expected %0d to %0d",
+                          map_cases, range_map_min_waits, range_map_max_waits, TableWaitsMin,
+                          TableWaitsMax));
+
   // Owner writes past the count
   owner_cases = 0;
   for (int sf = 0; sf < 2; sf++) begin
@@ -736,7 +756,10 @@ task automatic test_owner_index_range();
   end
   if (owner_cases > 0)
     $display("MEASURE owner_range_refusal_waits %0d %0d", range_max_waits, RangeRefusalWaits);
-  if (map_cases > 0) $display("MEASURE map_range_refusal_waits %0d -", range_map_max_waits);
+  if (map_cases > 0) begin
+    $display("MEASURE map_range_refusal_waits_min %0d %0d", range_map_min_waits, TableWaitsMin);
+    $display("MEASURE map_range_refusal_waits %0d %0d", range_map_max_waits, TableWaitsMax);
+  end
   range_check_owners("after the out-of-range writes");
   tb_info($sformatf("%0d owner writes and %0d map writes past the chunk count", owner_cases,
                     map_cases));
