@@ -31,7 +31,11 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Pad hold by 20 ps before routing, because routed wires at BC took up to 4 ps of it back
 export HOLD_SLACK_MARGIN = 20
-export POST_CTS_TCL      = $(RL_ROOT)/syn/pnr_hold.tcl
+
+# Repair after the clock tree in syn/pnr_cts.tcl instead of the flow, because the port delays
+# must first be counted from the tree (syn/pnr_ports.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(RL_ROOT)/syn/pnr_cts.tcl
 
 # Repair setup to 20 ps as well, because hold buffers on input paths take setup slack at WC, and
 # the routed small data array once ended 0.24 ps short on such a path

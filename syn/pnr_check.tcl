@@ -12,6 +12,37 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 
+# Refuse a final SDC whose port delays count from the clock port rather than the tree
+set sdc_channel [open $::env(RESULTS_DIR)/6_final.sdc r]
+set port_delays 0
+set from_port 0
+foreach line [split [read $sdc_channel] "\n"] {
+  if {[regexp {^set_(input|output)_delay } $line]} {
+    incr port_delays
+    if {[string first -reference_pin $line] < 0} {
+      incr from_port
+    }
+  }
+}
+close $sdc_channel
+if {$port_delays == 0 || $from_port > 0} {
+  puts "check: $from_port of $port_delays port delays in 6_final.sdc have no reference pin"
+  exit 1
+}
+puts "check: $port_delays port delays count from the clock tree"
+
+# Write the worst port paths at each corner in full
+set port_report $::env(REPORTS_DIR)/rl_ports.rpt
+file delete $port_report
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -corner $corner -path_delay $delay -from [all_inputs -no_clocks] \
+      -format full_clock_expanded -digits 1 >> $port_report
+    report_checks -corner $corner -path_delay $delay -to [all_outputs] \
+      -format full_clock_expanded -digits 1 >> $port_report
+  }
+}
+
 set results [list]
 proc record {name value} {
   global results

@@ -16,7 +16,9 @@ set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 # same edge
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
-# Constrain every port with separate minimum and maximum delays
+# Constrain every port with separate minimum and maximum delays. They count from the clock at
+# the neighbouring units' registers, which is the ideal edge until a clock tree is built, and
+# after that the layout counts them from a register of median clock latency inside the unit.
 set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
