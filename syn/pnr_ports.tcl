@@ -23,9 +23,17 @@ write_sdc -no_timestamp $sdc_copy
 set channel [open $sdc_copy r]
 set lines [split [read $channel] "\n"]
 close $channel
+foreach clock [all_clocks] {
+  unset_input_delay -clock $clock [all_inputs -no_clocks]
+  unset_output_delay -clock $clock [all_outputs]
+}
 set moved 0
 foreach line $lines {
-  if {![regexp {^set_(input|output)_delay } $line] || [string first -reference_pin $line] >= 0} {
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
+  }
+  if {[string first -reference_pin $line] >= 0} {
+    eval $line
     continue
   }
   set at [string last " \[get_ports " $line]
