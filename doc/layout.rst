@@ -101,7 +101,8 @@ Every unit gets the constraints of the whole block.
    * - clock uncertainty, hold
      - 20 ps
    * - input and output delay, minimum and maximum, on every port
-     - 100 ps and 900 ps
+     - 100 ps and 900 ps, from the clock at a register of median latency
+       in the unit once the clock tree is built
    * - false path
      - from ``rst_ni``
 
@@ -114,6 +115,44 @@ the same at both.
 Note that every unit takes the block's port delays at its own ports. These
 are not budgets derived from the neighbouring units, so a path between units
 can still fail where each unit passes on its own.
+
+Port delays and the clock tree
+------------------------------
+
+A port delay stands for a register of a neighbouring unit, whose clock comes
+through a tree as long as the unit's own. Until the clock tree is built the
+delays count from the ideal edge at ``clk_i``, as in synthesis. After it,
+``syn/pnr_ports.tcl`` finds the register clock pin whose latency at the slow
+corner is the median of the unit's register clock pins, and states every port
+delay again with that pin as its reference (``set_input_delay
+-reference_pin``). The 900 ps and 100 ps are kept. An input then changes
+900 ps (at the latest) after the clock reaches that pin, and an output must
+be valid 900 ps before the clock reaches it one period later, at each corner
+and for early and late arrivals alike. A register whose clock comes earlier
+than the reference has less time from an input, and one whose clock comes
+later has less time to an output.
+
+A latency on a virtual clock would have served at one corner only, because
+it is one figure for both, while the tree takes little more than half as long
+at the fast corner as at the slow one (491 ps against 826 ps at the reference
+pin of the routed large tag pipeline). A slow-corner figure would ask for hold
+buffers of about that difference on every output at the fast corner, and a
+fast-corner figure for the same on every input at the slow corner.
+
+The flow repairs setup and hold straight after building the tree, before any
+hook can change the constraints, so ``syn/config.mk`` sets
+``SKIP_CTS_REPAIR_TIMING`` and ``syn/pnr_cts.tcl`` (``POST_CTS_TCL``) runs
+``syn/pnr_ports.tcl``, the flow's own repair and the second hold pass of
+``syn/pnr_hold.tcl`` in that order. Each later step reads the reference pin
+from the SDC that the step before it wrote (``4_cts.sdc`` to
+``6_final.sdc``). The checks of the routed design fail if a port delay in
+``6_final.sdc`` has no reference pin, and they write the worst input and
+output paths of each corner in full to ``rl_ports.rpt``. The log of the
+clock-tree step (``4_1_cts.log``) names the reference pin and the range of
+latencies, for example::
+
+   ports: 182 port delays count from remaining_q[8]$_DFFE_PN0P_/CLK, 220.3 ps at the slow
+   corner (median of 465 clock pins, 109.6 ps to 225.0 ps)
 
 Running the layout
 ------------------
@@ -152,11 +191,13 @@ For each unit the target runs these steps in ``build/pnr/BUILD/UNIT``:
      - ``flow/results``, ``flow/reports``, ``flow/logs``, ``flow.log``
      - any step of the flow fails
    * - checks of the routed design (``syn/pnr_check.tcl``)
-     - ``flow/reports/asap7/UNIT/BUILD/rl_check.rpt``, ``check.log``
-     - a figure is missing, a signal net of two or more pins has no wire,
-       the router's DRC report is missing, holds a line that is not part of
-       a violation or lists a violation, or setup or hold slack is negative
-       at either corner
+     - ``flow/reports/asap7/UNIT/BUILD/rl_check.rpt``, ``rl_ports.rpt``,
+       ``check.log``
+     - a figure is missing, a port delay of ``6_final.sdc`` has no
+       reference pin, a signal net of two or more pins has no wire, the
+       router's DRC report is missing, holds a line that is not part of a
+       violation or lists a violation, or setup or hold slack is negative at
+       either corner
    * - equivalence of ``6_final.v`` with the unit's RTL
      - ``equiv/``, ``equiv.log``
      - the proof does not end with a pass
@@ -246,7 +287,9 @@ gives the configuration that each unit ran with. It changes only how far the
 repair aims, not the constraints or the checks. The
 flow's hold repair after the clock tree stops when it has added buffers for
 20 % of the cells, which left hundreds of endpoints failing, so
-``syn/pnr_hold.tcl`` runs it again after the clock tree with room for 60 %.
+``syn/pnr_hold.tcl`` runs it again with room for 60 %. Both passes run from
+``syn/pnr_cts.tcl`` after the port delays have been moved onto the clock tree
+(see `Port delays and the clock tree`_).
 Most hold buffers pad short paths between registers on one clock leaf at the
 fast corner.
 
@@ -289,26 +332,32 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units below were laid out with ``make pnr`` on commit 99ec6e9, at 2
-cores each and three or four units at a time, on a shared machine whose load
-average stood between 5 and 80 on 8 cores, so the run times are longer than
-on a quiet machine. Slack is in ps, area in um2 and run time in minutes for
-all steps of the unit. The cell counts are those of the synthesized netlist
-and of the routed design, which adds the clock tree, hold buffers and repair.
-Every net of these units is routed, the router left no DRC violation, no
-slack is negative at either corner, and each routed netlist was proved equal
-to the unit's RTL, with the macros compared at their pins. The column "Setup
-margin" tells whether the run had ``SETUP_SLACK_MARGIN`` (see `The flow
-settings`_). The tag pipeline, filter and data array ran at their layout
-configuration.
+The units below were laid out with ``make pnr``. The rows of commit 8a3680a
+count the port delays from the clock tree (see `Port delays and the clock
+tree`_). They ran two units at a time, the tag pipelines and the data array
+with ``PNR_CORES=3`` and the other units with ``PNR_CORES=1``, on a shared
+machine whose load average stood between 6 and 25 on 8 cores. The rows of
+commit 99ec6e9 count the port delays from the clock at ``clk_i``. Those units
+ran at 2 cores each, three or four at a time, at a load average between 5 and
+80, and were not laid out again because their RTL is still to change. The run
+times are therefore longer than on a quiet machine, and they cannot be
+compared between the two commits. Every run had the setup margin (see `The
+flow settings`_), and the tag pipeline, filter and data array ran at their
+layout configuration.
 
-.. list-table:: Units that pass, measured by ``make pnr``
+Slack is in ps, area in um2 and run time in minutes for all steps of the
+unit. The cell counts are those of the synthesized netlist and of the routed
+design, which adds the clock tree, hold buffers and repair. Every net of
+these units is routed, the router left no DRC violation, no slack is
+negative at either corner, and each routed netlist was proved equal to the
+unit's RTL, with the macros compared at their pins.
+
+.. list-table:: Unit layouts, measured by ``make pnr``
    :header-rows: 1
 
    * - Unit
      - Build
      - Commit
-     - Setup margin
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -317,24 +366,26 @@ configuration.
      - Hold WC
      - Setup BC
      - Hold BC
+     - DRC
+     - Equivalence
      - Minutes
    * - ``rl_profile``
      - small
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 3,984
-     - 5,437
+     - 5,089
      - 14
-     - 2,070.5
-     - 907.7
-     - 61.0
-     - 1,036.0
-     - 20.9
-     - 3.5
+     - 2,042.2
+     - 881.7
+     - 52.9
+     - 1,044.7
+     - 20.8
+     - 0
+     - proved
+     - 2.1
    * - ``rl_mesh_port``
      - small
      - 99ec6e9
-     - 20 ps
      - 4,470
      - 8,503
      - 0
@@ -343,11 +394,12 @@ configuration.
      - 29.8
      - 1,066.2
      - 19.6
+     - 0
+     - proved
      - 1.4
    * - ``rl_regs``
      - small
      - 99ec6e9
-     - 20 ps
      - 13,044
      - 18,229
      - 0
@@ -356,24 +408,26 @@ configuration.
      - 36.6
      - 1,094.9
      - 19.7
+     - 0
+     - proved
      - 1.7
    * - ``rl_mem_if``
      - small
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 18,587
-     - 31,934
+     - 24,574
      - 12
-     - 5,131.4
-     - 390.1
-     - 34.8
-     - 774.4
-     - 20.2
-     - 4.7
+     - 4,489.3
+     - 608.8
+     - 49.8
+     - 871.7
+     - 19.8
+     - 0
+     - proved
+     - 6.7
    * - ``rl_migrate``
      - small
      - 99ec6e9
-     - 20 ps
      - 24,666
      - 45,521
      - 9
@@ -382,11 +436,12 @@ configuration.
      - 33.2
      - 795.7
      - 20.0
+     - 0
+     - proved
      - 3.7
    * - ``rl_binv_buf``
      - small
      - 99ec6e9
-     - 20 ps
      - 35,835
      - 49,803
      - 8
@@ -395,37 +450,40 @@ configuration.
      - 30.5
      - 709.5
      - 20.0
+     - 0
+     - proved
      - 6.6
    * - ``rl_data_array``
      - small
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 59,734
-     - 136,532
+     - 94,046
      - 144
-     - 116,681.4
-     - 34.1
-     - 3.7
-     - 1,100.8
-     - 19.2
-     - 30.2
+     - 113,194.0
+     - 485.2
+     - 18.8
+     - 1,101.0
+     - 16.8
+     - 0
+     - proved
+     - 12.5
    * - ``rl_snoop_filter``
      - small
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 71,077
-     - 134,491
+     - 99,956
      - 28
-     - 21,935.8
-     - 55.1
-     - 68.3
-     - 618.5
-     - 20.6
-     - 15.9
+     - 18,795.3
+     - 163.5
+     - 48.5
+     - 665.4
+     - 19.5
+     - 0
+     - proved
+     - 10.9
    * - ``rl_home``
      - small
      - 99ec6e9
-     - 20 ps
      - 76,769
      - 118,961
      - 16
@@ -434,37 +492,40 @@ configuration.
      - 44.0
      - 625.1
      - 19.6
+     - 0
+     - proved
      - 5.6
    * - ``rl_tag_pipe``
      - small
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 180,240
-     - 332,308
+     - 250,623
      - 196
-     - 154,397.8
-     - 66.9
-     - 0.9
-     - 808.6
+     - 147,174.7
+     - 522.5
+     - 12.3
+     - 844.8
      - 12.9
-     - 38.5
+     - 0
+     - proved
+     - 22.6
    * - ``rl_profile``
      - large
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 4,509
-     - 6,115
+     - 5,628
      - 10
-     - 3,073.9
-     - 869.4
-     - 64.5
-     - 1,019.1
-     - 19.9
-     - 2.8
+     - 3,033.0
+     - 850.8
+     - 62.8
+     - 1,037.3
+     - 21.1
+     - 0
+     - proved
+     - 3.7
    * - ``rl_regs``
      - large
      - 99ec6e9
-     - 20 ps
      - 18,385
      - 24,673
      - 0
@@ -473,11 +534,12 @@ configuration.
      - 50.7
      - 1,077.5
      - 19.3
+     - 0
+     - proved
      - 13.6
    * - ``rl_migrate``
      - large
      - 99ec6e9
-     - 20 ps
      - 24,847
      - 48,536
      - 9
@@ -486,11 +548,12 @@ configuration.
      - 44.1
      - 812.0
      - 20.4
+     - 0
+     - proved
      - 19.7
    * - ``rl_binv_buf``
      - large
      - 99ec6e9
-     - 20 ps
      - 53,090
      - 73,404
      - 8
@@ -499,24 +562,26 @@ configuration.
      - 45.6
      - 720.2
      - 20.4
+     - 0
+     - proved
      - 7.8
    * - ``rl_snoop_filter``
      - large
-     - 99ec6e9
-     - 20 ps
+     - 8a3680a
      - 83,797
-     - 172,466
+     - 117,218
      - 40
-     - 29,535.7
-     - 68.6
-     - 35.7
-     - 607.3
-     - 23.2
-     - 14.9
+     - 24,601.4
+     - 148.6
+     - 38.7
+     - 659.3
+     - 19.5
+     - 0
+     - proved
+     - 25.6
    * - ``rl_home``
      - large
      - 99ec6e9
-     - 20 ps
      - 93,699
      - 141,819
      - 16
@@ -525,14 +590,42 @@ configuration.
      - 41.6
      - 624.1
      - 20.2
+     - 0
+     - proved
      - 36.6
+   * - ``rl_tag_pipe``
+     - large
+     - 8a3680a
+     - 212,826
+     - 282,797
+     - 208
+     - 155,100.0
+     - 522.3
+     - 23.3
+     - 864.2
+     - 16.5
+     - 0
+     - proved
+     - 21.1
 
-Every unit in the table was laid out on commit 99ec6e9, with the setup
-margin. Its RTL is that of the release, apart from one simulation-only
-assertion in ``rl_home_issue``, which synthesis does not read. Earlier runs
-of ``rl_profile``, ``rl_mem_if``, ``rl_binv_buf``, ``rl_snoop_filter`` and the
+The RTL of every unit is the same on both commits, apart from one
+simulation-only assertion in ``rl_home_issue``, which synthesis does not
+read. Each unit laid out again on commit 8a3680a has fewer routed cells than
+on commit 99ec6e9, because hold repair no longer pads the input paths against
+a clock that arrives before the tree, and the units with long trees have much
+more setup slack at WC. The large tag pipeline went from -85.5 ps to
+522.3 ps with about 100,000 fewer cells, the small one from 66.9 ps to
+522.5 ps, and the small data array from 34.1 ps to 485.2 ps. ``rl_profile``, whose tree is only about 220 ps long,
+lost about 20 ps, because its worst path runs from an input port to a
+register whose clock comes earlier than the reference. Earlier runs of
+``rl_profile``, ``rl_mem_if``, ``rl_binv_buf``, ``rl_snoop_filter`` and the
 small ``rl_tag_pipe`` without the setup margin, on commits d647d65, c080a99
-and 35e9bb6, had passed as well, with setup slacks within 90 ps of these.
+and 35e9bb6, had passed as well.
+
+A first run of the small ``rl_profile`` on commit 47ba30e was refused by the
+checks, because that version of ``syn/pnr_ports.tcl`` added the delays from
+the reference pin beside those from ``clk_i`` instead of replacing them, and
+182 of the 364 port delays in its ``6_final.sdc`` had no reference pin.
 
 The tag pipeline contains the filter and the data array, so these two also
 pass inside it. They were laid out alone as well, to see their own figures.
@@ -540,9 +633,10 @@ pass inside it. They were laid out alone as well, to see their own figures.
 The large tag pipeline
 ----------------------
 
-The large build's ``rl_tag_pipe`` at ``RlCfgLayoutLarge`` misses setup at the
-slow corner after three attempts, and is listed in the known issues of the
-README with the figures of the third.
+The large build's ``rl_tag_pipe`` at ``RlCfgLayoutLarge`` missed setup at the
+slow corner in three attempts whose port delays counted from the clock at
+``clk_i``. The fourth, with the port delays counted from the clock tree (see
+`Port delays and the clock tree`_), meets every target.
 
 .. list-table::
    :header-rows: 1
@@ -570,35 +664,50 @@ README with the figures of the third.
        macros in 163,555 um2; setup -85.5 ps at WC and 853.2 ps at BC, hold
        6.6 ps at WC and 16.2 ps at BC; routed netlist proved equal to the RTL
        (33.4 minutes on 4 cores)
+   * - 4 (commit 8a3680a, setup margin 20 ps, port delays from the tree)
+     - 40 %
+     - 622 ps to 970 ps, 2,567 clock buffers, 38,183 sinks
+     - every net routed, no DRC violation, 282,797 routed cells and 208
+       macros in 155,100 um2; setup 522.3 ps at WC and 864.2 ps at BC, hold
+       23.3 ps at WC and 16.5 ps at BC; routed netlist proved equal to the
+       RTL (21.1 minutes on 3 cores, all steps)
 
 The failing paths of attempt 1 run from registers of the data array and the
 LLC level to the output ports (``unbook_o``, ``err_data_o``,
-``mig_line_o``). The output delay of 900 ps is measured from the clock at
+``mig_line_o``). The output delay of 900 ps was measured from the clock at
 ``clk_i``, while the launching registers see up to 970 ps of the unit's own
-clock tree, so these paths have about 1.1 ns left for their logic and wires
-(see `Constraints`_). The small tag pipeline, with 460 ps to 770 ps of
-latency, met setup with 48.2 ps to spare. In the whole block the same paths
-end in registers of the neighbouring units, whose clock comes through the
-same tree, and ``make synth`` times them at full size with no failing
-endpoint. Attempt 1's detailed routing finished, but the disk filled while
-the routed database was written, so the flow was run again from its global
-routing database with the same settings and finished there. Its hold repair
-added about 78,000 buffers after the clock tree, and its worst hold endpoints
-were the data array's write-queue registers behind input ports.
+clock tree, so these paths had about 1.1 ns left for their logic and wires.
+The small tag pipeline, with 460 ps to 770 ps of latency, met setup with
+48.2 ps to spare. Attempt 1's detailed routing finished, but the disk filled
+while the routed database was written, so the flow was run again from its
+global routing database with the same settings and finished there. Its hold
+repair added about 78,000 buffers after the clock tree, and its worst hold
+endpoints were the data array's write-queue registers behind input ports.
 
 The failing path of attempt 3 runs the other way, from the input port
 ``lbuf_rd_data_i`` through a chain of buffers into the data input of a data
-array macro. Its 900 ps input delay is also measured from the clock at
+array macro. Its 900 ps input delay was also measured from the clock at
 ``clk_i``, while the macro's clock arrives about 600 ps later through the
 unit's tree, so hold repair lengthened the path until it missed setup.
-Attempts 1 and 3 fail on the two sides of one cause, port delays that take
-no account of the unit's own clock latency, which the constraints keep as
-they are for every unit.
+Attempts 1 and 3 failed on the two sides of one cause, port delays that took
+no account of the unit's own clock latency.
+
+In attempt 4 the port delays count from the clock pin of a map register of
+the address translation, whose latency at the slow corner was 948.2 ps after
+the clock tree (the median of 38,119 register clock pins), and 783.3 ps to
+826.1 ps at WC and 464.3 ps to 491.0 ps at BC in the routed design. The
+repair after the clock tree added 15,832 hold buffers and the repair after
+global routing 11,694, far fewer than attempt 1. The worst setup path at WC
+runs from a P4 register to ``unbook_o``, one of the outputs that failed in
+attempt 1, with 522.3 ps to spare, and the worst path from an input port
+(``owner_query_chunk_i``, through to ``owner_query_row_o``) has 585.4 ps.
 
 The first layout of the small ``rl_data_array`` (commit 35e9bb6, no setup
 margin) was routed with no DRC violation and proved equal, but ended 0.24 ps
 short of setup at WC on a path from ``wr_set_i`` through 8 hold buffers into
-the write queue. The second, with the setup margin, passed (see the table).
+the write queue. The second, with the setup margin (commit 99ec6e9), passed
+with 34.1 ps, and the third, with the port delays from the tree, passed with
+485.2 ps (see the table).
 
 What was not run
 ----------------
@@ -611,7 +720,12 @@ What was not run
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
 * The routed netlist of the large tag pipeline's first attempt was not
-  proved. That of the third was, although that layout misses setup.
+  proved. Those of the third and fourth were.
 * Every unit takes the block's port delays at its own ports rather than
   budgets from its neighbours, so a path between units is timed only by
-  ``make synth``.
+  ``make synth``. Counting them from a register of median latency assumes
+  that the neighbours' registers see about the same clock latency.
+* ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
+  ``rl_migrate`` were not laid out again with the port delays from the clock
+  tree, because their RTL is still to change. Their rows are those of commit
+  99ec6e9.
