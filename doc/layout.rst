@@ -151,8 +151,7 @@ output paths of each corner in full to ``rl_ports.rpt``. The log of the
 clock-tree step (``4_1_cts.log``) names the reference pin and the range of
 latencies, for example::
 
-   ports: 182 port delays count from remaining_q[8]$_DFFE_PN0P_/CLK, 220.3 ps at the slow
-   corner (median of 465 clock pins, 109.6 ps to 225.0 ps)
+   ports: 182 port delays count from remaining_q[8]$_DFFE_PN0P_/CLK, 220.3 ps at the slow corner (median of 465 clock pins, 109.6 ps to 225.0 ps)
 
 Running the layout
 ------------------
