@@ -331,18 +331,15 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units below were laid out with ``make pnr``. The rows of commit 8a3680a
-count the port delays from the clock tree (see `Port delays and the clock
-tree`_). They ran two units at a time, the tag pipelines and the data array
-with ``PNR_CORES=3`` and the other units with ``PNR_CORES=1``, on a shared
-machine whose load average stood between 6 and 25 on 8 cores. The rows of
-commit 99ec6e9 count the port delays from the clock at ``clk_i``. Those units
-ran at 2 cores each, three or four at a time, at a load average between 5 and
-80, and were not laid out again because their RTL is still to change. The run
-times are therefore longer than on a quiet machine, and they cannot be
-compared between the two commits. Every run had the setup margin (see `The
-flow settings`_), and the tag pipeline, filter and data array ran at their
-layout configuration.
+Every unit below was laid out with ``make pnr`` on commit 8a3680a, with the
+port delays counted from the clock tree (see `Port delays and the clock
+tree`_) and the setup margin (see `The flow settings`_). The tag pipeline,
+filter and data array ran at their layout configuration. The units ran two at
+a time, the tag pipelines, the data array, ``rl_home`` and the large
+``rl_regs`` and ``rl_migrate`` with ``PNR_CORES=3`` and the others with
+``PNR_CORES=1``, on a shared machine whose load average stood between 6 and
+32 on 8 cores, so the run times are longer than on a quiet machine. ``make pnr-report`` judged all
+17 units as passing.
 
 Slack is in ps, area in um2 and run time in minutes for all steps of the
 unit. The cell counts are those of the synthesized netlist and of the routed
@@ -384,32 +381,32 @@ unit's RTL, with the macros compared at their pins.
      - 2.1
    * - ``rl_mesh_port``
      - small
-     - 99ec6e9
+     - 8a3680a
      - 4,470
-     - 8,503
+     - 7,133
      - 0
-     - 1,073.0
-     - 987.4
-     - 29.8
-     - 1,066.2
+     - 964.1
+     - 978.3
+     - 61.8
+     - 1,057.7
      - 19.6
      - 0
      - proved
-     - 1.4
+     - 1.8
    * - ``rl_regs``
      - small
-     - 99ec6e9
+     - 8a3680a
      - 13,044
-     - 18,229
+     - 15,085
      - 0
-     - 2,541.7
-     - 1,050.1
-     - 36.6
-     - 1,094.9
-     - 19.7
+     - 2,298.9
+     - 1,035.6
+     - 58.4
+     - 1,087.2
+     - 19.9
      - 0
      - proved
-     - 1.7
+     - 4.9
    * - ``rl_mem_if``
      - small
      - 8a3680a
@@ -426,32 +423,32 @@ unit's RTL, with the macros compared at their pins.
      - 6.7
    * - ``rl_migrate``
      - small
-     - 99ec6e9
+     - 8a3680a
      - 24,666
-     - 45,521
+     - 33,928
      - 9
-     - 7,906.7
-     - 426.2
-     - 33.2
-     - 795.7
-     - 20.0
+     - 6,796.0
+     - 399.5
+     - 58.0
+     - 780.5
+     - 19.6
      - 0
      - proved
-     - 3.7
+     - 8.6
    * - ``rl_binv_buf``
      - small
-     - 99ec6e9
+     - 8a3680a
      - 35,835
-     - 49,803
+     - 41,112
      - 8
-     - 8,533.0
-     - 234.3
-     - 30.5
-     - 709.5
-     - 20.0
+     - 7,789.8
+     - 399.4
+     - 30.9
+     - 786.9
+     - 19.9
      - 0
      - proved
-     - 6.6
+     - 5.1
    * - ``rl_data_array``
      - small
      - 8a3680a
@@ -482,18 +479,18 @@ unit's RTL, with the macros compared at their pins.
      - 10.9
    * - ``rl_home``
      - small
-     - 99ec6e9
+     - 8a3680a
      - 76,769
-     - 118,961
+     - 93,173
      - 16
-     - 17,688.3
-     - 104.1
-     - 44.0
-     - 625.1
-     - 19.6
+     - 15,461.1
+     - 165.8
+     - 51.9
+     - 650.0
+     - 19.3
      - 0
      - proved
-     - 5.6
+     - 9.6
    * - ``rl_tag_pipe``
      - small
      - 8a3680a
@@ -524,46 +521,46 @@ unit's RTL, with the macros compared at their pins.
      - 3.7
    * - ``rl_regs``
      - large
-     - 99ec6e9
+     - 8a3680a
      - 18,385
-     - 24,673
+     - 21,212
      - 0
-     - 3,465.4
-     - 1,010.1
-     - 50.7
-     - 1,077.5
-     - 19.3
+     - 3,191.2
+     - 1,007.8
+     - 57.0
+     - 1,074.3
+     - 18.5
      - 0
      - proved
-     - 13.6
+     - 5.1
    * - ``rl_migrate``
      - large
-     - 99ec6e9
+     - 8a3680a
      - 24,847
-     - 48,536
+     - 34,501
      - 9
-     - 8,176.1
-     - 465.0
-     - 44.1
-     - 812.0
-     - 20.4
+     - 6,838.9
+     - 428.7
+     - 49.1
+     - 789.0
+     - 20.9
      - 0
      - proved
-     - 19.7
+     - 3.2
    * - ``rl_binv_buf``
      - large
-     - 99ec6e9
+     - 8a3680a
      - 53,090
-     - 73,404
+     - 60,806
      - 8
-     - 11,765.7
-     - 231.5
-     - 45.6
-     - 720.2
-     - 20.4
+     - 10,726.1
+     - 458.1
+     - 42.5
+     - 808.3
+     - 19.9
      - 0
      - proved
-     - 7.8
+     - 6.3
    * - ``rl_snoop_filter``
      - large
      - 8a3680a
@@ -580,18 +577,18 @@ unit's RTL, with the macros compared at their pins.
      - 25.6
    * - ``rl_home``
      - large
-     - 99ec6e9
+     - 8a3680a
      - 93,699
-     - 141,819
+     - 110,832
      - 16
-     - 20,201.4
-     - 106.3
-     - 41.6
-     - 624.1
-     - 20.2
+     - 17,438.2
+     - 131.1
+     - 49.9
+     - 636.0
+     - 19.8
      - 0
      - proved
-     - 36.6
+     - 7.1
    * - ``rl_tag_pipe``
      - large
      - 8a3680a
@@ -607,16 +604,26 @@ unit's RTL, with the macros compared at their pins.
      - proved
      - 21.1
 
-The RTL of every unit is the same on both commits, apart from one
-simulation-only assertion in ``rl_home_issue``, which synthesis does not
-read. Each unit laid out again on commit 8a3680a has fewer routed cells than
-on commit 99ec6e9, because hold repair no longer pads the input paths against
-a clock that arrives before the tree, and the units with long trees have much
-more setup slack at WC. The large tag pipeline went from -85.5 ps to
-522.3 ps with about 100,000 fewer cells, the small one from 66.9 ps to
-522.5 ps, and the small data array from 34.1 ps to 485.2 ps. ``rl_profile``, whose tree is only about 220 ps long,
-lost about 20 ps, because its worst path runs from an input port to a
-register whose clock comes earlier than the reference. Earlier runs of
+The RTL of ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
+``rl_migrate`` is still to change, so their rows are an early check of the
+new port delays, and these units must be laid out again on the final tree.
+
+The same units had been laid out on commit 99ec6e9 with the port delays
+counted from the clock at ``clk_i``. The RTL of every unit is the same on
+both commits, apart from one simulation-only assertion in ``rl_home_issue``,
+which synthesis does not read. Every unit now has fewer routed cells, because
+hold repair no longer pads the input paths against a clock that arrives
+before the tree. The units with long trees gained setup slack at WC: the
+large tag pipeline went from -85.5 ps to 522.3 ps with about 100,000 fewer
+cells, the small one from 66.9 ps to 522.5 ps and the small data array from
+34.1 ps to 485.2 ps. ``rl_profile``, ``rl_mesh_port``, ``rl_regs`` and
+``rl_migrate``, whose trees are 110 ps to 360 ps long, lost between 2 ps and
+36 ps. The worst path of ``rl_profile`` runs from an input port to a register
+whose clock comes earlier than the reference. The worst paths of the other
+three run straight from an input port to an output port, which starts at the
+late arrival of the reference pin and ends at its early arrival with no
+credit for the common clock path, so such a path loses the pin's
+early-to-late spread (28.4 ps in the small ``rl_migrate``). Earlier runs of
 ``rl_profile``, ``rl_mem_if``, ``rl_binv_buf``, ``rl_snoop_filter`` and the
 small ``rl_tag_pipe`` without the setup margin, on commits d647d65, c080a99
 and 35e9bb6, had passed as well.
@@ -725,6 +732,8 @@ What was not run
   ``make synth``. Counting them from a register of median latency assumes
   that the neighbours' registers see about the same clock latency.
 * ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
-  ``rl_migrate`` were not laid out again with the port delays from the clock
-  tree, because their RTL is still to change. Their rows are those of commit
-  99ec6e9.
+  ``rl_migrate`` have not been laid out on the tree with their final RTL.
+  Their rows are an early check of the port delays from the clock tree.
+* ``make synth`` was not run again after the port-delay change, which adds
+  only comments to ``syn/rl_llc.sdc``. The synthesis of every unit in
+  ``make pnr`` read the file without a constraint warning.
