@@ -23,6 +23,9 @@ write_sdc -no_timestamp $sdc_copy
 set channel [open $sdc_copy r]
 set lines [split [read $channel] "\n"]
 close $channel
+
+# Remove the old delays first, because a delay with a reference pin is kept beside one without
+# on the same clock, and the tighter of the two would still apply
 foreach clock [all_clocks] {
   unset_input_delay -clock $clock [all_inputs -no_clocks]
   unset_output_delay -clock $clock [all_outputs]
