@@ -5,7 +5,8 @@ module rl_home_issue
   import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
-    localparam int unsigned Trackers = Cfg.NumTrackers
+    localparam int unsigned Trackers = Cfg.NumTrackers,
+    localparam int unsigned UrgentAfter = Trackers - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,43 +22,37 @@ module rl_home_issue
     output logic     binv_op_ready_o,
 
     // Tag pipeline and data-out booking
-    output logic     op_valid_o,
-    input  logic     op_ready_i,
-    input  logic     room_i,
-    output pipe_op_t op_o,
-    input  logic     can_book_i,
-    output logic     book_o
+    output logic                    op_valid_o,
+    input  logic                    op_ready_i,
+    input  logic                    room_i,
+    output pipe_op_t                op_o,
+    input  logic     [Trackers-1:0] can_book_i,
+    output logic                    book_o
 );
+
+  localparam int unsigned CountWidth = $clog2(UrgentAfter + 2);
 
   logic                      booked_last;
   logic                      binv_turn;
   logic                      binv_selected;
   logic       [Trackers-1:0] issue_grant;
   logic                      issue_any;
-
-  logic                      reads_waiting;
-  logic                      writebacks_waiting;
   logic                      last_read;
-  logic                      read_turn;
-  logic                      booking_open;
+  logic                      binv_after_read;
 
   // Hold every pass of the domain whose pass issued in the last cycle. The tag pipeline's lookup
-  // at P4 then never needs the write of a pass of its own domain at P5. The domain is kept in a
-  // register of its own, loaded only at issue, so that the compares do not load the issue path.
+  // at P4 then never needs the write of a pass of its own domain at P5.
   logic                      held_valid;
   domain_id_t                held_domain;
   logic       [Trackers-1:0] issue_held;
-  logic       [Trackers-1:0] issue_open;
-  logic                      binv_open;
+  logic                      binv_held;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_held[t] = issue_req_i[t] && held_valid && (issue_op_i[t].domain == held_domain);
+      issue_held[t] = held_valid && (issue_op_i[t].domain == held_domain);
     end
   end
-
-  assign issue_open = issue_req_i & ~issue_held;
-  assign binv_open  = binv_op_valid_i && !(held_valid && (binv_op_i.domain == held_domain));
+  assign binv_held = held_valid && (binv_op_i.domain == held_domain);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,173 +66,340 @@ module rl_home_issue
     end
   end
 
-  // Find booking passes and write-back passes that wait to issue
-  always_comb begin
-    reads_waiting      = 1'b0;
-    writebacks_waiting = 1'b0;
-    for (int t = 0; t < Trackers; t++) begin
-      if (issue_open[t] && issue_op_i[t].books_data) reads_waiting = 1'b1;
-      if (issue_open[t] && issue_op_i[t].kind == PopWriteback) writebacks_waiting = 1'b1;
-    end
-  end
+  // Age matrix. A pass is fresh in its first cycle of asking and is then younger than every
+  // waiting pass. Passes that come fresh together are ordered by tracker index. Only the entries
+  // of two waiting passes mean anything.
+  logic [Trackers-1:0]               waiting_q;
+  logic [Trackers-1:0]               fresh;
+  logic [Trackers-1:0][Trackers-1:0] older_q;
+  logic [Trackers-1:0][Trackers-1:0] older;
+  logic [Trackers-1:0][Trackers-1:0] younger_than;
 
-  // Find the passes of each class that can issue in a cycle of their class. Reads and upgrades
-  // book data-out cycles and the other passes take the cycles between them. A pass that can
-  // place a line waits for buffer room.
-  localparam int unsigned Classes = 2;
-  localparam int unsigned ClassOther = 0;
-  localparam int unsigned ClassBooking = 1;
-
-  logic [ Classes-1:0][Trackers-1:0] class_req;
-  logic [ Classes-1:0][Trackers-1:0] class_held;
-  logic [ Classes-1:0][Trackers-1:0] class_ready;
-  logic [Trackers-1:0]               room_ready;
+  assign fresh = issue_req_i & ~waiting_q;
 
   always_comb begin
-    for (int t = 0; t < Trackers; t++) begin
-      class_req[ClassBooking][t] = issue_req_i[t] && issue_op_i[t].books_data;
-      class_req[ClassOther][t]   = issue_req_i[t] && !issue_op_i[t].books_data;
-      room_ready[t]              = room_i || !issue_op_i[t].books_room;
-    end
-  end
-
-  for (genvar c = 0; c < Classes; c++) begin : gen_class_ready
-    assign class_held[c]  = class_req[c] & issue_held;
-    assign class_ready[c] = class_req[c] & ~issue_held & room_ready;
-  end
-
-  // Give a cycle that could book to the other passes when the last tracker pass was a read
-  // and a write-back waits. Slot 7 never books, so reads alone would take every first slot of a
-  // frame and leave write-backs three slots in seven. Fills and snoop data keep yielding to
-  // reads, which start the misses. A write-back that waits for buffer room does not hold the
-  // reads back.
-  //
-  // Also give it to them when a back-invalidation pass has issued since that read. Otherwise
-  // reads and back-invalidation passes of other domains alternate with no cycle between them,
-  // and a waiting fill, snoop-data or filter-update pass never issues.
-  logic binv_after_read;
-  logic others_ready;
-
-  assign others_ready = (class_ready[ClassOther] != '0);
-  assign read_turn = !last_read || !((writebacks_waiting && room_i) ||
-      (binv_after_read && others_ready));
-  assign booking_open = reads_waiting && can_book_i && !booked_last && read_turn;
-
-  // Grant round robin within each class, with a pointer for each class that moves only on a
-  // grant of its class. A held pass that the pointer moves past is kept in the class's kept
-  // mask. Kept passes are granted ahead of the round-robin order, lowest index first, and the
-  // pointer stays where it is on such a grant. A kept bit is cleared when its pass issues or
-  // goes away.
-  //
-  // The pickers see no booking_open term. It only selects between the two class grants, so the
-  // cycle class stays off the picker's prefix chains. Both candidate pointers are registered with
-  // the choice between them, which is made in the next cycle, off the grant.
-  logic [Classes-1:0][Trackers-1:0] class_pointer;
-  logic [Classes-1:0][Trackers-1:0] base_pointer_q;
-  logic [Classes-1:0][Trackers-1:0] masked_pointer_q;
-  logic [Classes-1:0][Trackers-1:0] ready_pointer_q;
-  logic [Classes-1:0]               pointer_moved_q;
-  logic [Classes-1:0]               pointer_masked_q;
-  logic [Classes-1:0]               class_masked;
-  logic [Classes-1:0][Trackers-1:0] kept_q;
-  logic [Classes-1:0][Trackers-1:0] class_grant;
-  logic [Classes-1:0][Trackers-1:0] class_masked_above;
-  logic [Classes-1:0][Trackers-1:0] class_ready_above;
-  logic [Classes-1:0][Trackers-1:0] class_kept_next;
-  logic [Classes-1:0]               class_from_kept;
-  logic [Classes-1:0]               class_any;
-  logic [Classes-1:0]               class_advance;
-  logic                             issue_advance;
-
-  for (genvar c = 0; c < Classes; c++) begin : gen_class
-    logic [  Trackers-1:0] kept_ready;
-    logic [  Trackers-1:0] masked;
-    logic [  Trackers-1:0] masked_above;
-    logic [  Trackers-1:0] ready_above;
-    logic [  Trackers-1:0] passed;
-
-    // Pick a kept pass first, then round robin from the pointer. One lowest-bit search runs
-    // over the three candidate sets in priority order, so no select waits on a set being empty.
-    logic [3*Trackers-1:0] order;
-    logic [3*Trackers-1:0] order_first;
-
-    assign class_pointer[c] = !pointer_moved_q[c] ? base_pointer_q[c]
-        : pointer_masked_q[c] ? masked_pointer_q[c] : ready_pointer_q[c];
-    assign kept_ready = class_ready[c] & kept_q[c];
-    assign masked = class_ready[c] & class_pointer[c];
-    assign class_masked[c] = (masked != '0);
-    assign class_from_kept[c] = (kept_ready != '0);
-    assign class_any[c] = (class_ready[c] != '0);
-    assign order = {class_ready[c], masked, kept_ready};
-    assign order_first = rl_onehot#(3 * Trackers)::lowest(order);
-    assign class_grant[c] = order_first[Trackers-1:0] | order_first[2*Trackers-1:Trackers]
-        | order_first[3*Trackers-1:2*Trackers];
-
-    // Move the pointer past a round-robin grant
-    assign masked_above = rl_onehot#(Trackers)::above(masked);
-    assign ready_above = rl_onehot#(Trackers)::above(class_ready[c]);
-    assign class_masked_above[c] = masked_above;
-    assign class_ready_above[c] = ready_above;
-
-    // Keep the held passes between the pointer and a round-robin grant
-    assign passed = (masked != '0) ? (class_pointer[c] & ~(masked | masked_above))
-        : (class_pointer[c] | ~(class_ready[c] | ready_above));
-    assign class_kept_next[c] = class_from_kept[c] ? kept_q[c]
-        : (kept_q[c] | (class_held[c] & passed));
-  end
-
-  assign class_advance[ClassBooking] = issue_advance && booking_open;
-  assign class_advance[ClassOther]   = issue_advance && !booking_open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_pointer_q   <= '1;
-      masked_pointer_q <= '1;
-      ready_pointer_q  <= '1;
-      pointer_moved_q  <= '0;
-      pointer_masked_q <= '0;
-      kept_q           <= '0;
-    end else begin
-      for (int c = 0; c < Classes; c++) begin
-        if (class_advance[c]) begin
-          base_pointer_q[c]   <= class_pointer[c];
-          masked_pointer_q[c] <= class_masked_above[c];
-          ready_pointer_q[c]  <= class_ready_above[c];
-          pointer_moved_q[c]  <= !class_from_kept[c];
-          pointer_masked_q[c] <= class_masked[c];
-          kept_q[c]           <= class_kept_next[c] & ~class_grant[c] & class_req[c];
-        end else begin
-          kept_q[c] <= kept_q[c] & class_req[c];
-        end
+    for (int i = 0; i < Trackers; i++) begin
+      for (int j = 0; j < Trackers; j++) begin
+        if (i == j) older[i][j] = 1'b0;
+        else if (fresh[j]) older[i][j] = !fresh[i] || (i < j);
+        else if (fresh[i]) older[i][j] = 1'b0;
+        else older[i][j] = older_q[i][j];
+        younger_than[j][i] = older[i][j];
       end
     end
   end
 
-  assign issue_grant = booking_open ? class_grant[ClassBooking] : class_grant[ClassOther];
-  assign issue_any = booking_open ? class_any[ClassBooking] : class_any[ClassOther];
-  assign issue_advance = op_ready_i && !binv_selected && issue_any;
+  // Age of the back-invalidation pass against each tracker pass, fresh in its first valid cycle
+  logic                binv_waiting_q;
+  logic                binv_fresh;
+  logic [Trackers-1:0] binv_older_q;
+  logic [Trackers-1:0] binv_older;
 
-  // Select the granted pass with the one-hot grant, which is shorter than a mux by index
-  pipe_op_t issue_selected;
+  assign binv_fresh = binv_op_valid_i && !binv_waiting_q;
 
-  rl_onehot_mux #(
-      .Count(Trackers),
-      .T    (pipe_op_t)
-  ) u_issue_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(issue_grant),
-      .data_i  (issue_op_i),
-      .data_o  (issue_selected)
-  );
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      binv_older[t] = binv_fresh ? 1'b0 : (fresh[t] ? 1'b1 : binv_older_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q      <= '0;
+      older_q        <= '0;
+      binv_waiting_q <= 1'b0;
+      binv_older_q   <= '0;
+    end else begin
+      waiting_q      <= issue_req_i & ~issue_gnt_o;
+      older_q        <= older;
+      binv_waiting_q <= binv_op_valid_i && !binv_op_ready_o;
+      binv_older_q   <= binv_older;
+    end
+  end
+
+  // Keep the oldest member of a set of waiting passes
+  function automatic logic [Trackers-1:0] oldest(logic [Trackers-1:0] set,
+                                                 logic [Trackers-1:0][Trackers-1:0] order);
+    logic [Trackers-1:0] result;
+    for (int t = 0; t < Trackers; t++) begin
+      result[t] = set[t] && ((set & order[t]) == '0);
+    end
+    return result;
+  endfunction
+
+  // Resources of each pass. Room arrives late, so the pick below is made for both values of
+  // room_i and room_i selects between the two at the end.
+  localparam int unsigned RoomCases = 2;
+
+  logic [ Trackers-1:0]               is_read;
+  logic [ Trackers-1:0]               is_writeback;
+  logic [ Trackers-1:0]               books_room;
+  logic [RoomCases-1:0][Trackers-1:0] res_case;
+  logic [RoomCases-1:0][Trackers-1:0] room_case;
+  logic [ Trackers-1:0]               res_ok;
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      is_read[t]      = issue_op_i[t].books_data;
+      is_writeback[t] = issue_op_i[t].kind == PopWriteback;
+      books_room[t]   = issue_op_i[t].books_room;
+      for (int r = 0; r < RoomCases; r++) begin
+        room_case[r][t] = r == 1 || !books_room[t];
+        res_case[r][t]  = room_case[r][t] && (!is_read[t] || can_book_i[t]);
+      end
+    end
+  end
+  assign res_ok = res_case[room_i];
+
+  // Compare the domains of every pair of passes
+  logic [Trackers-1:0][Trackers-1:0] same_domain;
+  logic [Trackers-1:0]               binv_same_domain;
+
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      same_domain[i][i] = 1'b1;
+      for (int j = i + 1; j < Trackers; j++) begin
+        same_domain[i][j] = issue_op_i[i].domain == issue_op_i[j].domain;
+        same_domain[j][i] = same_domain[i][j];
+      end
+      binv_same_domain[i] = issue_op_i[i].domain == binv_op_i.domain;
+    end
+  end
+
+  // Count overtakes. A grant of a younger pass, from a tracker or the back-invalidation buffer,
+  // overtakes a waiting pass when the pass had its resources in that slot, when the grant was of
+  // the pass's own domain, or when the pass books data-out cycles and the grant booked them too.
+  // The count is taken a cycle late from registered terms: the hold and booked_last of this
+  // cycle name the domain and the booking of the grant.
+  logic [Trackers-1:0]                 counted;
+  logic [Trackers-1:0]                 counted_q;
+  logic [Trackers-1:0]                 gnt_q;
+  logic                                binv_gnt_q;
+  logic [Trackers-1:0]                 overtaken;
+  logic [Trackers-1:0][CountWidth-1:0] overtaken_q;
+  logic [Trackers-1:0][CountWidth-1:0] overtaken_next;
+  logic [Trackers-1:0]                 urgent_q;
+
+  assign counted = issue_req_i & res_ok & {Trackers{op_ready_i}};
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      overtaken[t] = (((gnt_q & older_q[t]) != '0) || (binv_gnt_q && !binv_older_q[t]))
+          && (counted_q[t] || issue_held[t] || (is_read[t] && booked_last));
+      if (fresh[t]) overtaken_next[t] = '0;
+      else if (overtaken[t] && overtaken_q[t] != CountWidth'(UrgentAfter))
+        overtaken_next[t] = overtaken_q[t] + 1'b1;
+      else overtaken_next[t] = overtaken_q[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q   <= '0;
+      gnt_q       <= '0;
+      binv_gnt_q  <= 1'b0;
+      overtaken_q <= '0;
+      urgent_q    <= '0;
+    end else begin
+      counted_q   <= counted & ~issue_gnt_o;
+      gnt_q       <= issue_gnt_o;
+      binv_gnt_q  <= binv_op_ready_o;
+      overtaken_q <= overtaken_next;
+      for (int t = 0; t < Trackers; t++) begin
+        urgent_q[t] <= overtaken_next[t] == CountWidth'(UrgentAfter);
+      end
+    end
+  end
+
+  // Keep back the passes that an urgent pass competes with, in every cycle: the younger passes
+  // of its own domain, so that only an older pass can hold it, the younger bookings when it
+  // books, and the younger room bookings when it books room
+  logic [Trackers-1:0] urgent;
+  logic [Trackers-1:0] kept;
+  logic                binv_kept;
+
+  assign urgent = urgent_q & issue_req_i & ~fresh;
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      kept[t] = ((younger_than[t] & urgent & (same_domain[t] | (is_read[t] ? is_read : '0)
+                  | (books_room[t] ? books_room : '0))) != '0);
+    end
+    binv_kept = ((~binv_older & urgent & binv_same_domain) != '0);
+  end
+
+  // Prefer another domain when every waiting pass of the other kind that is not kept back was of
+  // one domain in the cycle before. The cycle after a grant takes the other kind and holds the
+  // granted domain, so granting that domain would leave it empty. The preference only orders the
+  // allowed passes, so it is taken from registers and without the resources to keep it off the
+  // pick.
+  logic       [Trackers-1:0] ready_read;
+  logic       [Trackers-1:0] ready_other;
+  logic       [Trackers-1:0] first_read;
+  logic       [Trackers-1:0] first_other;
+  domain_id_t                first_read_domain;
+  domain_id_t                first_other_domain;
+  logic                      single_read;
+  logic                      single_other;
+  logic                      single_read_q;
+  logic                      single_other_q;
+  domain_id_t                read_domain_q;
+  domain_id_t                other_domain_q;
+  logic       [Trackers-1:0] prefer;
+
+  assign first_read  = rl_onehot#(Trackers)::lowest(ready_read);
+  assign first_other = rl_onehot#(Trackers)::lowest(ready_other);
+
+  always_comb begin
+    first_read_domain  = '0;
+    first_other_domain = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      first_read_domain |= first_read[t] ? issue_op_i[t].domain : '0;
+      first_other_domain |= first_other[t] ? issue_op_i[t].domain : '0;
+    end
+    single_read  = (ready_read != '0);
+    single_other = (ready_other != '0);
+    for (int t = 0; t < Trackers; t++) begin
+      if (ready_read[t] && issue_op_i[t].domain != first_read_domain) single_read = 1'b0;
+      if (ready_other[t] && issue_op_i[t].domain != first_other_domain) single_other = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      single_read_q  <= 1'b0;
+      single_other_q <= 1'b0;
+      read_domain_q  <= '0;
+      other_domain_q <= '0;
+    end else begin
+      single_read_q  <= single_read;
+      single_other_q <= single_other;
+      read_domain_q  <= first_read_domain;
+      other_domain_q <= first_other_domain;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      if (is_read[t]) prefer[t] = !(single_other_q && (issue_op_i[t].domain == other_domain_q));
+      else prefer[t] = !(single_read_q && (issue_op_i[t].domain == read_domain_q));
+    end
+  end
+
+  // Pick for each value of room_i. Every younger pass is blocked while an urgent pass is neither
+  // held nor kept back and has room if it books room. The urgent pass's credits are left out to
+  // keep can_book_i off this term, so a booking pass blocks the younger passes while it waits for
+  // credits too. In a held cycle the other domains' passes that take none of its resources can
+  // still go, which keeps the cycle in use without moving the urgent pass back.
+  logic     [RoomCases-1:0][Trackers-1:0] block_case;
+  logic     [RoomCases-1:0][Trackers-1:0] blocked_case;
+  logic     [RoomCases-1:0][Trackers-1:0] allowed_case;
+  logic     [RoomCases-1:0]               binv_open_case;
+  logic     [RoomCases-1:0]               booking_open_case;
+  logic     [RoomCases-1:0]               issue_any_case;
+  logic     [RoomCases-1:0][Trackers-1:0] grant_case;
+  pipe_op_t [RoomCases-1:0]               selected_case;
+
+  for (genvar r = 0; r < RoomCases; r++) begin : gen_room
+    logic [Trackers-1:0] allowed_read;
+    logic [Trackers-1:0] allowed_other;
+    logic [Trackers-1:0] grant_read_all;
+    logic [Trackers-1:0] grant_other_all;
+    logic [Trackers-1:0] grant_read_preferred;
+    logic [Trackers-1:0] grant_other_preferred;
+    logic [Trackers-1:0] grant_read;
+    logic [Trackers-1:0] grant_other;
+    logic                reads_waiting;
+    logic                writebacks_waiting;
+    logic                others_ready;
+    logic                read_turn;
+
+    assign block_case[r] = urgent & room_case[r] & ~issue_held & ~kept;
+
+    always_comb begin
+      for (int t = 0; t < Trackers; t++) begin
+        blocked_case[r][t] = kept[t] || ((younger_than[t] & block_case[r]) != '0);
+      end
+    end
+
+    assign allowed_case[r] = issue_req_i & res_case[r] & ~issue_held & ~blocked_case[r];
+    assign allowed_read = allowed_case[r] & is_read;
+    assign allowed_other = allowed_case[r] & ~is_read;
+    assign binv_open_case[r] = binv_op_valid_i && !binv_held && !binv_kept
+        && ((~binv_older & block_case[r]) == '0);
+
+    // Give a cycle that could book to the other passes when the last tracker pass was a read
+    // and a write-back waits, or when a back-invalidation pass has issued since that read and
+    // another pass is ready. Slot 7 never books, so reads alone would leave write-backs three
+    // slots in seven, and reads and back-invalidation passes of other domains would alternate
+    // with no cycle for a fill, snoop-data or filter-update pass.
+    assign reads_waiting = (allowed_read != '0);
+    assign writebacks_waiting = ((allowed_other & is_writeback) != '0);
+    assign others_ready = (allowed_other != '0);
+    assign read_turn = !last_read || !(writebacks_waiting || (binv_after_read && others_ready));
+    assign booking_open_case[r] = reads_waiting && !booked_last && read_turn;
+
+    // Grant the oldest preferred allowed pass of the cycle's kind, or the oldest allowed one
+    assign grant_read_all = oldest(allowed_read, younger_than);
+    assign grant_other_all = oldest(allowed_other, younger_than);
+    assign grant_read_preferred = oldest(allowed_read & prefer, younger_than);
+    assign grant_other_preferred = oldest(allowed_other & prefer, younger_than);
+    assign grant_read = (grant_read_preferred != '0) ? grant_read_preferred : grant_read_all;
+    assign grant_other = (grant_other_preferred != '0) ? grant_other_preferred : grant_other_all;
+    assign grant_case[r] = booking_open_case[r] ? grant_read : grant_other;
+    assign issue_any_case[r] = booking_open_case[r] || others_ready;
+
+    // Select the granted pass of each kind with its one-hot grant, so that the cycle kind only
+    // selects between the two
+    pipe_op_t selected_read;
+    pipe_op_t selected_other;
+
+    rl_onehot_mux #(
+        .Count(Trackers),
+        .T    (pipe_op_t)
+    ) u_read_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(grant_read),
+        .data_i  (issue_op_i),
+        .data_o  (selected_read)
+    );
+
+    rl_onehot_mux #(
+        .Count(Trackers),
+        .T    (pipe_op_t)
+    ) u_other_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(grant_other),
+        .data_i  (issue_op_i),
+        .data_o  (selected_other)
+    );
+
+    assign selected_case[r] = booking_open_case[r] ? selected_read : selected_other;
+  end
+
+  logic     [Trackers-1:0] allowed;
+  logic                    binv_open;
+  logic                    booking_open;
+  pipe_op_t                issue_selected;
+
+  assign allowed         = allowed_case[room_i];
+  assign binv_open       = binv_open_case[room_i];
+  assign booking_open    = booking_open_case[room_i];
+  assign issue_grant     = grant_case[room_i];
+  assign issue_any       = issue_any_case[room_i];
+  assign issue_selected  = selected_case[room_i];
+  assign ready_read      = issue_req_i & is_read & ~kept;
+  assign ready_other     = issue_req_i & ~is_read & ~kept;
 
   // Alternate with the back-invalidation buffer when both wait
-  assign binv_selected = binv_open && (binv_turn || !issue_any);
-  assign op_valid_o = binv_open || issue_any;
-  assign op_o = binv_selected ? binv_op_i : issue_selected;
+  assign binv_selected   = binv_open && (binv_turn || !issue_any);
+  assign op_valid_o      = binv_open || issue_any;
+  assign op_o            = binv_selected ? binv_op_i : issue_selected;
   assign binv_op_ready_o = op_ready_i && binv_selected;
-  assign issue_gnt_o = (op_ready_i && !binv_selected) ? issue_grant : '0;
-  assign book_o = op_valid_o && op_ready_i && op_o.books_data;
+  assign issue_gnt_o     = (op_ready_i && !binv_selected) ? issue_grant : '0;
+  assign book_o          = op_ready_i && booking_open && !binv_selected;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,10 +425,11 @@ module rl_home_issue
   // Waive SYNCASYNCNET because rst_ni only disables these assertions
   // verilator lint_off SYNCASYNCNET
 
-  // Never book in two adjacent cycles, and only with two free credits
+  // Never book in two adjacent cycles, and only with two free credits of the pass's tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)
   else $error("rl_home_issue: bookings in adjacent cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |-> can_book_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   book_o |-> ((issue_gnt_o & can_book_i) != '0))
   else $error("rl_home_issue: booking without data credits");
 
   // Issue a pass that can place a line only with buffer room booked for it
@@ -281,83 +444,168 @@ module rl_home_issue
   else $error("rl_home_issue: two passes of domain %0d issued in adjacent cycles", op_o.domain);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid_o && op_ready_i ##1 op_valid_o && op_ready_i
-                   |-> op_o.domain != $past(op_o.domain))
+                   |-> op_o.domain != $past(
+      op_o.domain
+  ))
   else $error("rl_home_issue: pass of domain %0d issued right after one of its own", op_o.domain);
-
-  // Grant within each class as the reference does: a kept pass first, lowest index, otherwise
-  // the first ready pass at or after the pointer. The pointer moves past a round-robin grant and
-  // the kept mask gains the held passes that it moved past.
-  logic [Classes-1:0][Trackers-1:0] passed_reference;
-  logic [Classes-1:0][Trackers-1:0] pointer_reference;
-  logic [Classes-1:0][Trackers-1:0] kept_reference;
-  logic [Classes-1:0][Trackers-1:0] grant_from;
-
-  for (genvar c = 0; c < Classes; c++) begin : gen_class_reference
-    assign grant_from[c] = class_grant[c] | rl_onehot#(Trackers)::above(class_grant[c]);
-    assign passed_reference[c] = ((class_grant[c] & class_pointer[c]) != '0)
-        ? (class_pointer[c] & ~grant_from[c]) : (class_pointer[c] | ~grant_from[c]);
-    assign pointer_reference[c] = class_from_kept[c] ? class_pointer[c] : rl_onehot#(Trackers)::above(
-        class_grant[c]
-    );
-    assign kept_reference[c] = (kept_q[c] | (class_from_kept[c] ? '0
-        : (class_held[c] & passed_reference[c]))) & ~class_grant[c] & class_req[c];
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) class_any[c] |-> $onehot(
-        class_grant[c]
-    ) && ((class_grant[c] & ~class_ready[c]) == '0) &&
-        ((class_ready[c] & kept_q[c]) != '0 ? (class_grant[c] == rl_onehot#(Trackers)::lowest(
-        class_ready[c] & kept_q[c]
-    )) : ((class_ready[c] & passed_reference[c]) == '0)))
-    else $error("rl_home_issue: class %0d grant %h differs from the reference", c, class_grant[c]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     class_advance[c] |=> class_pointer[c] == $past(
-        pointer_reference[c]
-    ))
-    else $error("rl_home_issue: class %0d pointer differs from the reference", c);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) class_advance[c] |=> kept_q[c] == $past(
-        kept_reference[c]
-    ))
-    else $error("rl_home_issue: class %0d kept mask differs from the reference", c);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !class_advance[c] |=> $stable(
-        class_pointer[c]
-    ) && kept_q[c] == $past(
-        kept_q[c] & class_req[c]
-    ))
-    else $error("rl_home_issue: class %0d pointer or kept mask moved without a grant", c);
-
-    // Keep only passes of the class that waited in the cycle before
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (kept_q[c] & ~$past(
-        class_req[c]
-    )) == '0)
-    else $error("rl_home_issue: class %0d kept mask holds no pass (%h)", c, kept_q[c]);
-  end
-
-  // Grant one allowed pass at most
-  logic [Trackers-1:0] allowed_reference;
-
-  always_comb begin
-    for (int t = 0; t < Trackers; t++) begin
-      allowed_reference[t] = issue_open[t] && (room_i || !issue_op_i[t].books_room) &&
-          (issue_op_i[t].books_data ? (can_book_i && !booked_last && read_turn) : !booking_open);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      issue_grant
-  ) && (issue_grant & ~allowed_reference) == '0 && (issue_any == (allowed_reference != '0)))
-  else
-    $error(
-        "rl_home_issue: issue grant %h outside the allowed passes %h",
-        issue_grant,
-        allowed_reference
-    );
 
   // Spend a cycle open to bookings on a booking pass or the back-invalidation buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) booking_open && (issue_gnt_o != '0)
                    |-> op_o.books_data)
   else $error("rl_home_issue: other pass issued while a booking could issue");
 
+  // Keep the ages of the waiting passes one order, antisymmetric and transitive
+  logic [Trackers-1:0] age_fault;
+
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      age_fault[i] = 1'b0;
+      for (int j = 0; j < Trackers; j++) begin
+        if (waiting_q[i] && waiting_q[j] && i != j) begin
+          if (older_q[i][j] == older_q[j][i]) age_fault[i] = 1'b1;
+          if (older_q[i][j] && ((older_q[j] & waiting_q & ~older_q[i]) != '0)) age_fault[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_fault == '0)
+  else $error("rl_home_issue: ages of trackers %h do not form one order", age_fault);
+
+  // Allow a pass as the reference does: it asks with its resources, its domain did not issue in
+  // the cycle before, no older urgent pass of its domain or of its booking or room kind waits,
+  // and every older urgent pass that is not held or kept back lacks room
+  logic       [Trackers-1:0] kept_reference;
+  logic       [Trackers-1:0] blocked_reference;
+  logic       [Trackers-1:0] allowed_reference;
+  logic       [Trackers-1:0] ready_reference;
+  logic       [Trackers-1:0] ready_reference_q;
+  logic       [Trackers-1:0] is_read_q;
+  domain_id_t [Trackers-1:0] domain_q;
+  logic       [Trackers-1:0] prefer_reference;
+  logic       [Trackers-1:0] kind_reference;
+  logic       [Trackers-1:0] grant_reference;
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      kept_reference[t] = 1'b0;
+      for (int p = 0; p < Trackers; p++) begin
+        if (p != t && urgent[p] && older[p][t]
+            && (issue_op_i[p].domain == issue_op_i[t].domain || (is_read[p] && is_read[t])
+                || (books_room[p] && books_room[t]))) begin
+          kept_reference[t] = 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < Trackers; t++) begin
+      blocked_reference[t] = kept_reference[t];
+      for (int p = 0; p < Trackers; p++) begin
+        if (p != t && urgent[p] && older[p][t] && (room_i || !books_room[p]) && !kept_reference[p]
+            && !(held_valid && issue_op_i[p].domain == held_domain)) begin
+          blocked_reference[t] = 1'b1;
+        end
+      end
+      allowed_reference[t] = issue_req_i[t] && res_ok[t] && !blocked_reference[t]
+          && !(held_valid && issue_op_i[t].domain == held_domain);
+      ready_reference[t] = issue_req_i[t] && !kept_reference[t];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ready_reference_q <= rst_ni ? ready_reference : '0;
+    is_read_q <= is_read;
+    for (int t = 0; t < Trackers; t++) domain_q[t] <= issue_op_i[t].domain;
+  end
+
+  // Grant the oldest preferred allowed pass of the cycle's kind. A pass is passed over when the
+  // passes of the other kind that were not kept back in the cycle before were all of its domain.
+  always_comb begin
+    kind_reference = booking_open ? (allowed_reference & is_read) : (allowed_reference & ~is_read);
+    for (int t = 0; t < Trackers; t++) begin
+      prefer_reference[t] = 1'b1;
+      if ((ready_reference_q & (is_read[t] ? ~is_read_q : is_read_q)) != '0) begin
+        prefer_reference[t] = 1'b0;
+        for (int s = 0; s < Trackers; s++) begin
+          if (ready_reference_q[s] && is_read_q[s] != is_read[t]
+              && domain_q[s] != issue_op_i[t].domain) begin
+            prefer_reference[t] = 1'b1;
+          end
+        end
+      end
+    end
+    if ((kind_reference & prefer_reference) != '0) kind_reference &= prefer_reference;
+    for (int t = 0; t < Trackers; t++) begin
+      grant_reference[t] = kind_reference[t];
+      for (int s = 0; s < Trackers; s++) begin
+        if (s != t && kind_reference[s] && older[s][t]) grant_reference[t] = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allowed == allowed_reference)
+  else $error("rl_home_issue: allowed passes %h, expected %h", allowed, allowed_reference);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      issue_grant
+  ) && issue_grant == grant_reference && issue_any == (grant_reference != '0))
+  else $error("rl_home_issue: issue grant %h, expected %h", issue_grant, grant_reference);
+
+  // Bound the wait of every pass. In the slots in which a pass has its resources and is not held,
+  // the other trackers and the back-invalidation passes younger than it are granted at most
+  // (N - 1) + (K + 1) times. It issues within 2 (N + K + 1) + 1 slots in which it has its
+  // resources, held slots included.
+  localparam int unsigned GrantBound = (Trackers - 1) + (UrgentAfter + 1);
+  localparam int unsigned SlotBound = 2 * (Trackers + UrgentAfter + 1) + 1;
+
+  int unsigned grants_seen[Trackers];
+  int unsigned slots_seen [Trackers];
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Trackers; t++) begin
+      if (!rst_ni || !issue_req_i[t] || issue_gnt_o[t]) begin
+        grants_seen[t] <= 0;
+        slots_seen[t]  <= 0;
+      end else begin
+        grants_seen[t] <= (fresh[t] ? 0 : grants_seen[t])
+            + ((res_ok[t] && !issue_held[t]
+                && (((issue_gnt_o & ~(Trackers'(1) << t)) != '0)
+                    || (binv_op_ready_o && !binv_older[t]))) ? 1 : 0);
+        slots_seen[t] <= (fresh[t] ? 0 : slots_seen[t]) + ((res_ok[t] && op_ready_i) ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Trackers; t++) begin : gen_bound
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     grants_seen[t] <= GrantBound && slots_seen[t] <= SlotBound)
+    else
+      $error(
+          "rl_home_issue: tracker %0d waited %0d grants and %0d slots",
+          t,
+          grants_seen[t],
+          slots_seen[t]
+      );
+  end
+
   // verilator lint_on SYNCASYNCNET
+`endif
+
+`ifdef FORMAL
+  // Keep the ages of the waiting passes one order
+  always_comb begin
+    if (rst_ni) begin
+      for (int i = 0; i < Trackers; i++) begin
+        for (int j = 0; j < Trackers; j++) begin
+          if (i != j && waiting_q[i] && waiting_q[j]) begin
+            assert (older_q[i][j] != older_q[j][i]);
+            for (int k = 0; k < Trackers; k++) begin
+              if (k != i && k != j && waiting_q[k] && older_q[i][j] && older_q[j][k])
+                assert (older_q[i][k]);
+            end
+          end
+        end
+      end
+    end
+  end
 `endif
 
 endmodule
