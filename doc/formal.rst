@@ -870,3 +870,53 @@ chunks and 2 columns in each array of the proof build, against the 7-bit and
 assertion fails at step 10. A cover statement shows that an owner write
 giving a block to a domain is reached (step 10). The simulation forms are the
 concurrent assertions at the end of ``rl_regs``.
+
+Issue arbiter wait bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rl_fv_issue`` drives ``rl_home_issue`` alone with T trackers (4 in
+``issue_t4.sby``, 5 in ``issue_t5.sby``) and K = T - 1, as the product ties
+``UrgentAfter`` to the tracker count. Every input is free in every cycle,
+``op_ready_i``, ``room_i`` and each bit of ``can_book_i`` included, under the
+assumptions below. Each holds in the RTL for the reason given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - RTL fact
+   * - A tracker that asks and is not granted asks in the next cycle with the
+       same domain, pass kind, ``books_data`` and ``books_room``.
+     - ``rl_home_tracker`` asks while it is in ``PhaseIssue`` and leaves that
+       phase only on ``issue_gnt_i``. Its request and pass kind are loaded in
+       other phases.
+   * - A granted tracker does not ask in the next cycle.
+     - A grant moves the tracker from ``PhaseIssue`` to ``PhasePass``.
+   * - The back-invalidation pass keeps its domain until it is taken, and no
+       pass is offered in the cycle after a take.
+     - ``rl_binv_buf`` clears ``op_valid_q`` on a take and loads it only while
+       it is clear. Its assertion checks that a waiting pass is stable.
+   * - Back-invalidation passes book neither data-out cycles nor room.
+     - The buffer's ``op_o`` has both bits clear.
+   * - ``books_data`` is set exactly for reads and upgrades, a pass never
+       books both, and fills and write-backs book room.
+     - ``rl_pkg`` (``pass_books_room`` and the pass kinds).
+   * - Domains are below 3.
+     - Three domains are enough to tell a pass's own domain, a second domain
+       and a third.
+
+For each waiting tracker pass the harness counts, from the cycle in which it
+first asks until it is granted:
+
+* the grants of other trackers and of back-invalidation passes that came
+  after it, in the cycles in which it has its resources, is not held and is
+  not waiting on an older urgent pass. The bound is (T - 1) + (K + 1).
+* the issue slots (``op_ready_i`` high) in which it has its resources and is
+  not waiting on an older urgent pass, held slots included. The bound is
+  2 (T + K + 1) + 1.
+
+A pass waits on an older urgent pass while that pass keeps it back (its own
+domain, or both book data-out cycles, or both book room) or, as a booking
+pass that is not held, blocks it, and that pass lacks its resources or waits
+itself. Those cycles count toward the urgent pass's own wait. A pass that is
+kept back by a held urgent pass counts the cycle as held.
