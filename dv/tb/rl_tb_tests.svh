@@ -1469,27 +1469,34 @@ endtask
 // Cycles between the result's posting and the end of the register read that sees it
 localparam int unsigned FlushPollCycles = 16;
 
-// Pass-issue term of the flush bound. A pass waits behind one pass of its own kind from every
-// other tracker, and each of those grants can be followed by a back-invalidation pass, a pass
-// of the other kind and another back-invalidation pass. Every eighth slot is the migration
-// slot, and one frame is added for the phase.
+// Issue arbiter's wait bound: the other trackers' grants while a pass waits, at most one of each
+// tracker already waiting and UrgentAfter + 1 passes that came ready after it
+localparam int unsigned IssueUrgentAfter = 47;
+
+function automatic int unsigned issue_grant_bound();
+  return (TbCfg.NumTrackers - 1) + (IssueUrgentAfter + 1);
+endfunction
+
+// Pass-issue term of the flush bound. Each grant of the bound and the one older back-invalidation
+// pass can be followed by a slot that issues nothing, and one more slot can open the wait. Every
+// eighth slot is the migration slot, and one frame is added for the phase.
 function automatic int unsigned pass_issue_term();
   int unsigned slots;
-  slots = 4 * (TbCfg.NumTrackers - 1);
+  slots = 2 * (issue_grant_bound() + 1) + 2;
   return (slots * 8 + 6) / 7 + 8;
 endfunction
 
 // Lines forwarded outside a booking while a booking pass waits. Each other tracker can forward
 // the line of the request that it holds when the pass comes ready, and that of one more
-// request, whose first pass is its one booking pass ahead of the waiting pass.
+// request.
 function automatic int unsigned forward_lines();
   return 2 * (TbCfg.NumTrackers - 1);
 endfunction
 
-// Pass-issue term of a pass that books data-out cycles, which each forwarded line can delay by
-// its own wait
+// Pass-issue term of a pass that books data-out cycles. Each forwarded line can close the
+// bookings for its own wait, and the slot after that interval is not counted either.
 function automatic int unsigned booking_issue_term();
-  return pass_issue_term() + SpecForwardWait * forward_lines();
+  return pass_issue_term() + (SpecForwardWait + 1) * forward_lines();
 endfunction
 
 // Time from a memory fill being ready to its first beat on the data-out link. The line waits

@@ -542,14 +542,12 @@ task automatic test_hold_address_independent();
   report_hit_latency();
 endtask
 
-// Trackers of one domain next to each other in round-robin order, beside other domains'
-// traffic, and a flush of that domain
+// Trackers of one domain beside other domains' traffic, and a flush of that domain
 
 localparam int unsigned TurnDomain = 1;
 localparam int unsigned TurnTrackers = 3;
 localparam int unsigned TurnLines = 8;
 localparam int unsigned TurnPause = 12;
-localparam int unsigned TurnSlack = 2;
 localparam int unsigned TurnCycles = 9000;
 localparam int unsigned TurnOthersOpen = 44;
 
@@ -585,8 +583,7 @@ int unsigned turn_pull[int unsigned];
 int unsigned turn_unknown;
 bit turn_on;
 
-// Reads and upgrades book data-out cycles with their first pass, and the arbiter grants them
-// round robin apart from the other passes
+// Reads and upgrades book data-out cycles with their first pass
 function automatic bit turn_books(pipe_kind_e kind);
   return kind inside {PopRead, PopUpgrade};
 endfunction
@@ -787,12 +784,11 @@ task automatic test_hold_turn_kept();
   int unsigned checked;
   int unsigned over;
   int unsigned worst;
-  int unsigned worst_wait;
-  int unsigned worst_booking_wait;
+  longint unsigned worst_wait;
+  longint unsigned worst_booking_wait;
   int unsigned held;
-  int unsigned held_adjacent;
+  longint unsigned held_worst_wait;
   int unsigned skipped;
-  int previous_d;
 
   watchdog_limit = 400000;
   start_block(4);
@@ -896,23 +892,19 @@ task automatic test_hold_turn_kept();
   worst_wait = 0;
   worst_booking_wait = 0;
   held = 0;
-  held_adjacent = 0;
+  held_worst_wait = 0;
   skipped = 0;
-  previous_d = -1;
   foreach (turn_passes[index]) begin
     turn_pass_t pass;
     turn_req_t request;
     longint unsigned ready;
-    int unsigned counts[int unsigned];
-    int unsigned most;
-    int last;
+    longint unsigned waited;
+    int unsigned others;
+    bit was_held;
     pass = turn_passes[index];
     if (pass.req < 0) continue;
     request = turn_reqs[pass.req];
-    if (request.domain != TurnDomain) continue;
-    last = previous_d;
-    previous_d = index;
-    if (!pass.first) continue;
+    if (request.domain != TurnDomain || !pass.first) continue;
     if (request.op == ReqWriteback && request.pulled == 0) begin
       skipped++;
       continue;
@@ -923,82 +915,61 @@ task automatic test_hold_turn_kept();
     end
     ready = request.op == ReqWriteback ? request.pulled + TurnPullToPass
           : request.taken + TurnCreditToPass;
-
-    // Held in the cycle after the domain's last pass, and issued in the next
-    if (last >= 0 && pass.cycle == turn_passes[last].cycle + 2 && ready < pass.cycle) begin
-      held++;
-      if (request.home == (turn_reqs[turn_passes[last].req].home + 1) % TbCfg.NumTrackers)
-        held_adjacent++;
-    end
-
-    // Grants of every other tracker of the pass's kind since the pass could issue. The ports do
-    // not show the cycle in which a pass asks for its slot, so the count starts TurnSlack cycles
-    // late.
     checked++;
-    if (pass.cycle > ready && turn_books(pass.kind) && pass.cycle - ready > worst_booking_wait)
-      worst_booking_wait = pass.cycle - ready;
-    if (pass.cycle > ready && !turn_books(pass.kind) && pass.cycle - ready > worst_wait)
-      worst_wait = pass.cycle - ready;
-    ready += TurnSlack;
     if (pass.cycle <= ready) continue;
-    counts.delete();
-    most = 0;
+    waited = pass.cycle - ready;
+    if (turn_books(pass.kind) && waited > worst_booking_wait) worst_booking_wait = waited;
+    if (!turn_books(pass.kind) && waited > worst_wait) worst_wait = waited;
+
+    // Count every other tracker's pass in the wait. The ports show neither room nor the
+    // credits that the block holds, so every slot counts, which is stricter than the bound.
+    others = 0;
+    was_held = 1'b0;
     for (int earlier = index - 1; earlier >= 0; earlier--) begin
       int home;
       if (turn_passes[earlier].cycle < ready) break;
       if (turn_passes[earlier].req < 0) continue;
-      if (turn_books(turn_passes[earlier].kind) != turn_books(pass.kind)) continue;
+      if (turn_reqs[turn_passes[earlier].req].domain == TurnDomain &&
+          turn_passes[earlier].cycle + 1 < pass.cycle)
+        was_held = 1'b1;
       home = turn_reqs[turn_passes[earlier].req].home;
       if (home < 0 || home == request.home) continue;
-      counts[home] = counts.exists(home) ? counts[home] + 1 : 1;
-      if (counts[home] > most) most = counts[home];
+      others++;
     end
-    if (most > worst) worst = most;
-    if (most > 1) begin
+    if (others > worst) worst = others;
+    if (was_held) begin
+      held++;
+      if (waited > held_worst_wait) held_worst_wait = waited;
+    end
+    if (others > issue_grant_bound()) begin
       if (over < 5)
         tb_info($sformatf(
-                "core %0d txn %0d %s (tracker %0d) issued %0d cycles after it could, behind %0d grants of one tracker of its kind",
-                request.core, request.txn, req_str(request.op), request.home,
-                pass.cycle - ready + TurnSlack, most));
-
-      // List the grants that it waited behind
-      if (over == 0)
-        for (int earlier = index - 1; earlier >= 0; earlier--) begin
-          turn_req_t other;
-          if (turn_passes[earlier].cycle < ready) break;
-          if (turn_passes[earlier].req < 0) continue;
-          other = turn_reqs[turn_passes[earlier].req];
-          tb_debug($sformatf("  %0d cycles in: tracker %0d of domain %0d, %s %s (tracker taken %0d)",
-                             turn_passes[earlier].cycle - ready + TurnSlack, other.home,
-                             other.domain, req_str(other.op),
-                             turn_books(turn_passes[earlier].kind) ? "booking pass" : "other pass",
-                             longint'(other.taken) - longint'(ready - TurnSlack)));
-        end
+                "core %0d txn %0d %s (tracker %0d) issued %0d cycles after it could, behind %0d grants of other trackers",
+                request.core, request.txn, req_str(request.op), request.home, waited, others));
       over++;
     end
   end
   tb_info($sformatf("%0d first passes of the domain checked, %0d without a seen pull or credit, %0d passes not matched to a request",
                     checked, skipped, turn_unknown));
-  tb_info($sformatf("%0d passes of the domain issued two cycles after its last pass while ready in the held cycle, %0d of them from the next tracker",
-                    held, held_adjacent));
-  $display("MEASURE turn_kept_most_grants_of_one_tracker %0d 1", worst);
+  tb_info($sformatf("%0d passes of the domain waited through the cycle after a pass of their domain, the longest for %0d cycles",
+                    held, held_worst_wait));
+  $display("MEASURE turn_kept_most_other_grants %0d %0d", worst, issue_grant_bound());
   $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, pass_issue_term());
   $display("MEASURE turn_kept_longest_booking_wait %0d %0d", worst_booking_wait,
            booking_issue_term());
   $display("MEASURE turn_kept_held_passes %0d 20", held);
-  $display("MEASURE turn_kept_held_next_tracker %0d 1", held_adjacent);
+  $display("MEASURE turn_kept_held_longest_wait %0d %0d", held_worst_wait, booking_issue_term());
   expect_true(checked >= 200, $sformatf("%0d first passes of the domain checked", checked));
   expect_true(over == 0, $sformatf(
-              "%0d passes of the domain waited behind two grants of one tracker of their kind",
-              over));
+              "%0d passes of the domain waited behind more than %0d grants of other trackers",
+              over, issue_grant_bound()));
   expect_true(worst_wait <= pass_issue_term(), $sformatf(
               "longest wait of a write-back pass of the domain %0d cycles", worst_wait));
   expect_true(worst_booking_wait <= booking_issue_term(), $sformatf(
               "longest wait of a booking pass of the domain %0d cycles", worst_booking_wait));
-  expect_true(held >= 20, $sformatf("%0d passes of the domain held for a cycle and issued next",
-                                    held));
-  expect_true(held_adjacent >= 1, $sformatf(
-              "%0d held passes of the tracker next to the one that issued before", held_adjacent));
+  expect_true(held >= 20, $sformatf(
+              "%0d passes of the domain waited through the cycle after a pass of their domain",
+              held));
 
   // The domain has no slot or blocks left, and its lines read back once it is resident again
   table_read(TblCam, 0, 0, 0, value);
