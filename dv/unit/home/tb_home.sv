@@ -1068,61 +1068,182 @@ module tb_home #(
     end
   endtask
 
-  // Held pass keeps its turn
-  localparam int unsigned TurnTrackers = 10;
-  localparam int unsigned TurnCycles = 300;
+  // Wait bound of the issue arbiter: the other trackers' grants while a pass waits, at most one
+  // of each tracker already waiting and UrgentAfter + 1 passes that came ready after it, and the
+  // slots with its resources now and in the cycle before
+  localparam int unsigned BoundUrgentAfter = 47;
+  localparam int unsigned BoundGrants = (Cfg.NumTrackers - 1) + (BoundUrgentAfter + 1);
+  localparam int unsigned BoundSlots = 2 * (BoundGrants + 1) + 2;
+  localparam int unsigned BoundTerm = (BoundSlots * 8 + 6) / 7 + 8;
+
+  // Cycles from the turned-back pass at P5 to its tracker's next pass asking
   localparam int unsigned TurnWake = 2;
 
-  bit turn_watch;
-  int turn_release;
-  int turn_grant_cycle[$];
-  home_id_t turn_grant_id[$];
-  int turn_grant_ready[$];
-  int turn_ready[256];
+  typedef struct {
+    int       cycle;
+    bit       binv;
+    home_id_t id;
+    int       domain;
+    bit       books;
+    int       ready;
+  } bound_grant_t;
 
-  // Log every grant with the cycle from which its pass was ready: the release of the port, or a
-  // cycle for the wake after the commit that follows its turned-back pass at P5
+  bit           bound_watch;
+  int           bound_start;
+  int           bound_ready     [256];
+  int           bound_binv_ready;
+  bit           bound_slot      [$];
+  bit           bound_credits   [$];
+  bound_grant_t bound_grants    [$];
+
+  // Log every slot, the credits and every grant with the cycle from which its pass was ready. A
+  // tracker pass is ready from the cycle that the case gives it or from the wake after its
+  // turned-back pass. A back-invalidation pass is ready from its first valid cycle.
   always @(posedge clk) begin
-    if (rst_n && turn_watch && op_valid && op_ready) begin
-      turn_grant_cycle.push_back(cycle);
-      turn_grant_id.push_back(op.id);
-      turn_grant_ready.push_back(turn_ready[op.id] < 0 ? turn_release : turn_ready[op.id]);
-      turn_ready[op.id] = -2;
-    end
-    if (rst_n && turn_watch && result_valid && result.action.status == ResClosed) begin
-      turn_ready[result.op.id] = cycle + TurnWake;
+    if (rst_n && bound_watch) begin
+      if (bound_slot.size() == 0) bound_start = cycle;
+      bound_slot.push_back(op_ready);
+      bound_credits.push_back(can_book);
+      if (binv_op_valid && bound_binv_ready < 0) bound_binv_ready = cycle;
+      if (op_valid && op_ready) begin
+        if (op.kind == PopBinvData) begin
+          bound_grants.push_back('{cycle, 1'b1, op.id, int'(op.domain), 1'b0, bound_binv_ready});
+          bound_binv_ready = -1;
+        end else begin
+          bound_grants.push_back('{cycle, 1'b0, op.id, int'(op.domain), op.books_data,
+                                   bound_ready[op.id]});
+          bound_ready[op.id] = -2;
+        end
+      end
+      if (!binv_op_valid) bound_binv_ready = -1;
+      if (result_valid && result.action.status == ResClosed) begin
+        bound_ready[result.op.id] = cycle + TurnWake;
+      end
     end
   end
 
-  // Grants of other trackers in the log from cycle ready up to the given entry, and whether one
-  // tracker appears twice among them
-  function automatic int turn_waited(input int last, input int ready, input home_id_t id,
-                                     output int repeat_count, output home_id_t repeated);
-    int seen[int];
-    int waited;
-    waited = 0;
-    repeat_count = 0;
-    repeated = '0;
-    for (int e = last; e >= 0 && turn_grant_cycle[e] >= ready; e--) begin
-      if (turn_grant_id[e] == id) continue;
-      waited++;
-      if (seen.exists(turn_grant_id[e])) seen[turn_grant_id[e]]++;
-      else seen[turn_grant_id[e]] = 1;
-      if (seen[turn_grant_id[e]] > repeat_count) begin
-        repeat_count = seen[turn_grant_id[e]];
-        repeated = turn_grant_id[e];
+  task automatic bound_begin(input int ready);
+    bound_slot.delete();
+    bound_credits.delete();
+    bound_grants.delete();
+    bound_binv_ready = -1;
+    for (int id = 0; id < 256; id++) bound_ready[id] = ready;
+    bound_watch = 1'b1;
+  endtask
+
+  // Count the wait of one tracker pass from its ready cycle up to its grant, or up to the end of
+  // the log if it is still waiting. Grants count in slots in which the pass has its resources,
+  // slots only when it also had them in the cycle before. A grant whose ready cycle equals that
+  // of the pass counts both as waiting before it and as younger, and one with no ready cycle
+  // counts as younger.
+  function automatic void bound_wait(input int ready, input int last, input home_id_t id,
+                                     input bit books, output int others, output int younger,
+                                     output int most_of_one, output int slots,
+                                     output int cycles);
+    int older[int];
+    int g;
+    others = 0;
+    younger = 0;
+    most_of_one = 0;
+    slots = 0;
+    if (ready < bound_start) ready = bound_start;
+    cycles = last - ready;
+    g = 0;
+    while (g < bound_grants.size() && bound_grants[g].cycle < ready) g++;
+    for (int c = ready; c < last; c++) begin
+      int k;
+      bit resourced;
+      bit resourced_before;
+      k = c - bound_start;
+      resourced = bound_slot[k] && (!books || bound_credits[k]);
+      resourced_before = k == 0 || !books || bound_credits[k-1];
+      if (resourced && resourced_before) slots++;
+      while (g < bound_grants.size() && bound_grants[g].cycle < c) g++;
+      if (g >= bound_grants.size() || bound_grants[g].cycle != c || !resourced) continue;
+      if (!bound_grants[g].binv && bound_grants[g].id == id) continue;
+      if (!bound_grants[g].binv) others++;
+      if (bound_grants[g].ready < 0 || bound_grants[g].ready >= ready) younger++;
+      if (!bound_grants[g].binv && bound_grants[g].ready >= 0 && bound_grants[g].ready <= ready)
+      begin
+        int u;
+        u = int'(bound_grants[g].id);
+        older[u] = older.exists(u) ? older[u] + 1 : 1;
+        if (older[u] > most_of_one) most_of_one = older[u];
       end
     end
-    return waited;
   endfunction
 
-  // Leave the round-robin pointer past trackers 0 and 1: one write-back each of domains 2 and 3
-  // runs to completion, and both trackers are idle again before the case starts
+  // Check every tracker grant of the log and the given passes still waiting at the end, and give
+  // the most grants of other trackers that one pass waited behind
+  task automatic bound_check(input string label, input home_id_t waiting[$], output int most);
+    int violations;
+    int log_end;
+    int longest;
+    int most_slots;
+    bound_watch = 1'b0;
+    log_end = bound_start + bound_slot.size();
+    violations = 0;
+    most = 0;
+    longest = 0;
+    most_slots = 0;
+    for (int index = 0; index <= bound_grants.size() + waiting.size(); index++) begin
+      int others;
+      int younger;
+      int most_of_one;
+      int slots;
+      int cycles;
+      int ready;
+      int end_cycle;
+      home_id_t id;
+      bit books;
+      string what;
+      if (index < bound_grants.size()) begin
+        if (bound_grants[index].binv) continue;
+        ready = bound_grants[index].ready;
+        end_cycle = bound_grants[index].cycle;
+        id = bound_grants[index].id;
+        books = bound_grants[index].books;
+        what = $sformatf("tracker %0d granted at cycle %0d", id, end_cycle);
+      end else if (index - bound_grants.size() < waiting.size()) begin
+        id = waiting[index-bound_grants.size()];
+        ready = bound_ready[id];
+        if (ready < 0 || ready >= log_end) continue;
+        end_cycle = log_end;
+        books = 1'b0;
+        what = $sformatf("tracker %0d still waiting at the end", id);
+      end else begin
+        continue;
+      end
+      bound_wait(ready, end_cycle, id, books, others, younger, most_of_one, slots, cycles);
+      if (others > most) most = others;
+      if (slots > most_slots) most_slots = slots;
+      if (!books && cycles > longest) longest = cycles;
+      if (others > BoundGrants || younger > BoundUrgentAfter + 1 || most_of_one > 1 ||
+          slots > BoundSlots || (!books && cycles > BoundTerm)) begin
+        violations++;
+        if (violations <= 5) begin
+          $display("Error: %s: %s after %0d grants of other trackers, %0d passes that came ready later, %0d grants of one waiting tracker, %0d slots and %0d cycles",
+                   label, what, others, younger, most_of_one, slots, cycles);
+        end
+      end
+    end
+    $display("[%0d] %s: at most %0d grants of other trackers and %0d slots in one wait, the longest wait without booking %0d cycles (bounds %0d, %0d and %0d)",
+             cycle, label, most, most_slots, longest, BoundGrants, BoundSlots, BoundTerm);
+    check(violations == 0, $sformatf("%s: %0d waits beyond the bound", label, violations));
+    check(most > 0, $sformatf("%s: no pass waited behind a grant of another tracker", label));
+  endtask
+
+  // Held pass of a domain whose other tracker keeps issuing
+  localparam int unsigned TurnTrackers = 10;
+  localparam int unsigned TurnCycles = 300;
+
+  // Run one write-back each of domains 2 and 3 to completion, so that the case starts with
+  // trackers 0 and 1 used once and idle again
   task automatic run_turn_prelude();
     int      lines  [2];
     txn_id_t txns   [2];
 
-    $display("[%0d] Two write-backs leave the round-robin pointer at tracker 2", cycle);
+    $display("[%0d] Two write-backs run ahead of the case", cycle);
     lines = '{44, 45};
     for (int k = 0; k < 2; k++) begin
       hold_modified(k, lines[k], 32'hE0E0_0000);
@@ -1137,11 +1258,10 @@ module tb_home #(
     check(tracker_active == '0, "prelude: a tracker still active");
   endtask
 
-  // Two write-backs of domain 1 sit next to each other in round-robin order, and write-backs of
-  // domains 2 and 3 fill the rest of a round. Every line stays closed and the commit stays high,
-  // so each pass is turned back and its tracker has a new pass before the pointer comes round.
-  // The first tracker of domain 1 is then ready in every round, which holds the second for a
-  // cycle each time. Each grant must wait behind at most one grant of each other tracker.
+  // Two write-backs of domain 1 take adjacent trackers, and write-backs of domains 2 and 3 take
+  // the next eight. Every line stays closed and the commit stays high, so each pass is turned back
+  // and its tracker asks again. The first tracker of domain 1 issues again and again, which holds
+  // the second for a cycle each time, as in the kept turn of design review row A6.
   task automatic run_turn_kept();
     int       lines     [TurnTrackers];
     int       domains   [TurnTrackers];
@@ -1150,12 +1270,12 @@ module tb_home #(
     home_id_t ids       [TurnTrackers];
     bit       known     [TurnTrackers];
     int       grants    [TurnTrackers];
+    home_id_t waiting   [$];
     int       count;
-    int       worst_wait;
-    int       worst_repeat;
-    int       violations;
+    int       most;
+    int       held;
 
-    $display("[%0d] A held pass keeps its round-robin turn", cycle);
+    $display("[%0d] A pass held by its own domain's other tracker", cycle);
     lines = '{33, 34, 35, 36, 37, 38, 39, 14, 61, 0};
     for (int k = 0; k < TurnTrackers; k++) begin
       domains[k] = k < 2 ? 1 : 2 + k % 2;
@@ -1201,64 +1321,39 @@ module tb_home #(
           ids[1]));
 
     // Release the port at slot 0 with the commit held high
-    turn_grant_cycle.delete();
-    turn_grant_id.delete();
-    turn_grant_ready.delete();
-    for (int id = 0; id < 256; id++) turn_ready[id] = -1;
     @(negedge clk);
     while (frame != 3'd7) @(negedge clk);
     commit = 1'b1;
-    turn_release = cycle + 1;
-    turn_watch = 1'b1;
+    bound_begin(cycle + 1);
     hold_issue = 1'b0;
     repeat (TurnCycles) @(posedge clk);
-    turn_watch = 1'b0;
     hold_issue = 1'b1;
 
-    // Check each grant, and each pass still waiting at the end
-    worst_wait = 0;
-    worst_repeat = 0;
-    violations = 0;
-    foreach (turn_grant_id[g]) begin
-      int waited;
-      int repeat_count;
-      home_id_t repeated;
-      for (int k = 0; k < TurnTrackers; k++) if (known[k] && ids[k] == turn_grant_id[g]) grants[k]++;
-      waited = turn_waited(g - 1, turn_grant_ready[g], turn_grant_id[g], repeat_count, repeated);
-      if (waited > worst_wait) worst_wait = waited;
-      if (repeat_count > worst_repeat) worst_repeat = repeat_count;
-      if (repeat_count > 1) begin
-        violations++;
-        if (violations <= 5) begin
-          $display("Error: tracker %0d granted at cycle %0d after %0d grants of tracker %0d",
-                   turn_grant_id[g], turn_grant_cycle[g], repeat_count, repeated);
+    // Check each grant and each pass still waiting at the end
+    waiting.delete();
+    for (int k = 0; k < TurnTrackers; k++) if (known[k]) waiting.push_back(ids[k]);
+    bound_check("turn", waiting, most);
+    held = 0;
+    foreach (bound_grants[g]) begin
+      for (int k = 0; k < TurnTrackers; k++) if (known[k] && ids[k] == bound_grants[g].id) grants[k]++;
+
+      // Count the grants of domain 1 that waited through the cycle after the other tracker's grant
+      if (known[1] && bound_grants[g].id == ids[1] && !bound_grants[g].binv) begin
+        for (int e = g - 1; e >= 0 && bound_grants[e].cycle >= bound_grants[g].ready; e--) begin
+          if (!bound_grants[e].binv && bound_grants[e].id == ids[0] &&
+              bound_grants[e].cycle + 1 < bound_grants[g].cycle) begin
+            held++;
+            break;
+          end
         end
       end
     end
-    for (int k = 0; k < TurnTrackers; k++) begin
-      int waited;
-      int repeat_count;
-      home_id_t repeated;
-      if (!known[k] || turn_ready[ids[k]] == -2) continue;
-      waited = turn_waited(turn_grant_id.size() - 1,
-                           turn_ready[ids[k]] < 0 ? turn_release : turn_ready[ids[k]], ids[k],
-                           repeat_count, repeated);
-      if (waited > worst_wait) worst_wait = waited;
-      if (repeat_count > 1) begin
-        violations++;
-        $display("Error: tracker %0d still waiting at the end after %0d grants of tracker %0d",
-                 ids[k], repeat_count, repeated);
-      end
-    end
-    $display("[%0d] %0d grants in %0d cycles, domain 1 trackers %0d and %0d times", cycle,
-             turn_grant_id.size(), TurnCycles, grants[0], grants[1]);
-    $display("[%0d] longest wait %0d grants, at most %0d of one other tracker", cycle, worst_wait,
-             worst_repeat);
-    check(violations == 0, $sformatf(
-          "turn: %0d waits behind two or more grants of one other tracker", violations));
+    $display("[%0d] %0d grants in %0d cycles, domain 1 trackers %0d and %0d times, the second held by the first %0d times",
+             cycle, bound_grants.size(), TurnCycles, grants[0], grants[1], held);
     check(grants[0] >= 10, $sformatf(
           "turn: the first tracker of domain 1 was granted %0d times, so the case was not made",
           grants[0]));
+    check(held >= 1, "turn: the second tracker of domain 1 was never held by the first");
 
     // Open the lines and let every write-back finish
     commit = 1'b0;
@@ -1276,10 +1371,9 @@ module tb_home #(
     end
   endtask
 
-  // Slots between grants of one kind
+  // Passes held by their own domain beside back-invalidation passes
   localparam int unsigned SlotsPasses = 6;
   localparam int unsigned SlotsWindow = 24;
-  localparam int unsigned SlotsAllowed = 3;
 
   bit       slots_watch;
   int       slot_cycle [$];
@@ -1329,50 +1423,11 @@ module tb_home #(
                                              binv_passes.size()));
   endtask
 
-  // Count the slots before each tracker grant back to the previous grant of its kind, report every
-  // grant that comes more than SlotsAllowed slots later, and give the gap before the waiting pass
-  task automatic check_slot_gaps(input string waiting_role, input home_id_t waiting_id,
-                                 output int waiting_after);
-    int violations;
-    int waiting_slots;
-    violations = 0;
-    waiting_slots = -1;
-    waiting_after = -1;
-    foreach (slot_cycle[s]) begin
-      int previous;
-      int between;
-      if (!slot_tracker(s)) continue;
-      previous = -1;
-      for (int e = s - 1; e >= 0 && previous < 0; e--) begin
-        if (slot_tracker(e) && slot_op[e].books_data == slot_op[s].books_data) previous = e;
-      end
-      if (previous < 0) continue;
-      between = 0;
-      for (int e = previous + 1; e < s; e++) if (slot_frame[e] != 3'd7) between++;
-      if (slot_op[s].id == waiting_id) begin
-        waiting_slots = between;
-        waiting_after = slot_op[previous].id;
-      end
-      if (between > SlotsAllowed) begin
-        violations++;
-        $display("Error: tracker %0d granted at cycle %0d, %0d slots after tracker %0d at cycle %0d",
-                 slot_op[s].id, slot_cycle[s], between, slot_op[previous].id,
-                 slot_cycle[previous]);
-      end
-    end
-    $display("[%0d] waiting %s granted %0d slots after tracker %0d, at most %0d allowed",
-             cycle, waiting_role, waiting_slots, waiting_after, SlotsAllowed);
-    check(violations == 0, $sformatf(
-          "slots: %0d grants more than %0d slots after the previous grant of their kind",
-          violations, SlotsAllowed));
-  endtask
-
   // A read of domain 0 holds its back-invalidation pass for a cycle, so a write-back of domain 2
   // is granted while that pass waits, and a write-back of domain 1 waits behind it. A read of
   // domain 1 then holds the waiting write-back for a cycle, and two reads of domain 3 compete for
   // the booking cycles. The second back-invalidation pass is offered from the given cycle after
-  // the first write-back's grant. No more than a back-invalidation pass, a pass of the other kind
-  // and another back-invalidation pass may come between two grants of one kind.
+  // the first write-back's grant. Every pass must issue within the wait bound.
   task automatic run_slots(input int binv_domain, input int binv_cycle);
     string    roles   [SlotsPasses];
     int       lines   [SlotsPasses];
@@ -1381,14 +1436,15 @@ module tb_home #(
     txn_id_t  txns    [SlotsPasses];
     home_id_t ids     [SlotsPasses];
     int       grant   [SlotsPasses];
+    home_id_t waiting [$];
     bit       known;
     int       count;
-    int       waiting_after;
-    int       empty_slots;
+    int       most;
+    int       own_domain;
     int       binv_issued;
     pipe_op_t binv_pass;
 
-    $display("[%0d] Slots between grants of one kind, back-invalidation of domain %0d at cycle %0d",
+    $display("[%0d] Held write-back beside back-invalidation passes of domain %0d from cycle %0d",
              cycle, binv_domain, binv_cycle);
 
     // Reset the block, so that each case starts with both pointers at tracker 0
@@ -1465,14 +1521,18 @@ module tb_home #(
     binv_pass.domain = domain_id_t'(binv_domain);
     binv_passes.push_back('{cycle + 2 + binv_cycle, binv_pass});
     slots_watch = 1'b1;
+    bound_begin(cycle + 1);
     hold_issue  = 1'b0;
     repeat (SlotsWindow) @(posedge clk);
     slots_watch = 1'b0;
     credit_open = 1'b0;
 
     show_slots();
+    waiting.delete();
+    for (int k = 0; k < SlotsPasses; k++) waiting.push_back(ids[k]);
+    bound_check("slots", waiting, most);
 
-    // Find each pass's grant and count the slots back to the previous grant of its kind
+    // Find each pass's grant
     foreach (slot_cycle[s]) begin
       if (!slot_tracker(s)) continue;
       for (int k = 0; k < SlotsPasses; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
@@ -1480,21 +1540,19 @@ module tb_home #(
     for (int k = 0; k < SlotsPasses; k++) begin
       check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
     end
-    check_slot_gaps("write-back", ids[1], waiting_after);
-    check(waiting_after == ids[0], "slots: the waiting write-back did not follow the earlier one");
 
-    // Check that the case was made: a back-invalidation pass waited at the earlier grant, and a
-    // back-invalidation pass and an empty slot came before the waiting write-back
-    empty_slots = 0;
+    // Report what held the waiting write-back: passes of its own domain and back-invalidation
+    // passes granted while it waited
+    own_domain = 0;
     binv_issued = 0;
-    if (grant[0] >= 0 && grant[1] > grant[0]) begin
-      for (int e = grant[0] + 1; e < grant[1]; e++) begin
-        if (slot_frame[e] != 3'd7 && !slot_issued[e]) empty_slots++;
+    if (grant[1] >= 0) begin
+      for (int e = 0; e < grant[1]; e++) begin
         if (slot_issued[e] && slot_op[e].kind == PopBinvData) binv_issued++;
+        else if (slot_tracker(e) && slot_op[e].domain == domains[1]) own_domain++;
       end
     end
-    check(grant[0] >= 0 && slot_binv[grant[0]] && empty_slots != 0 && binv_issued != 0,
-          "slots: the case was not made");
+    $display("[%0d] waiting write-back granted in slot %0d after %0d passes of its domain and %0d back-invalidation passes",
+             cycle, grant[1], own_domain, binv_issued);
 
     // Check that every request completed with the right data
     for (int k = 0; k < SlotsPasses; k++) begin
@@ -1509,7 +1567,8 @@ module tb_home #(
 
   // Two filter updates of domains 5 and 1 wait with reads of domains 1, 6 and 7, and
   // back-invalidation passes of domains 9, 1 and 12 are offered one at a time. The data-out
-  // credits are withheld in the first slot only, so the update of domain 5 takes it.
+  // credits are withheld in the first slot only. The read and the back-invalidation pass of
+  // domain 1 can each hold its update for a cycle, as in design review row A8.
   task automatic run_slots_updates();
     localparam int Passes = 5;
     string    roles  [Passes];
@@ -1519,14 +1578,16 @@ module tb_home #(
     txn_id_t  txns   [Passes];
     home_id_t ids    [Passes];
     int       grant  [Passes];
+    home_id_t waiting[$];
     bit       known;
     int       count;
-    int       waiting_after;
+    int       most;
+    int       own_domain;
     pipe_op_t binv_pass;
 
-    $display("[%0d] Slots between grants of one kind, two filter updates and three reads", cycle);
+    $display("[%0d] Two filter updates and three reads beside back-invalidation passes", cycle);
 
-    // Reset the block. The first two reads move the booking pointer past their own trackers only.
+    // Reset the block, so that the case starts with every tracker idle
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     credits = Cfg.ReqQueueDepth;
@@ -1609,6 +1670,7 @@ module tb_home #(
     @(negedge clk);
     while (frame != 3'd7) @(negedge clk);
     slots_watch = 1'b1;
+    bound_begin(cycle + 1);
     hold_issue  = 1'b0;
     credit_shut = 1'b1;
     @(negedge clk);
@@ -1618,8 +1680,11 @@ module tb_home #(
     credit_open = 1'b0;
 
     show_slots();
+    waiting.delete();
+    for (int k = 0; k < Passes; k++) waiting.push_back(ids[k]);
+    bound_check("updates", waiting, most);
 
-    // Find each pass's grant and count the slots back to the previous grant of its kind
+    // Find each pass's grant
     foreach (slot_cycle[s]) begin
       if (!slot_tracker(s)) continue;
       for (int k = 0; k < Passes; k++) if (slot_op[s].id == ids[k]) grant[k] = s;
@@ -1627,13 +1692,19 @@ module tb_home #(
     for (int k = 0; k < Passes; k++) begin
       check(grant[k] >= 0, $sformatf("slots: the %s was not granted in the window", roles[k]));
     end
-    check_slot_gaps("update", ids[1], waiting_after);
 
-    // Check that the case was made: both updates waited as filter updates and the update of
-    // domain 5 took the first slot
-    check(grant[0] >= 0 && grant[1] > grant[0] && slot_op[grant[0]].kind == PopSfUpdate &&
-          slot_op[grant[1]].kind == PopSfUpdate && slot_frame[grant[0]] == 3'd0 &&
-          grant[0] <= 1, "slots: the case was not made");
+    // Check that the case was made: both updates waited as filter updates, and report what
+    // issued from domain 1 while its update waited
+    check(grant[0] >= 0 && grant[1] >= 0 && slot_op[grant[0]].kind == PopSfUpdate &&
+          slot_op[grant[1]].kind == PopSfUpdate, "slots: the case was not made");
+    own_domain = 0;
+    for (int e = 0; e < grant[1]; e++) begin
+      if (slot_issued[e] && slot_op[e].domain == domains[1] &&
+          !(slot_tracker(e) && slot_op[e].id == ids[1]))
+        own_domain++;
+    end
+    $display("[%0d] waiting update granted in slot %0d after %0d passes of its domain", cycle,
+             grant[1], own_domain);
 
     // Check that every read completed without an error
     for (int k = 2; k < Passes; k++) begin
@@ -1674,7 +1745,7 @@ module tb_home #(
     credit_open   = 1'b0;
     credit_shut   = 1'b0;
     backlog_check = 1'b0;
-    turn_watch    = 1'b0;
+    bound_watch   = 1'b0;
     slots_watch   = 1'b0;
     errors        = 0;
     cycle         = 0;

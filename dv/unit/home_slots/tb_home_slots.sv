@@ -1,4 +1,4 @@
-// Home engine testbench, slots between grants of one kind
+// Home engine testbench, held passes beside back-invalidation passes
 
 module tb_home_slots;
 

@@ -1,4 +1,4 @@
-// Home engine testbench, held pass and its round-robin turn
+// Home engine testbench, pass held by its own domain
 
 module tb_home_turn;
 
