@@ -15,7 +15,8 @@ endtask
 
 task automatic setup_partitions(int unsigned domains);
   for (int unsigned index = 0; index < domains; index++) begin
-    setup_domain(index + 1, index, 2 * index, 2, index % NumColumns, std_lchunks);
+    setup_domain(index + 1, index, partition_chunks * index, partition_chunks,
+                 index % NumColumns, std_lchunks);
   end
   foreach (cores[core]) cores[core].domain = domain_id_t'((core % domains) + 1);
   tb_info("partitions set up");
@@ -677,6 +678,21 @@ endtask
 
 // Cleared by a characterization run, which reports the lookup rate without the target
 bit all_hit_target_checked = 1'b1;
+int unsigned all_hit_domains = 4;
+real all_hit_first_rate;
+
+// Give each domain enough chunks for one own line per set. Fewer domains than four have more
+// cores each, and their lines would otherwise meet other cores' lines in a set.
+task automatic all_hit_chunks(int unsigned domains);
+  int unsigned lines;
+  lines = (NumCores + domains - 1) / domains * all_hit_lines;
+  partition_chunks = (lines + TbCfg.BlockSets - 1) / TbCfg.BlockSets;
+  if (partition_chunks < 2) partition_chunks = 2;
+  if (partition_chunks > std_lchunks.size() || partition_chunks * domains > LlcChunks)
+    fail_now($sformatf("%0d domains need %0d chunks each for their own lines", domains,
+                       partition_chunks));
+  tb_info($sformatf("%0d lines of each domain in %0d chunks", lines, partition_chunks));
+endtask
 
 // Each core reads lines of its own that stay in the LLC and writes them back
 task automatic test_all_hit_mix();
@@ -687,8 +703,10 @@ task automatic test_all_hit_mix();
   int unsigned read_passes;
   int unsigned writeback_passes;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = all_hit_domains;
   watchdog_limit = 300000;
+  all_hit_chunks(domains);
   start_block(domains);
   traffic_domains = domains;
   foreach (cores[core]) cores[core].keep_log = 1'b0;
@@ -728,6 +746,7 @@ task automatic test_all_hit_mix();
   tb_info($sformatf("passes in the window: %0d of reads, %0d of write-backs",
                     read_passes, writeback_passes));
   first_rate = real'(mesh.first_lookups) / real'(cycles);
+  all_hit_first_rate = first_rate;
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
           "request link idle with a request waiting for a credit in %0d of %0d cycles",
@@ -763,12 +782,21 @@ task automatic test_all_hit_mix();
   report_hit_latency();
 endtask
 
+// The all-hit mix with two domains of more cores each, reported without a target
+task automatic test_all_hit_mix_two_domains();
+  all_hit_domains = 2;
+  all_hit_target_checked = 1'b0;
+  test_all_hit_mix();
+  $display("MEASURE all_hit_two_domains_lookups_per_cycle %0.3f -", all_hit_first_rate);
+endtask
+
 // Clean read misses with the 80-cycle memory
 task automatic test_miss_rate();
   int unsigned domains;
   real rate;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = 4;
   watchdog_limit = 300000;
   start_block(domains);
   traffic_domains = domains;
@@ -797,7 +825,8 @@ endtask
 task automatic test_link_booking();
   int unsigned domains;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = 4;
   watchdog_limit = 300000;
   start_block(domains);
   traffic_domains = domains;
@@ -2204,6 +2233,7 @@ task automatic run_test();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_first_access": test_reset_first_access();
     "all_hit_mix": test_all_hit_mix();
+    "all_hit_mix_two_domains": test_all_hit_mix_two_domains();
     "miss_rate": test_miss_rate();
     "link_booking": test_link_booking();
     "hit_binv_full": test_hit_binv_full();

@@ -11,6 +11,9 @@ bit read_only_done[line_addr_t];
 bit traffic_skip[int unsigned];
 int unsigned all_hit_lines = 4;
 
+// Chunks of each array that setup_partitions gives each domain
+int unsigned partition_chunks = 2;
+
 function automatic int unsigned domain_index(int unsigned core);
   return core % traffic_domains;
 endfunction
@@ -105,7 +108,8 @@ function automatic line_addr_t own_line(int unsigned core, int unsigned index);
   int unsigned set;
   rank = core / traffic_domains;
   set  = rank * all_hit_lines + index;
-  return tb_addr(domain_index(core) + 1, (set / TbCfg.BlockSets) % 2, set % TbCfg.BlockSets, 1);
+  return tb_addr(domain_index(core) + 1, (set / TbCfg.BlockSets) % partition_chunks,
+                 set % TbCfg.BlockSets, 1);
 endfunction
 
 // Clean reads of lines never read before, dropped once granted
