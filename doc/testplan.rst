@@ -462,18 +462,21 @@ holds only for these conditions, which every flush test keeps:
 A noted tracker needs at most two passes (its first pass and one after its
 snoops), one snoop round, one memory read behind a write of the same line,
 one write-back buffer entry for a dirty victim, and its completion and
-CompAck. By the specification, each grant that it needs waits behind at most
-one grant of each of the other 47 trackers, and each pass behind at most one
-pass of its own kind from each of them. The memory model returns due
+CompAck. By the specification, each grant of the completion link, the memory
+read requests and the write-back buffer that it needs waits behind at most
+one grant of each of the other 47 trackers. While one of its passes waits,
+the other trackers are granted at most (N - 1) + (K + 1) = 95 passes in the
+issue slots in which the pass has its resources, with N = 48 trackers and
+K = 47 (Interface specification, FLUSH_DOMAIN). The memory model returns due
 reads in random order, and the allowance lets a read wait for every other
 outstanding read once. A first pass of a read or upgrade books data-out
-cycles, and it also waits 9 cycles for each line forwarded outside a booking
-while it waits. Such a line is a memory fill on its way to its requester, so
-there is at most one for each request. Each of the 47 other trackers can
-forward the line of the request that it holds when the noted pass comes
-ready, and that of one more request, whose first pass is its one booking
-pass ahead of the noted pass. At most 2 x 47 = 94 lines are therefore
-forwarded during the wait. In the table, C is the number of cores of the
+cycles, and it cannot issue while the domain has fewer than two free data-out
+credits. A line forwarded outside a booking closes the bookings for up to 9
+cycles. Such a line is a memory fill on its way to its requester, so there is
+at most one for each request. Each of the 47 other trackers can forward the
+line of the request that it holds when the noted pass comes ready, and that
+of one more request. At most 2 x 47 = 94 lines are therefore forwarded during
+the wait. In the table, C is the number of cores of the
 flushed domain and P the number of its lines that can hold filter entries.
 
 .. list-table:: Terms of the in-flight allowance W
@@ -483,15 +486,15 @@ flushed domain and P the number of its lines that can hold filter entries.
      - Cycles
      - Reason
    * - pass issue
-     - 223
-     - one pass of its kind from every other tracker, each followed by a
-       back-invalidation pass, a pass of the other kind and another
-       back-invalidation pass (4 x 47 = 188 slots), the migration slot in
-       every frame (188 x 8 / 7, rounded up to 215), and one frame
+     - 230
+     - the 95 grants of the bound and one older back-invalidation pass
+       (96 events), a slot that issues nothing after each event and one
+       more (2 x 96 + 2 = 194 slots), the migration slot in every frame
+       (194 x 8 / 7, rounded up to 222), and one frame
    * - booking pass issue
-     - 223 + 9 x 94 = 1,069
-     - the pass-issue term, and the wait of each of the 94 lines that can
-       be forwarded meanwhile
+     - 230 + 10 x 94 = 1,170
+     - the pass-issue term, and for each of the 94 lines that can be
+       forwarded meanwhile its wait of 9 cycles and the slot after it
    * - snoop round
      - (48 + 16) x C + 3 + 4
      - one round of every tracker and shared back-invalidation entry ahead
@@ -524,22 +527,18 @@ flushed domain and P the number of its lines that can hold filter entries.
      - the register read that sees the posted result
 
 A pass that can place a line also waits for buffer room before it issues
-(Microarchitecture, Room bookings). Room returns with one write-back buffer
-write every two cycles or one write-queue drain in each free P5, which fits in
-the 4 cycles a tracker that the pass-issue term allows, so the terms are
-unchanged.
+(Microarchitecture, Room bookings). The bound counts only the slots in which
+the pass has room, so a slot is empty of such a pass only while the buffers
+are full. The specification gives no term for these intervals, and the tests
+take the pass-issue term of 230 cycles as it is stated.
 
-A pass is also held for a cycle after a pass of its own domain, and it keeps
-its round-robin turn (Microarchitecture, Home and pipeline). A slot that the
-hold leaves empty is a cycle of the other kind in which only passes of the
-held domain were ready, so it takes the place of the pass of the other kind
-in the four slots above and adds no cycle. When the passes ahead of a noted
-tracker all belong to the flushed domain, that domain issues one pass every
-two cycles, which the four slots a tracker already allow. The term does not
-cover a noted pass that its own domain holds in cycle after cycle of its
-kind, nor a held pass of another tracker that the round-robin order had
-passed before the noted pass came ready and that issues after it (the
-interface specification's own-domain case, and design review row A6).
+A pass is also held for a cycle after a pass of its own domain. A slot that
+the hold leaves empty comes right after an issue, and a slot in which no
+booking can be made comes right after a booking, so each empty slot follows
+one of the 96 events, which the doubling in the term covers. The bound has no
+exception: a noted pass that its own domain's new requests keep holding is
+passed by at most K + 1 of them, and after that no younger pass issues while
+it has its resources.
 
 A fill that is sent to its requester starts within 9 cycles once the block
 holds two data-out credits beyond those of the reads already issued
@@ -568,18 +567,18 @@ figures:
      - T
    * - large
      - 16
-     - 2,899
+     - 3,007
      - 1,173
      - 168
-     - 4,240
-     - 9,052
+     - 4,348
+     - 9,160
    * - small
      - 4
-     - 2,119
+     - 2,227
      - 405
      - 168
-     - 2,692
-     - 6,864
+     - 2,800
+     - 6,972
 
 Flush, credit loop and owner range tests
 ----------------------------------------
@@ -636,6 +635,12 @@ Flush, credit loop and owner range tests
        run. It reports the lookup rate without checking the target, and it
        still checks data, coherence, the read-hit latency and the credit
        return.
+   * - ``all_hit_mix_two_domains``
+     - ``all_hit_mix`` with two domains, each given enough chunks for one own
+       line per set (four on the large build). It reports the lookup rate
+       without a target and checks that no access misses. The large build
+       reached 3,500 first lookups in 4,000 cycles (0.875) and the small
+       build 0.853, in the simulator and in Verilator.
    * - ``owner_write_range``
      - owner writes of both tables. The lowest and highest domains of the
        build and FREE are taken. On the small build, domains 16, 17 and 63
@@ -751,16 +756,17 @@ specification as follows:
    1 and 2 send only reads, whose grants travel with their data. At most 5
    other requests of domain 3 are open, so at most 5 completions go first.
 #. A read's tracker issues its first pass. The issue slots are granted
-   round-robin among the trackers within each kind of pass, and the first
-   pass of a read books data-out cycles, so the pass waits at most 1,069
-   cycles, the booking pass issue term of the flush bound above.
+   within the wait bound of the interface specification (FLUSH_DOMAIN), and
+   the first pass of a read books data-out cycles, so the
+   pass waits at most 1,170 cycles, the booking pass issue term of the flush
+   bound above.
 #. The rest is the latency of the same request on the idle block, W0 = 8
    cycles from the flit to WB_PULL and R0 = 5 from the flit to the first
    issue on both builds. The test measures both first, with domain 3 alone
    and one request at a time, and fails if either is longer, so a slower
    idle path cannot widen the bounds.
 
-The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,069 for
+The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,170 for
 a read.
 
 .. list-table:: Tracker timing figures (simulator and Verilator)
@@ -801,7 +807,7 @@ a read.
      - 20
      - 21
    * - ``reservation_hold``: longest read wait of domain 3
-     - R0 + 1,084 = 1,089
+     - R0 + 1,185 = 1,190
      - 79
      - 69
 
@@ -1001,16 +1007,16 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        cycle in which its request credit came back plus 2, and for a
        write-back the second pulled beat plus 4. These are the delays to the
        pass on the idle block, which the test measures first with the domain
-       alone and fails if either is longer. From 2 cycles after that cycle to
-       its issue, no other
-       tracker may be granted twice with a pass of the same kind (booking
-       passes, which are the first passes of reads and upgrades, or the other
-       passes). The wait of a write-back must stay within the pass-issue term
-       of 223 cycles, and that of a read within the booking pass issue term
-       of 1,069 cycles. At least 200 first passes must be checked, at least 20 must
-       issue two cycles after a pass of the domain after waiting through the
-       held cycle, and at least one of them must come from the tracker after
-       the one that issued before it.
+       alone and fails if either is longer. From that cycle to its issue,
+       the passes of other trackers are counted, and there must be at most
+       95 of them. The ports do not show the block's room, and the test does
+       not follow the data-out credits, so every slot is counted, which is
+       stricter than the bound. The wait of a write-back must stay within the pass-issue term
+       of 230 cycles, and that of a read within the booking pass issue term
+       of 1,170 cycles. At least 200 first passes must be checked, and at
+       least 20 of them must have waited through the cycle after a pass of
+       their own domain. No pass may issue in the cycle after a pass of its
+       own domain.
    * - ``adjacent_pass_same_set``
      - case 14 of the pipeline protocol model. Domain 1 has one LLC column of
        chunk 0. In each of 12 sets line A is placed by a write-back of its
@@ -1080,33 +1086,27 @@ data-out link and the booking pass issue term.
      - 892, 190; 892, 66
      - 619, 312; 619, 316
    * - ``hold_turn_kept``
-     - first passes of domain 1 checked, and those that waited behind two
-       grants of one other tracker of their kind
-     - 200, 0
-     - 597, 2
-     - 602, 1
-   * - ``hold_turn_kept``
-     - most grants of one other tracker of the same kind while a first pass
-       of domain 1 waits
-     - 1
-     - 2
-     - 2
+     - first passes of domain 1 checked, and the most passes of other
+       trackers while one of them waits
+     - 200, 95
+     - 595, 62
+     - 589, 61
    * - ``hold_turn_kept``
      - longest wait of a first pass of domain 1, write-back and read (cycles)
-     - 223, 1,069
-     - 52, 112
-     - 49, 103
+     - 230, 1,170
+     - 35, 84
+     - 24, 84
    * - ``hold_turn_kept``
-     - passes held for a cycle and issued next, and of those from the next
-       tracker
-     - 20, 1
-     - 15, 4
-     - 19, 8
+     - first passes that waited through the cycle after a pass of their
+       domain, and the longest wait among them
+     - 20, 1,170
+     - 446, 84
+     - 456, 84
    * - ``hold_turn_kept``
      - FLUSH_DOMAIN time (cycles)
      - the flush bound
-     - 4,765 of 7,460
-     - 4,105 of 6,382
+     - 4,740 of 7,568
+     - 4,130 of 6,490
    * - ``adjacent_pass_same_set``
      - rounds with A ready beside the fill that replaced it
      - 1
@@ -1122,114 +1122,63 @@ data-out link and the booking pass issue term.
 No test saw two passes of one domain in adjacent cycles, and every read hit
 returned its first beat after 9 cycles.
 
-The home unit testbench has a second top, ``unit/home_turn``, which runs
-only this case of the round-robin turn. Two write-backs of domains 2 and 3
-first run to completion on trackers 0 and 1, so the pointer stands at
-tracker 2. Write-backs of domain 1 then take trackers 0 and 1, and eight of
-domains 2 and 3 in turn take trackers 2 to 9. Every line is closed and the
-commit stays high for 300 cycles, so each pass is turned back and its tracker
-is ready again before the pointer comes round. For every grant, and for every
-pass still waiting at the end, no other tracker may be granted twice from 2
-cycles after the turned-back pass reached P5 (or from the release of the
-port) to the grant. The first tracker of domain 1 must be granted at least
-10 times. The test fails in the simulator and in Verilator and is listed in
-``dv/tests/known_failures.txt``. The first pass of tracker 1 waits a whole
-round, is held in the cycle after tracker 0's grant, and that cycle goes to
-tracker 2, which was granted at the start of the round. The kept mask grants
-tracker 1 in the next cycle, but every tracker that was ready in the held
-cycle had already been granted once in the wait, so any grant in that cycle
-breaks the bound. Every later grant meets the bound, and both trackers of
-domain 1 are granted 26 times in the 300 cycles.
+The home unit testbench checks the wait bound of the issue arbiter in two
+more tops, which drive the arbiter through the home engine and see every
+grant with its tracker on the issue port. A tracker pass is ready from the
+release of the held port, or from 2 cycles after its turned-back pass
+reached P5. A back-invalidation pass is ready from its first valid cycle.
+For every tracker grant, and for every pass still waiting at the end, the
+testbench counts the issue slots from the ready cycle to the grant in which
+the pass has its resources (every slot for a pass that books no data-out
+cycles, and a slot with the data-out credit flag for one that does). In
+those slots it counts the grants as follows:
 
-A third top, ``unit/home_slots``, counts the slots between two grants of one
-kind where back-invalidation passes and the issue hold meet. The testbench
-drives the back-invalidation port itself. It offers each queued pass from a
-given cycle, but never in the cycle after a pass is taken, because the buffer
-reloads its output for a cycle. The results of these passes are not returned
-to the home. Each run starts after a reset, parks its passes behind the held
-port and releases the port at slot 0. A pass that was ready at the release
-must be granted at most 3 slots after the previous grant of its kind. These
-slots are a back-invalidation pass, a pass of the other kind and another
-back-invalidation pass, and the migration slot is not counted. Each run also
-fails if its case was not made.
-
-The first two runs build the case around write-backs:
-
-#. A read of domain 0 issues first and holds the back-invalidation pass of
-   domain 0 for a cycle.
-#. A write-back of domain 2 is granted while that pass waits, and a
-   write-back of domain 1 waits behind it.
-#. The back-invalidation pass of domain 0 and a read of domain 1 follow. The
-   read holds the waiting write-back for a cycle.
-#. The second back-invalidation pass is of domain 1 and offered in the held
-   cycle, so that slot stays empty (first run), or it is of domain 4 and
-   offered from the cycle after the empty slot (second run). Two reads of
-   domain 3 compete for the booking cycles.
-
-In both runs the waiting write-back issues in the cycle after the empty slot,
-3 slots after the write-back of domain 2. After an empty slot the turn stays
-with the other passes while a write-back waits, and the write-back is granted
-ahead of the back-invalidation pass that is offered in that cycle.
-
-The third run builds the case of design review row A8 with filter updates,
-which do not claim the turn after a read as a waiting write-back does. Two
-read hits of domains 5 and 1 find no free back-invalidation entry, so their
-trackers (0 and 1) wait with filter updates. Reads of domains 1, 6 and 7 take
-trackers 2 to 4.
-Back-invalidation passes of domains 9, 1 and 12 are queued, and the data-out
-credits are withheld in slot 0 only. The order is as follows:
-
-.. list-table::
+.. list-table:: Wait bound of the unit tops
    :header-rows: 1
 
-   * - Slot
-     - Pass
-   * - 0
-     - filter update of domain 5
-   * - 1
-     - back-invalidation pass of domain 9
-   * - 2
-     - read of domain 1
-   * - 3
-     - empty, because the update of domain 1 is held and a read cannot book
-   * - 4
-     - read of domain 6
-   * - 5
-     - back-invalidation pass of domain 1
-   * - 6
-     - read of domain 7, because the update of domain 1 is held again
-   * - 7
-     - migration slot
-   * - 0
-     - filter update of domain 1
+   * - Count
+     - Limit
+   * - grants of other trackers
+     - (N - 1) + (K + 1) = 95
+   * - grants of each other tracker whose pass was ready by the ready cycle
+     - 1
+   * - grants of tracker or back-invalidation passes ready from the ready
+       cycle on, or with no known ready cycle
+     - K + 1 = 48
+   * - slots with the resources in the cycle before as well
+     - 194
+   * - cycles of a pass that books no data-out cycles
+     - 230
 
-The update of domain 1 comes 6 slots after the update of domain 5, so the
-third run fails in the simulator and in Verilator and is listed in
-``dv/tests/known_failures.txt``. The first two runs pass in both. The large
-build (``+define+RL_LARGE``) gives the same order in all three runs in the
-simulator.
+A grant whose ready cycle equals that of the waiting pass counts both as
+waiting before it and as younger, which makes both limits stricter. Each top
+also fails when no pass waited behind a grant of another tracker.
 
-``hold_turn_kept`` fails on both builds and is listed in
-``dv/tests/known_failures.txt``. The longest waits are within their terms
-and the flush ends within its bound. In two first passes of domain 1 on the
-large build (reads in trackers 21 and 12, which waited 112 and 99 cycles) and
-one on the small build (a read in tracker 41, 56 cycles), another tracker was
-granted two passes of the same kind during the wait. These cases were not
-traced. On a development tree with the class pointers but without the
-forwards (not in the history), the small build's case was a held read in tracker
-19 that was passed over shortly before the read in tracker 20 came ready, was
-granted from the kept mask two cycles after it, and whose tracker's next read
-was granted again when the pointer came round, just before tracker 20 (design
-review, row A6). 15 passes on the large build and 19 on the small build
-issued two cycles after a pass of the domain following the held cycle,
-against the floor of 20 (20 on the small build on that development tree,
-before the forwards). With the class pointers a held pass issues in the
-next cycle of its own kind, which is mostly three cycles after the domain's
-pass, so the case that the floor counts has become rarer. Running the
-traffic for 9,000 cycles instead of 3,000 raised the small build's count
-from 12 to 20 but left the large build's at 15 (17 with 3,000 cycles).
-The figures of the single pointer before this change were 527 and 484
-cycles of longest wait and 20 and 15 grants of one tracker.
+``unit/home_turn`` keeps the case of design review row A6. Two write-backs
+of domains 2 and 3 first run to completion. Write-backs of domain 1 then take
+trackers 0 and 1, and eight of domains 2 and 3 take trackers 2 to 9. Every
+line is closed and the commit stays high for 300 cycles, so each pass is
+turned back and its tracker asks again. The first tracker of domain 1 must be
+granted at least 10 times, and the second must at least once wait through
+the cycle after a grant of the first.
+
+``unit/home_slots`` keeps the cases where back-invalidation passes and the
+issue hold meet. The testbench drives the back-invalidation port itself. It
+offers each queued pass from a given cycle, but never in the cycle after a
+pass is taken, because the buffer reloads its output for a cycle. The results
+of these passes are not returned to the home. Each run starts after a reset,
+parks its passes behind the held port and releases the port at slot 0. The
+first two runs park two write-backs of domains 2 and 1, a read of domain 0,
+a read of domain 1 and two reads of domain 3, with back-invalidation passes
+of domain 0 and of domain 1 (first run) or 4 (second run). The third run
+keeps the case of design review row A8. Two read hits of domains 5 and 1 find
+no free back-invalidation entry, so their trackers wait with filter updates,
+and reads of domains 1, 6 and 7 take trackers 2 to 4. Back-invalidation
+passes of domains 9, 1 and 12 are queued, and the data-out credits are
+withheld in slot 0 only. Every pass must be granted within the 24 cycles of
+the run, and in the third run both updates must issue as filter updates.
+Each run prints how many passes of the waiting pass's own domain issued
+ahead of it.
 
 Miss latency under hit traffic
 ------------------------------
@@ -1274,7 +1223,7 @@ the fixed times of the pipeline and of the testbench's models:
        eligible on arrival and waits at most for the 15 older requests of
        the queue, one a cycle
    * - first pass of a read
-     - 1,069 + 11 = 1,080
+     - 1,170 + 11 = 1,181
      - the booking pass issue term of the flush bound, with 94 lines
        forwarded during the wait, and the stages P0 to P10
    * - memory read
@@ -1291,7 +1240,7 @@ the fixed times of the pipeline and of the testbench's models:
      - the two beats of a line go in consecutive cycles (Transfer rules), and
        the forward term ends with beat 0
    * - line held before a WRITEBACK
-     - 234 + S + 234 + 130
+     - 241 + S + 241 + 130
      - the read that granted the line holds it until its fill pass has
        placed it (Per-address order), and that pass waits the pass-issue
        term and the stages. A filter victim of domain 1's own misses can
@@ -1311,7 +1260,7 @@ the fixed times of the pipeline and of the testbench's models:
      - the mesh model sends the pulled lines of the cores in turn, so one
        line of every core (N of them) and the data-in credit loop
    * - pass of a write-back
-     - 223 + 11 = 234
+     - 230 + 11 = 241
      - the pass-issue term of the flush bound, and the stages P0 to P10
    * - links
      - 2
@@ -1325,13 +1274,13 @@ last read beat, which the bound takes as the cycle in which the block has
 the line ready, because the specification gives no delay between them.
 Domain 1 reads only lines that no core has read before, so no tracker or
 back-invalidation entry holds the line ahead of the read. Its bound is
-16 + 1,080 + 223 + 20 + 1 + 2 = 1,342 cycles on both builds. A WRITEBACK
+16 + 1,181 + 223 + 20 + 1 + 2 = 1,443 cycles on both builds. A WRITEBACK
 waits for its line, then needs WB_PULL, its pulled beats, its pass and
 WB_DONE. No other core requests domain 1's lines, so only the read that
 granted the line and one back-invalidation entry can hold it. With C = 8
-(S = 519) and N = 32 the bound is 16 + 1,117 + 48 + 68 + 234 + 48 + 2 = 1,533
+(S = 519) and N = 32 the bound is 16 + 1,131 + 48 + 68 + 241 + 48 + 2 = 1,554
 cycles on the large build, and with C = 2 (S = 135) and N = 8 it is
-16 + 733 + 48 + 20 + 234 + 48 + 2 = 1,101 on the small build. The wait for a request credit
+16 + 747 + 48 + 20 + 241 + 48 + 2 = 1,122 on the small build. The wait for a request credit
 comes before the flit and is not bounded, because the credits come back as
 the other domains' requests get trackers. The test reports it. When the
 traffic stops, the test waits for the larger of the two bounds and then fails
@@ -1359,25 +1308,25 @@ over its bound or was left open at the end.
      - 213 (215)
      - 213 (215)
      - 32 (25)
-     - 1,342, 1,533
+     - 1,443, 1,554
    * - read hits
      - small
      - 191 (201)
      - 198 (201)
      - 32 (32)
-     - 1,342, 1,101
+     - 1,443, 1,122
    * - all-hit mix
      - large
      - 217 (210)
      - 229 (203)
      - 82 (104)
-     - 1,342, 1,533
+     - 1,443, 1,554
    * - all-hit mix
      - small
      - 209 (213)
      - 215 (227)
      - 54 (50)
-     - 1,342, 1,101
+     - 1,443, 1,122
 
 A request waited at most 56 cycles (large) and 13 (small) for its request
 credit, and the block granted 0.451 requests a cycle over both phases on the
