@@ -1506,26 +1506,39 @@ function automatic int unsigned issue_grant_bound();
   return (TbCfg.NumTrackers - 1) + (IssueUrgentAfter + 1);
 endfunction
 
-// Pass-issue term of the flush bound. Each grant of the bound and the one older back-invalidation
-// pass can be followed by a slot that issues nothing, and one more slot can open the wait. Every
-// eighth slot is the migration slot, and one frame is added for the phase.
+// Pass-issue term of the flush bound. The grants of the bound and one older back-invalidation
+// pass are N + K + 1 events, and each can be followed by a slot that issues nothing, with one
+// more to open the wait. Every eighth slot is the migration slot, and one frame is added for
+// the phase.
 function automatic int unsigned pass_issue_term();
   int unsigned slots;
-  slots = 2 * (issue_grant_bound() + 1) + 2;
+  slots = 2 * (issue_grant_bound() + 1) + 1;
   return (slots * 8 + 6) / 7 + 8;
 endfunction
 
-// Lines forwarded outside a booking while a booking pass waits. Each other tracker can forward
-// the line of the request that it holds when the pass comes ready, and that of one more
-// request.
+// Lines forwarded outside a booking while a booking pass waits: the requests held by the other
+// trackers when the pass comes ready, and the K + 1 younger first passes that can issue ahead
 function automatic int unsigned forward_lines();
-  return 2 * (TbCfg.NumTrackers - 1);
+  return issue_grant_bound();
 endfunction
 
 // Pass-issue term of a pass that books data-out cycles. Each forwarded line can close the
-// bookings for its own wait, and the slot after that interval is not counted either.
+// bookings for its own wait, and the booking is refused in the cycle after it as well.
 function automatic int unsigned booking_issue_term();
   return pass_issue_term() + (SpecForwardWait + 1) * forward_lines();
+endfunction
+
+// Longest interval without room after a pass books the last write-queue entry: its push at P5,
+// the age limit of the oldest entry, a bubble lost to the migration slot, the holdoff before the
+// next request, that bubble, its way to P5 and the registered room flag
+function automatic int unsigned room_wait();
+  return 6 + TbCfg.WqAgeLimit + 1 + 6 + 1 + 5 + 1;
+endfunction
+
+// Pass-issue term of a pass that books room. Room can be low when the pass comes ready, and it
+// can go again at each of the at most N + K room bookings granted in the wait.
+function automatic int unsigned room_issue_term();
+  return pass_issue_term() + (issue_grant_bound() + 1) * room_wait();
 endfunction
 
 // Time from a memory fill being ready to its first beat on the data-out link. The line waits
@@ -1559,9 +1572,9 @@ function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned
   trackers = TbCfg.NumTrackers;
   snoop_delay = cores[0].snoop_delay_max;
 
-  // Per-grant waits of one tracker behind one grant of every other tracker of its kind. The
-  // first pass of a read books data-out cycles, and its own memory fill is forwarded.
-  issue_wait = pass_issue_term();
+  // The first pass of a read books data-out cycles, and its pass after the snoops or the fill
+  // books room. Its own memory fill is forwarded.
+  issue_wait = room_issue_term();
   snoop_round = (trackers + TbCfg.BinvShared) * domain_cores + snoop_delay + 4;
   buffer_wait = 2 * (trackers - 1) + memory.write_latency + TbCfg.WbEntries;
   memory_read = buffer_wait + (trackers - 1) + memory.latency + 2 * trackers;

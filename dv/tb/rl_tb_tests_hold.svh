@@ -954,16 +954,17 @@ task automatic test_hold_turn_kept();
   tb_info($sformatf("%0d passes of the domain waited through the cycle after a pass of their domain, the longest for %0d cycles",
                     held, held_worst_wait));
   $display("MEASURE turn_kept_most_other_grants %0d %0d", worst, issue_grant_bound());
-  $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, pass_issue_term());
+  $display("MEASURE turn_kept_longest_wait %0d %0d", worst_wait, room_issue_term());
   $display("MEASURE turn_kept_longest_booking_wait %0d %0d", worst_booking_wait,
            booking_issue_term());
   $display("MEASURE turn_kept_held_passes %0d 20", held);
-  $display("MEASURE turn_kept_held_longest_wait %0d %0d", held_worst_wait, booking_issue_term());
+  $display("MEASURE turn_kept_held_longest_wait %0d %0d", held_worst_wait,
+           room_issue_term() > booking_issue_term() ? room_issue_term() : booking_issue_term());
   expect_true(checked >= 200, $sformatf("%0d first passes of the domain checked", checked));
   expect_true(over == 0, $sformatf(
               "%0d passes of the domain waited behind more than %0d grants of other trackers",
               over, issue_grant_bound()));
-  expect_true(worst_wait <= pass_issue_term(), $sformatf(
+  expect_true(worst_wait <= room_issue_term(), $sformatf(
               "longest wait of a write-back pass of the domain %0d cycles", worst_wait));
   expect_true(worst_booking_wait <= booking_issue_term(), $sformatf(
               "longest wait of a booking pass of the domain %0d cycles", worst_booking_wait));

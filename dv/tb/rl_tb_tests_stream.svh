@@ -60,7 +60,7 @@ function automatic int unsigned stream_bound(req_op_e op);
   int unsigned line_wait;
   others = TbCfg.NumTrackers - 1;
   queue = TbCfg.ReqQueueDepth;
-  pass = pass_issue_term() + StreamStages;
+  pass = room_issue_term() + StreamStages;
   first_pass = booking_issue_term() + StreamStages;
   memory_read = others + memory.latency + 2 * TbCfg.NumTrackers;
   completion = others + 1;

@@ -1070,10 +1070,10 @@ module tb_home #(
 
   // Wait bound of the issue arbiter: the other trackers' grants while a pass waits, at most one
   // of each tracker already waiting and UrgentAfter + 1 passes that came ready after it, and the
-  // slots with its resources now and in the cycle before
+  // slots with its resources. Room is always high here, so the cycle term takes no room waits.
   localparam int unsigned BoundUrgentAfter = 47;
   localparam int unsigned BoundGrants = (Cfg.NumTrackers - 1) + (BoundUrgentAfter + 1);
-  localparam int unsigned BoundSlots = 2 * (BoundGrants + 1) + 2;
+  localparam int unsigned BoundSlots = 2 * (BoundGrants + 1) + 1;
   localparam int unsigned BoundTerm = (BoundSlots * 8 + 6) / 7 + 8;
 
   // Cycles from the turned-back pass at P5 to its tracker's next pass asking
@@ -1132,10 +1132,9 @@ module tb_home #(
   endtask
 
   // Count the wait of one tracker pass from its ready cycle up to its grant, or up to the end of
-  // the log if it is still waiting. Grants count in slots in which the pass has its resources,
-  // slots only when it also had them in the cycle before. A grant whose ready cycle equals that
-  // of the pass counts both as waiting before it and as younger, and one with no ready cycle
-  // counts as younger.
+  // the log if it is still waiting. Grants and slots count where the pass has its resources. A
+  // grant whose ready cycle equals that of the pass counts both as waiting before it and as
+  // younger, and one with no ready cycle counts as younger.
   function automatic void bound_wait(input int ready, input int last, input home_id_t id,
                                      input bit books, output int others, output int younger,
                                      output int most_of_one, output int slots,
@@ -1153,11 +1152,9 @@ module tb_home #(
     for (int c = ready; c < last; c++) begin
       int k;
       bit resourced;
-      bit resourced_before;
       k = c - bound_start;
       resourced = bound_slot[k] && (!books || bound_credits[k]);
-      resourced_before = k == 0 || !books || bound_credits[k-1];
-      if (resourced && resourced_before) slots++;
+      if (resourced) slots++;
       while (g < bound_grants.size() && bound_grants[g].cycle < c) g++;
       if (g >= bound_grants.size() || bound_grants[g].cycle != c || !resourced) continue;
       if (!bound_grants[g].binv && bound_grants[g].id == id) continue;
