@@ -1345,7 +1345,9 @@ cycle in which its result is posted, is at most
        reserve before the command starts (as for every command), the noted
        trackers, the BACK_INV answers before each filter block and after the
        last one, and the eviction buffer's writes to memory before each LLC
-       block
+       block. Each pass of a noted tracker takes at most the pass-issue term
+       of its kind below (1,179 cycles for the first pass of a read, 5,221
+       for a fill, snoop-data or WRITEBACK pass).
 
 Each wait in W ends when work that existed at the close is done. It depends on
 the answers of memory and of the domain's cores, and on one shared resource: a
@@ -1358,28 +1360,57 @@ after the close can only compete with the noted trackers for shared
 resources. The outbound completion link, the memory read requests and the
 write-back buffer are granted round-robin among the trackers, so each grant
 of these that a noted tracker needs waits behind at most one grant of each
-other tracker, however many requests the domain sends. The issue slots are
-granted round-robin among the trackers separately for the passes that book
-data-out cycles (first passes of reads and upgrades) and for the other
-passes, and the two kinds take turns. Each pass of a noted tracker waits
-behind at most one pass of its own kind from each other tracker, however many
-requests the domain sends. Each of those passes can be followed by a
-back-invalidation pass, a pass of the other kind and another
-back-invalidation pass, and every eighth slot is the migration slot, so with
-the 48 trackers of either build a pass issues within 223 cycles of becoming
-ready (the pass-issue term). A pass that books data-out cycles can wait
-longer while a line forwarded outside a booking waits for its link cycles
-(see `Transfer rules`_): each such line can close bookings for up to its own
-wait of 9 cycles, so the term of a booking pass grows by 9 cycles for each
-line that is forwarded while the pass waits. A pass that is held for a cycle because a pass
-of its domain issued in the cycle before keeps its place, and is granted
-ahead of the round-robin order once its domain is no longer held. Two cases
-fall outside that bound. A tracker whose held pass had been passed over just
-before the noted pass became ready can issue that pass and then one more
-ahead of it. A noted pass that is held again in each cycle of its kind,
-because its own domain issues a pass in each cycle before, waits as long as
-its domain keeps sending such passes, and other trackers can be granted
-again meanwhile.
+other tracker, however many requests the domain sends. Each pass of a noted
+tracker issues within the term of its kind in the table below, whatever the
+domain sends.
+
+A tracker pass is ready from the cycle in which its tracker asks to issue it.
+Its resources are room in the write-back buffer and the write queue if it
+books room, and two free data-out credits if it books data-out cycles. While
+it waits, count the issue slots (cycles in which the tag pipeline takes a
+home operation) in which it has its resources. Leave out the slots in which
+it is held after a pass of its own domain, and those in which it is kept
+back by an older pass that younger passes have overtaken K times while that
+older pass is held or lacks its resources. Those slots count toward the
+older pass's own wait. In the remaining slots the other trackers and the back-invalidation
+passes that became ready after it are granted at most (N - 1) + (K + 1)
+passes in total, with N = 48 trackers and K = N - 1 = 47. That is 95 grants:
+at most one pass of each other tracker that was already waiting, and at most
+K + 1 passes that became ready after it. The pass issues within
+2 x (N + K + 1) + 1 = 193 slots in which it has its resources, held slots
+included. The bound has no exceptions.
+
+.. list-table:: Pass-issue terms (cycles from ready to issue)
+   :header-rows: 1
+
+   * - Pass
+     - Term
+     - Derivation
+   * - books neither data-out cycles nor room (filter update, RD_UNIQUE
+       snoop data)
+     - 229
+     - 193 slots, the migration slot in every frame (193 x 8 / 7, rounded
+       up to 221) and one frame
+   * - books data-out cycles (first pass of a read or upgrade)
+     - 229 + 95 x 10 = 1,179
+     - and at most 95 lines forwarded outside a booking meanwhile, each of
+       which can refuse bookings for its own wait of 9 cycles (see
+       `Transfer rules`_) and the cycle after it
+   * - books room (fill, WRITEBACK's pass, RD_SHARED snoop data)
+     - 229 + 96 x 52 = 5,221
+     - and at most 96 intervals without write-queue room, one open when the
+       pass becomes ready and one after each of the 95 room bookings that
+       can be granted in the wait, each ended within 52 cycles by the write
+       queue's age limit of 32 cycles and its bubble
+
+The term of a pass that books room assumes that the write-back buffer is not
+full. While it is, the pass also waits for memory's write responses, which
+free its entries.
+
+You can check the terms at the observation port: a pass appears there within
+its term of the cycle in which it became ready. The ports do not show the
+block's room or data-out credits, so a check of the grant count that counts
+every slot is stricter than the bound.
 
 Profile counts
 --------------
@@ -1668,10 +1699,9 @@ own state and operations. When an operation enters the pipeline can still
 depend on other domains, because they share these resources:
 
 * the request queue and its credits,
-* the tag pipeline's issue slots, granted round robin among the waiting passes
-  of every domain within each kind of pass. A pass is never issued in the
-  cycle right after a pass of its own domain, and that cycle goes to a pass of
-  another domain,
+* the tag pipeline's issue slots, granted oldest pass first within the wait
+  bound of `FLUSH_DOMAIN`_. A pass is never issued in the cycle right after a
+  pass of its own domain, and that cycle goes to a pass of another domain,
 * the shared pool of trackers beyond each domain's reservation, which is
   closed while a raised reservation waits for free trackers,
 * the write-back buffer and the data array's write queue,
