@@ -259,61 +259,78 @@ this rule, reads and back-invalidation passes of other domains alternate
 With it the sequence becomes R B F B. The pipeline raises ``unbook`` at P4
 when the action has no ``data_read_core``.
 
-Each cycle therefore belongs to one of two classes of tracker pass. A cycle
+Each cycle therefore belongs to one of two kinds of tracker pass. A cycle
 open to bookings (``booking_open``) takes a booking pass, and any other cycle
 takes one of the other passes. The issue arbiter (``rl_home_issue`` inside
-``rl_home``) keeps a round-robin pointer for each class, and a pointer moves
-only on a grant of its own class. A pass is
-never passed over in a cycle that its class could not use. Each class has its
-own picker, which sees the ready passes of its class without the
-``booking_open`` term, and ``booking_open`` selects one of the two grants
-after the pickers.
+``rl_home``) grants each kind's oldest allowed pass, and ``booking_open``
+selects one of the two grants.
+
+Ages are kept in an N x N matrix of registers. A pass is fresh in its first
+cycle of asking and is then younger than every waiting pass, and passes that
+come fresh together are ordered by tracker index. The back-invalidation
+buffer's pass has one age bit against each tracker pass, set in the same way
+from its first valid cycle. A pass is allowed when it asks, has its
+resources, is not held and is not kept back by an urgent pass (below).
+
+A registered preference orders the allowed passes of each kind. When every
+waiting pass of the other kind was of one domain in the cycle before, a pass
+of another domain is preferred, because the next cycle can then take only
+that kind and would find its domain held. The preference only chooses among
+allowed passes and plays no part in the wait bound. It is taken from
+registers to keep it off the pick's path.
+
+Each waiting pass counts its overtakes, up to K = N - 1. A grant of a younger
+pass, from a tracker or the back-invalidation buffer, overtakes a waiting
+pass P when P had its resources in that slot, when the grant was of P's
+own domain, or when P books data-out cycles and the grant booked too. The
+count is taken a cycle late from the registered grant, the registered
+resource flag and the hold and ``booked_last`` of the next cycle, and it
+clears when the pass is fresh. After K overtakes P is urgent. An urgent pass
+keeps back, in every cycle, the younger passes of its own domain, the
+younger bookings if it books and the younger room bookings if it books room,
+so only an older pass can hold it. While it is neither held nor kept back,
+and has room if it books room, it also blocks every younger pass. Its
+data-out credits are left out of that term to keep ``can_book`` off the
+path, so an urgent booking pass that waits for credits blocks every younger
+pass. While an urgent pass is held, younger passes of other domains that take
+none of its resources may issue, which keeps the slot in use. Hardware: the
+2,256 age bits, 48 back-invalidation age bits, 48 six-bit counters and 48
+urgent flags.
+
+``room`` arrives late in the cycle, so the arbiter makes its whole pick, the
+blocking term and ``booking_open`` included, once for each value of ``room``
+and selects between the two results at the end. The two one-hot muxes of
+each case select the granted pass, and ``booking_open`` then chooses between
+the kinds.
 
 The home never issues two passes of one domain in adjacent cycles. A pass of
 the domain whose pass issued in the last cycle, from a tracker or from the
 back-invalidation buffer, is held for that cycle and is left out of the
 arbitration and of the counts of waiting reads and write-backs, so no cycle is
 kept for a booking pass that is held. The issued pass's domain is kept in a
-register of its own, which each waiting pass compares with its domain.
+register of its own, which each waiting pass compares with its domain. A held
+pass keeps its age, so it is granted ahead of the passes that came after it
+once its domain is no longer held. A held back-invalidation pass keeps its
+turn through the alternation flag. One domain alone therefore issues at most
+four passes a frame (slots 0, 2, 4 and 6).
 
-A held pass keeps its round-robin turn. When a round-robin grant moves the
-pointer of a class past held passes of that class, their trackers are set in
-the class's kept mask. The picker grants a ready pass from the kept mask
-ahead of the round-robin order, lowest tracker index first, and the pointer
-stays where it is on such a grant. A kept bit is cleared when its pass issues
-or when the tracker no longer asks with a pass of that class. The pointer
-always moves past a round-robin grant and never goes back, so a held pass can
-neither pin the pointer nor bring the passes beyond the grant round again.
-Note that a kept grant comes after the pointer has passed its tracker. A pass
-that came ready just behind the pointer in between can therefore see that
-tracker granted once from the kept mask and once more when the round robin
-reaches it. A held back-invalidation pass keeps its turn through the
-alternation flag. One domain alone therefore issues at most four passes a
-frame (slots 0, 2, 4 and 6).
-
-A kept pass is still held in every cycle that follows a pass of its own
-domain. If its domain issues a pass of the other class in each cycle just
-before a cycle of the kept pass's class, the kept pass waits for as long as
-its domain has such passes to send, and round-robin grants of its class go on
-to the other trackers meanwhile. Only the domain's own passes can cause this
-wait. The arbiter does not mask the domain's other passes to end it.
+The arbiter's assertions compare the allowed passes and the grant with a
+serial reference, check that the ages form one order and check the wait bound
+of the interface specification (FLUSH_DOMAIN) for every waiting pass: at most
+95 grants of other trackers and younger back-invalidation passes in the slots
+in which it has its resources and is not held, and at most 193 slots with its
+resources.
 
 A request slot stays empty when every pass that could take it belongs to the
 domain of the pass issued just before. In the all-hit mix this happens after
 a domain's read when only that domain's write-backs are ready (the cycle
-after a read cannot book another read). With the four domains of two cores
-each of the small build, ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure
-3,495 lookups in 4,000 cycles (0.874) with the class pointers (3,498 with the
-single pointer), below the target of 7 in 8, while the large build keeps
-3,500. ``miss_rate`` measures 0.411 (large) and 0.409 (small) clean misses a
-cycle (0.413 and 0.410 with the single pointer), against 0.416 without the
-hold. These figures are the same in the simulator and in Verilator. A hold on
-the domain and the chunk offset of the previous pass, with the same keep-turn
-rule, was also built and measured in the simulator: 3,500 lookups in 4,000
-cycles on both builds in ``all_hit_mix`` and ``all_hit_mix_din_loop``, and
-0.416 in ``miss_rate`` on both. It was not kept, because another domain's
-issue times would then depend on whether a domain's consecutive passes share
-a chunk offset (design review, row H1).
+after a read cannot book another read), and the preference avoids most of
+these cases. ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500
+lookups in 4,000 cycles (0.875) on both builds, the same in the simulator and
+in Verilator. A hold on the domain and the chunk offset of the previous pass was also built
+and measured in the simulator and gave the same lookup rate. It was not kept,
+because another domain's issue times would then depend on whether a domain's
+consecutive passes share a chunk offset (design review, row H1).
 
 Room bookings
 -------------
@@ -359,9 +376,16 @@ enters the compare.
 
 Free entries never fall below the claims, so a booked pass finds its
 write-queue entry at P5 and its buffer entry at P7. Assertions in the tag
-pipeline check it. Room comes back without any pass. The write queue drains in every
-P5 without a data access, and the age-limit bubble makes such a P5 when
-every slot is busy. The write-back buffer drains to memory.
+pipeline check it. Room comes back without any pass. The write queue drains its oldest entry in
+every P5 without a data access, and the age-limit bubble makes such a P5 when
+every slot is busy. Once an entry has waited ``WqAgeLimit`` (32) cycles, the
+data array asks for a bubble, at most once in 7 cycles, and ``op_ready`` is
+low in the next cycle. A bubble that falls on the migration slot can meet a
+window's data access, and the next one then falls outside it. A pass that
+takes the last entry therefore sees room again within 52 cycles of its issue:
+6 to its push at P5, 32 of age, 1 for a lost bubble, 6 of holdoff, the
+bubble, 5 to its P5 and 1 for the room flag. The write-back buffer drains to
+memory.
 
 Trackers
 --------
