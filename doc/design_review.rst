@@ -14,9 +14,11 @@ fixes after their RTL was written, rows T4 to T6 from the change of the
 allocation path, rows H1 to H6 from a review of the issue hold that takes
 the tag pipeline's P5-to-P4 forward off the lookup, made before its RTL was
 written, rows A0 to A8 from the change of the issue arbiter to one
-round-robin pointer for each kind of pass, and rows G1 to G5 from a review of
-the data-out gap for forwarded fills, made before its RTL was committed. The
-interface specification states the visible result of every fix.
+round-robin pointer for each kind of pass, rows G1 to G5 from a review of
+the data-out gap for forwarded fills, made before its RTL was committed, and
+rows R1 to R8 from the change to an issue arbiter with ages and a wait bound,
+reviewed before its RTL was written. The interface specification states the
+visible result of every fix.
 
 Top-level tests are named as they are given to the testbench (``+TEST=``) and
 are listed in ``dv/tests/tests.txt``. A test marked "not yet written" is
@@ -737,22 +739,18 @@ the design that was built.
        bound, by which each grant waits behind at most one grant of each
        other tracker, fails.
      - bound missed, starvation
-     - A held pass keeps its turn. The arbiter finds the first pass in
-       round-robin order among the allowed and the held passes beside the
-       grant, and when that is a held pass, the pointer stops at it instead
-       of moving past the grant.
-     - Home assertion that compares the turn with a serial reference. Home
+     - A held pass kept its turn in the round-robin order. With the arbiter
+       with ages (rows R1 to R8) there is no turn: a held pass keeps its
+       age, so it goes ahead of every pass that came after it, and its own
+       domain's younger passes count as overtakes in any slot and are kept
+       back once it is urgent.
+     - Home assertion that compares the grant with a serial reference. Home
        unit testbench (two write-backs of one domain issue two cycles apart,
        with another domain's pass between them). ``flush_request_storm``.
-       ``unit/home_turn`` replays the sequence worked in the review: two trackers of
-       one domain next to each other in round-robin order, eight of two
-       other domains, and a new pass of the first tracker each time the
-       pointer comes round. It checks every grant against the bound of one
-       grant of each other tracker and fails, listed as a known failure. The
-       second tracker is granted every round, but its first pass, which
-       waits a whole round, is granted after two grants of the tracker that
-       follows it, because the cycle in which it is held goes to that
-       tracker again.
+       ``unit/home_turn`` replays the sequence worked in the review: two
+       trackers of one domain, eight of two other domains, and a new pass of
+       the first tracker each time its pass is turned back. It checks every
+       grant against the wait bound and passes.
    * - H3
      - The LFSR step and the back-invalidation push of the pass at P5 still
        fed the victim pick and the decode, so the loop from ``p5_action``
@@ -822,7 +820,9 @@ history. Both gave the same figures in both simulators. Every run passed
 except the known failures of those trees (``hold_turn_kept``,
 ``unit/home_turn``, ``miss_under_hit_stream``, and ``all_hit_mix`` and
 ``all_hit_mix_din_loop`` on the small build) and, on the first tree alone,
-the test of row A7.
+the test of row A7. The round-robin arbiter was later replaced by the arbiter
+with ages (see Issue arbiter with ages), and each row below says what became
+of its case.
 
 .. list-table::
    :header-rows: 1
@@ -850,11 +850,12 @@ the test of row A7.
        search over its kept, masked and other ready passes, and each pointer
        is registered as its candidates and the choice between them. The
        allowed passes of every cycle are as before. The interface
-       specification bounds the wait within each kind.
-     - ``hold_turn_kept`` (per-kind count, pass-issue term of 223 cycles).
-       The longest wait is now 112 cycles (large) and 108 (small). Home
-       assertions that compare each pointer with a reference. ``make synth``
-       on both builds (see Synthesis).
+       specification bounded the wait within each kind. Replaced by the
+       arbiter with ages (rows R1 to R8), which has no pointer. A pass's age
+       does not depend on the cycle kind, and the bound counts the grants
+       of both kinds.
+     - ``hold_turn_kept`` (every other tracker's pass in a first pass's
+       wait, at most 95). The home's grant reference assertion.
    * - A1
      - A held pass pinned its class pointer. With the pointer stopped at a
        held read in every booking cycle, because its own domain issued a
@@ -870,9 +871,13 @@ the test of row A7.
        its own, was not built. The kept pass of a domain that issues a pass
        of the other kind before every cycle of its own kind therefore still
        waits, while the others are served, for as long as its domain has
-       such passes to send. The interface specification states this case.
-     - Home assertions on the kept mask and the grant. No test makes the
-       remaining case.
+       such passes to send. The interface specification stated this case.
+       Removed by the arbiter with ages: the domain's passes that came after
+       the held pass overtake it, and after K of them they are kept back
+       (row R1).
+     - ``unit/home_turn``, ``hold_turn_kept``, ``flush_request_storm``. The
+       bound assertions in ``rl_home_issue``, and ``issue_t4`` and
+       ``issue_t5``.
    * - A2
      - Stopping the pointer at a held pass behind the grant brought the
        passes beyond it round again, so a tracker was granted twice within
@@ -880,13 +885,10 @@ the test of row A7.
        granted again 21 cycles later).
      - bound missed
      - Removed by the kept mask of row A1, because the pointer always moves
-       past a round-robin grant and never goes back.
-     - Home assertion that the pointer moves past every round-robin grant
-       and stays on a kept grant. ``hold_turn_kept``. ``unit/home_turn``
-       still fails on another case and is listed in
-       ``dv/tests/known_failures.txt``. The cycle in which a pass is held goes
-       to another tracker, and there every tracker that was ready had already
-       been granted once in the wait.
+       past a round-robin grant and never goes back. The arbiter with ages
+       has no pointer.
+     - ``hold_turn_kept``, ``unit/home_turn`` (at most one grant of each
+       tracker that was waiting before the pass)
    * - A3
      - The pass-issue term of 196 cycles does not hold for a bound within
        each kind. Each grant of the kind can be followed by a
@@ -894,11 +896,13 @@ the test of row A7.
        back-invalidation pass, and every eighth slot is the migration slot.
      - bound missed
      - The term is 4 x 47 = 188 slots, 215 cycles with the migration slot,
-       and one frame, 223 cycles. A slot that the hold leaves empty takes the
-       place of the pass of the other kind and adds nothing. The test plan's
-       flush bounds and ``reservation_hold``'s read bound use it.
+       and one frame, 223 cycles. Replaced with the arbiter with ages by
+       terms from the total grant bound: 229 cycles, 1,179 for a booking
+       pass and 5,221 for a pass that books room (rows R2 and R3). The test
+       plan's flush bounds, ``reservation_hold``'s read bound and
+       ``miss_under_hit_stream``'s bounds use them.
      - ``hold_turn_kept``, ``flush_under_traffic``, ``flush_request_storm``,
-       ``reservation_hold``
+       ``reservation_hold``, ``miss_under_hit_stream``
    * - A4
      - With no write-back waiting, reads and back-invalidation passes of
        other domains alternate (R B R B), and a fill, snoop-data or
@@ -906,16 +910,20 @@ the test of row A7.
      - starvation, bound missed
      - A cycle that could book also goes to the other passes when the last
        tracker pass was a read, a back-invalidation pass has issued since,
-       and another pass is ready (R B F B).
-     - ``miss_rate`` (0.411 clean misses a cycle on the large build and 0.409
-       on the small, see Microarchitecture). No test builds the R B R B case
-       on purpose.
+       and another pass is ready (R B F B). The rule is kept unchanged in
+       the arbiter with ages, and back-invalidation passes that came after
+       a waiting pass now also count as its overtakes.
+     - ``miss_rate``. ``unit/home_slots`` checks the wait bound where
+       back-invalidation passes and the hold meet. No test builds the
+       R B R B case on purpose.
    * - A5
      - The prototype had dropped the home's pointer-reference assertions.
      - minor
-     - Each class has assertions at the end of ``rl_home_issue`` that compare
-       its grant, its pointer and its kept mask with a reference computed
-       from the grant, and that nothing moves without a grant of the class.
+     - Each class had assertions that compared its grant, its pointer and
+       its kept mask with a reference. The arbiter with ages has none of
+       these registers. Its assertions compare the allowed passes and the
+       grant with a serial reference, check that the ages form one order and
+       check the wait bound of every waiting pass (row R6).
      - Home unit testbench and every top-level test, both simulators.
    * - A6
      - A held pass that the pointer passed shortly before another pass came
@@ -943,8 +951,9 @@ the test of row A7.
        remove: a swept pass that is then held lets a later swept pass go
        first, and that tracker's next pass is swept again ahead of the
        waiting pass. It was not built.
-     - ``hold_turn_kept`` (fails with 2 passes on the large build and 1 on
-       the small, listed in ``dv/tests/known_failures.txt``)
+     - Removed by the arbiter with ages. A tracker that was waiting before
+       the pass goes at most once in its wait, and its next pass comes after
+       it. ``hold_turn_kept`` and ``unit/home_turn`` pass.
    * - A7
      - With the built design, ``mig_fold_min_partition`` failed on the
        small build in the simulator and in Verilator. At cycle 30,515 the
@@ -969,7 +978,8 @@ the test of row A7.
        shows. With it the test passed in the simulator at seeds 56 and 11
        to 20 on both builds of the single-pointer RTL, and seeds 56 and 11
        passed there in Verilator too. With the class pointers seeds 56 and
-       11 pass on both builds in the simulator and in Verilator.
+       11 pass on both builds in the simulator and in Verilator. The
+       arbiter with ages does not touch the case.
      - ``mig_fold_min_partition`` at seeds 56 and 11, both builds
    * - A8
      - Found by a later review of the arbiter's RTL, and shown first in a
@@ -984,13 +994,11 @@ the test of row A7.
        slots after the last grant of its kind, where the pass-issue term
        allows 3.
      - bound missed
-     - None built. Counting an empty held cycle after a read as the turn of
-       the other passes in the alternation, or a term of 7 slots for each
-       grant (384 cycles instead of 223), are the candidates. Neither has
-       been reviewed.
-     - ``unit/home_slots`` (third run fails and is listed in
-       ``dv/tests/known_failures.txt``; the first two runs, with a
-       write-back in place of the update, pass)
+     - None built in the round-robin arbiter. With the arbiter with ages
+       the case is within the bound, which counts all grants and at most
+       193 slots, not the slots after the last grant of a kind.
+     - ``unit/home_slots`` (the third run keeps the case and checks it
+       against the wait bound, and all three runs pass)
 
 Data-out forwards
 -----------------
@@ -1085,3 +1093,145 @@ assertion in ``rl_mesh_port``, in every top-level test.
      - The documents describe the rule and its cost, and ``rl_mesh_port``
        is laid out again.
      - ``make pnr`` for the unit
+
+Issue arbiter with ages
+-----------------------
+
+The round-robin arbiter of rows A0 to A8 bounded a pass's wait only within
+its kind, and its specification had two exceptions: a tracker whose held pass
+had been passed over just before could go twice ahead of a waiting pass (row
+A6), and a pass that its own domain held in each cycle of its kind waited for
+as long as that domain kept sending (row A1). The change grants each kind's
+oldest allowed pass, counts the younger grants that overtake each waiting
+pass and makes a pass urgent after K = N - 1 of them, so that one bound on
+the total of other grants holds with no exception (Interface specification,
+FLUSH_DOMAIN). A prototype was built and measured first (rows R7 and R8).
+A fresh review of the written proposal and its prototype was then made
+before the RTL, by working cases through the prototype and running its proof
+harness, with a cover trace at 3 trackers and K = 2 and a proof of the grant
+bound at 4 trackers and K = 3 (proved by pdr in under 2 minutes). Rows R1 to
+R6 are its findings, and the fixes below are the design that is built. The
+proof jobs ``issue_t4`` and ``issue_t5`` are in the project, and their
+results are not yet in, so the bounds are not described as proved. The
+top-level tests that the rows name, with ``all_hit_mix_din_loop``,
+``all_hit_mix_two_domains``, ``flush_request_storm`` and
+``reservation_hold``, and the three home unit tops ran on both builds in the
+simulator and in Verilator (see the test plan for their figures).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A read P of domain 0 has its credits in every second cycle only, and
+       another tracker sends passes of domain 0 that book nothing, asking
+       afresh every second cycle. In P's cycle without credits the younger
+       pass is the only allowed pass and issues, which was no overtake
+       because the slot was not counted. In the next cycle P has its credits
+       but is held, and the slot stays empty. P never issues, and neither
+       proved counter of the prototype moves. A domain that floods its own
+       requests, the case of FLUSH_DOMAIN, needs only a short gap in P's
+       resources before each of its issues.
+     - starvation
+     - A younger grant of P's own domain is an overtake in any slot. An
+       urgent pass keeps back the younger passes of its own domain in every
+       cycle, whether or not it has its resources, so only an older pass can
+       hold it. The harness counts slots with resources in which the pass is
+       not kept back by an older urgent pass, held slots included. The cycle
+       terms are derived by hand from the slot bound. The harness proves no
+       bound in cycles.
+     - ``issue_t4``, ``issue_t5``. The bound assertions in
+       ``rl_home_issue``. ``hold_turn_kept``, ``flush_request_storm``.
+   * - R2
+     - With a data-out credit flag for each tracker, a younger read of
+       another domain books in P's cycles without credits. Such reads are
+       neither overtakes nor kept back, and each miss among them forwards a
+       fill later that closes bookings for up to 9 cycles, so the count of
+       94 forwards and the 1,170-cycle term of the proposal fail. Even with
+       the single flag the count is 95, not 94.
+     - bound missed, isolation
+     - A younger booking is an overtake of a waiting booking pass in any
+       slot, and an urgent booking pass keeps back every younger booking.
+       At most 47 + 48 = 95 lines are forwarded in the wait, and the
+       booking term is 229 + 95 x 10 = 1,179 cycles. ``rl_home`` still
+       drives one credit flag for every tracker.
+     - ``issue_t4``, ``issue_t5`` (each tracker's credit input free).
+       ``hold_turn_kept`` (booking wait), ``reservation_hold``,
+       ``miss_under_hit_stream``.
+   * - R3
+     - Passes that book room (fill, WRITEBACK's pass, RD_SHARED snoop data)
+       had no term in cycles, yet the test plan applied the pass-issue term
+       to them. Each interval without room lasts until the write queue
+       drains in a P5 without a data access, which only the age-limit
+       bubble ensures.
+     - bound missed (derivation)
+     - Each interval without room is opened by a room booking, at most 95
+       in the wait, or is open when the pass comes ready, and ends within
+       52 cycles (Microarchitecture, Room bookings). The room-booking term is
+       229 + 96 x 52 = 5,221 cycles, with a full write-back buffer left to
+       memory's write responses. The flush bound's W and
+       ``miss_under_hit_stream``'s write-back bound use it.
+     - ``flush_request_storm``, ``hold_turn_kept`` (write-back wait),
+       ``miss_under_hit_stream``
+   * - R4
+     - The prototype's proofs ran at 4 and 5 trackers with K = 2, while the
+       block ties K to N - 1, left back-invalidation grants out of the
+       harness's count and proved the slot bound at 4 trackers only. Nothing
+       carries a result to 48 trackers.
+     - verification gap
+     - The proof jobs run with K = T - 1 and count back-invalidation grants,
+       for both the grant and the slot bound, at 4 and 5 trackers. The
+       k-induction invariants that would make the argument independent of
+       the tracker count were not written. At 48 trackers the bound rests on
+       the derivation and the simulation assertions.
+     - ``issue_t4``, ``issue_t5`` (not yet finished). The bound assertions
+       in ``rl_home_issue`` in every test.
+   * - R5
+     - An urgent pass that was held blocked every younger pass, so the held
+       cycle went unused when only younger passes waited, and other domains'
+       issue times came to depend on the urgent pass's domain.
+     - minor (throughput, isolation)
+     - While an urgent pass is held, younger passes of other domains that
+       take none of its resources may issue. None of them can hold it or
+       take what it needs in the next cycle.
+     - ``issue_t4``, ``issue_t5``. The grant reference assertion in
+       ``rl_home_issue``. ``all_hit_mix``.
+   * - R6
+     - ``hold_turn_kept`` failed its floors of the kept turn,
+       ``unit/home_slots`` could no longer make its case, and no simulation
+       check compared the grant with the rule.
+     - verification gap
+     - ``hold_turn_kept`` counts every other tracker's pass in a first
+       pass's wait against 95. The home unit tops check every grant against
+       95 grants, 48 younger grants, one grant of each waiting tracker, 193
+       slots and 229 cycles. ``rl_home_issue`` compares its allowed passes
+       and its grant with a serial reference.
+     - ``hold_turn_kept``, ``unit/home_turn``, ``unit/home_slots``,
+       ``unit/home``
+   * - R7
+     - The first candidate let a kind's head be gated by its domain's older
+       head of the other kind, with no overtake count. A bounded model check
+       found the grant count above its bound at a depth of the bound plus 2
+       for every bound from 5 to 20, because the gating head's resources came
+       and went and younger passes of the other kind went through each time.
+       It also cost 99 lookups in 4,000 cycles on the small build.
+     - bound missed, target missed
+     - Dropped. The overtake count and urgency give the bound, and the
+       domain preference gives the lookup rate.
+     - ``all_hit_mix`` (3,500 lookups in 4,000 cycles on both builds)
+   * - R8
+     - A bound of one grant of each other tracker, as the round-robin
+       specification gave, is met by no work-conserving arbiter. A bounded
+       model check broke it in 3 steps: the pass is held by an older pass of
+       its own domain, and the only allowed pass in that cycle is of a
+       tracker that was granted once already.
+     - bound missed (specification)
+     - The bound counts the total of other grants, (N - 1) + (K + 1), and
+       allows one grant of each tracker that was waiting before the pass.
+     - ``unit/home_turn``, ``unit/home_slots`` (one grant of each waiting
+       tracker, and the total)
