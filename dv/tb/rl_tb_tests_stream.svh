@@ -51,6 +51,7 @@ function automatic int unsigned stream_bound(req_op_e op);
   int unsigned others;
   int unsigned queue;
   int unsigned pass;
+  int unsigned room_pass;
   int unsigned first_pass;
   int unsigned memory_read;
   int unsigned completion;
@@ -60,7 +61,8 @@ function automatic int unsigned stream_bound(req_op_e op);
   int unsigned line_wait;
   others = TbCfg.NumTrackers - 1;
   queue = TbCfg.ReqQueueDepth;
-  pass = room_issue_term() + StreamStages;
+  pass = pass_issue_term() + StreamStages;
+  room_pass = room_issue_term() + StreamStages;
   first_pass = booking_issue_term() + StreamStages;
   memory_read = others + memory.latency + 2 * TbCfg.NumTrackers;
   completion = others + 1;
@@ -72,9 +74,9 @@ function automatic int unsigned stream_bound(req_op_e op);
   snoop_round = (TbCfg.NumTrackers + TbCfg.BinvShared) * stream_d1_cores() +
                 cores[0].snoop_delay_max + 4;
   buffer_wait = 2 * others + memory.write_latency + TbCfg.WbEntries;
-  line_wait = pass + snoop_round + pass + buffer_wait;
+  line_wait = room_pass + snoop_round + pass + buffer_wait;
   if (op == ReqWriteback)
-    return queue + line_wait + completion + pulled + pass + completion + StreamLink;
+    return queue + line_wait + completion + pulled + room_pass + completion + StreamLink;
 
   // The grant travels with the fill, which goes to the requester ahead of its fill pass
   return queue + first_pass + memory_read + fill_forward_time() + StreamLastBeat + StreamLink;
