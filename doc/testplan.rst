@@ -464,20 +464,14 @@ snoops), one snoop round, one memory read behind a write of the same line,
 one write-back buffer entry for a dirty victim, and its completion and
 CompAck. By the specification, each grant of the completion link, the memory
 read requests and the write-back buffer that it needs waits behind at most
-one grant of each of the other 47 trackers. While one of its passes waits,
-the other trackers are granted at most (N - 1) + (K + 1) = 95 passes in the
-issue slots in which the pass has its resources, with N = 48 trackers and
-K = 47 (Interface specification, FLUSH_DOMAIN). The memory model returns due
-reads in random order, and the allowance lets a read wait for every other
-outstanding read once. A first pass of a read or upgrade books data-out
-cycles, and it cannot issue while the domain has fewer than two free data-out
-credits. A line forwarded outside a booking closes the bookings for up to 9
-cycles. Such a line is a memory fill on its way to its requester, so there is
-at most one for each request. Each of the 47 other trackers can forward the
-line of the request that it holds when the noted pass comes ready, and that
-of one more request. At most 2 x 47 = 94 lines are therefore forwarded during
-the wait. In the table, C is the number of cores of the
-flushed domain and P the number of its lines that can hold filter entries.
+one grant of each of the other 47 trackers. Each of its passes issues within
+the pass-issue term of its kind (Interface specification, FLUSH_DOMAIN): 229
+cycles, 1,179 for the first pass of a read or upgrade, which books data-out
+cycles, and 5,221 for a fill, snoop-data or write-back pass, which books
+room. The memory model returns due reads in random order, and the allowance
+lets a read wait for every other outstanding read once. In the table, C is
+the number of cores of the flushed domain and P the number of its lines that
+can hold filter entries.
 
 .. list-table:: Terms of the in-flight allowance W
    :header-rows: 1
@@ -485,16 +479,13 @@ flushed domain and P the number of its lines that can hold filter entries.
    * - Term
      - Cycles
      - Reason
-   * - pass issue
-     - 230
-     - the 95 grants of the bound and one older back-invalidation pass
-       (96 events), a slot that issues nothing after each event and one
-       more (2 x 96 + 2 = 194 slots), the migration slot in every frame
-       (194 x 8 / 7, rounded up to 222), and one frame
    * - booking pass issue
-     - 230 + 10 x 94 = 1,170
-     - the pass-issue term, and for each of the 94 lines that can be
-       forwarded meanwhile its wait of 9 cycles and the slot after it
+     - 1,179
+     - the first pass, which books data-out cycles
+   * - room pass issue
+     - 5,221
+     - the fill or snoop-data pass after the snoops, or a write-back's
+       pass, which book room
    * - snoop round
      - (48 + 16) x C + 3 + 4
      - one round of every tracker and shared back-invalidation entry ahead
@@ -526,19 +517,11 @@ flushed domain and P the number of its lines that can hold filter entries.
      - 16
      - the register read that sees the posted result
 
-A pass that can place a line also waits for buffer room before it issues
-(Microarchitecture, Room bookings). The bound counts only the slots in which
-the pass has room, so a slot is empty of such a pass only while the buffers
-are full. The specification gives no term for these intervals, and the tests
-take the pass-issue term of 230 cycles as it is stated.
-
-A pass is also held for a cycle after a pass of its own domain. A slot that
-the hold leaves empty comes right after an issue, and a slot in which no
-booking can be made comes right after a booking, so each empty slot follows
-one of the 96 events, which the doubling in the term covers. The bound has no
-exception: a noted pass that its own domain's new requests keep holding is
-passed by at most K + 1 of them, and after that no younger pass issues while
-it has its resources.
+The room term assumes a write-back buffer that is not full. In the flush
+tests memory answers every write after 20 cycles, and the write-back buffer
+entry term above covers that wait. The bound has no exception: a noted pass
+that its own domain's new requests keep holding is overtaken by at most
+K + 1 = 48 of them, and after that they are kept back.
 
 A fill that is sent to its requester starts within 9 cycles once the block
 holds two data-out credits beyond those of the reads already issued
@@ -549,8 +532,9 @@ ready holds a credit 11 cycles later, and a read booked while the fill waits
 leaves two credits free. The forward of a fill therefore takes at most
 11 + 9 = 20 cycles.
 
-A tracker's chain is the sum of a booking pass issue, a pass issue, the snoop
-round, the memory read, the write-back buffer entry and the completion. For
+A tracker's chain is the sum of a booking pass issue, a room pass issue, the
+snoop round, the memory read, the write-back buffer entry and the
+completion. For
 ``flush_under_traffic`` and ``flush_request_storm`` the flushed domain owns
 two blocks of each array and has a pool of 64 lines, which gives these
 figures:
@@ -567,18 +551,18 @@ figures:
      - T
    * - large
      - 16
-     - 3,007
+     - 8,007
      - 1,173
      - 168
-     - 4,348
-     - 9,160
+     - 9,348
+     - 14,160
    * - small
      - 4
-     - 2,227
+     - 7,227
      - 405
      - 168
-     - 2,800
-     - 6,972
+     - 7,800
+     - 11,972
 
 Flush, credit loop and owner range tests
 ----------------------------------------
@@ -640,7 +624,7 @@ Flush, credit loop and owner range tests
        line per set (four on the large build). It reports the lookup rate
        without a target and checks that no access misses. The large build
        reached 3,500 first lookups in 4,000 cycles (0.875) and the small
-       build 0.853, in the simulator and in Verilator.
+       build 0.847, in the simulator and in Verilator.
    * - ``owner_write_range``
      - owner writes of both tables. The lowest and highest domains of the
        build and FREE are taken. On the small build, domains 16, 17 and 63
@@ -757,16 +741,15 @@ specification as follows:
    other requests of domain 3 are open, so at most 5 completions go first.
 #. A read's tracker issues its first pass. The issue slots are granted
    within the wait bound of the interface specification (FLUSH_DOMAIN), and
-   the first pass of a read books data-out cycles, so the
-   pass waits at most 1,170 cycles, the booking pass issue term of the flush
-   bound above.
+   the first pass of a read books data-out cycles, so the pass waits at most
+   1,179 cycles, the booking pass-issue term.
 #. The rest is the latency of the same request on the idle block, W0 = 8
    cycles from the flit to WB_PULL and R0 = 5 from the flit to the first
    issue on both builds. The test measures both first, with domain 3 alone
    and one request at a time, and fails if either is longer, so a slower
    idle path cannot widen the bounds.
 
-The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,170 for
+The bounds are therefore W0 + 15 + 5 for a WRITEBACK and R0 + 15 + 1,179 for
 a read.
 
 .. list-table:: Tracker timing figures (simulator and Verilator)
@@ -804,12 +787,12 @@ a read.
      - 11
    * - ``reservation_hold``: longest WRITEBACK wait of domain 3
      - W0 + 20 = 28
-     - 20
-     - 21
+     - 19
+     - 19
    * - ``reservation_hold``: longest read wait of domain 3
-     - R0 + 1,185 = 1,190
-     - 79
-     - 69
+     - R0 + 1,194 = 1,199
+     - 45
+     - 50
 
 The step bounds of the invalidation time and the 8 cycles of a reservation
 change were written into the interface specification 3 cycles above the
@@ -1011,9 +994,9 @@ whole run and fails if it sees two passes of one domain in adjacent cycles
        the passes of other trackers are counted, and there must be at most
        95 of them. The ports do not show the block's room, and the test does
        not follow the data-out credits, so every slot is counted, which is
-       stricter than the bound. The wait of a write-back must stay within the pass-issue term
-       of 230 cycles, and that of a read within the booking pass issue term
-       of 1,170 cycles. At least 200 first passes must be checked, and at
+       stricter than the bound. The wait of a write-back must stay within
+       the room pass-issue term of 5,221 cycles, and that of a read within
+       the booking pass-issue term of 1,179 cycles. At least 200 first passes must be checked, and at
        least 20 of them must have waited through the cycle after a pass of
        their own domain. No pass may issue in the cycle after a pass of its
        own domain.
@@ -1057,9 +1040,10 @@ The figures below were printed by ``dv/run_tests.py`` with ``--only`` naming
 these five tests, as ``make test`` runs it, on the tree with the issue hold.
 They are the same in the simulator and in Verilator, because the stimulus
 comes from the tests' own generators. The rows of ``hold_address_independent``
-and ``hold_turn_kept`` were measured again on commit 99ec6e9, which holds the
-class pointers and kept masks of the issue arbiter, the forwards of the
-data-out link and the booking pass issue term.
+were measured again on commit 99ec6e9, which holds the class pointers and
+kept masks of the issue arbiter, the forwards of the data-out link and the
+booking pass issue term. Those of ``hold_turn_kept`` were measured with the
+arbiter with ages.
 
 .. list-table:: Issue hold figures
    :header-rows: 1
@@ -1089,24 +1073,24 @@ data-out link and the booking pass issue term.
      - first passes of domain 1 checked, and the most passes of other
        trackers while one of them waits
      - 200, 95
-     - 595, 62
-     - 589, 61
+     - 592, 62
+     - 582, 63
    * - ``hold_turn_kept``
      - longest wait of a first pass of domain 1, write-back and read (cycles)
-     - 230, 1,170
-     - 35, 84
-     - 24, 84
+     - 5,221, 1,179
+     - 38, 89
+     - 24, 86
    * - ``hold_turn_kept``
      - first passes that waited through the cycle after a pass of their
        domain, and the longest wait among them
-     - 20, 1,170
-     - 446, 84
-     - 456, 84
+     - 20, 5,221
+     - 431, 89
+     - 439, 86
    * - ``hold_turn_kept``
      - FLUSH_DOMAIN time (cycles)
      - the flush bound
-     - 4,740 of 7,568
-     - 4,130 of 6,490
+     - 4,765 of 12,568
+     - 4,145 of 11,490
    * - ``adjacent_pass_same_set``
      - rounds with A ready beside the fill that replaced it
      - 1
@@ -1130,8 +1114,10 @@ reached P5. A back-invalidation pass is ready from its first valid cycle.
 For every tracker grant, and for every pass still waiting at the end, the
 testbench counts the issue slots from the ready cycle to the grant in which
 the pass has its resources (every slot for a pass that books no data-out
-cycles, and a slot with the data-out credit flag for one that does). In
-those slots it counts the grants as follows:
+cycles, and a slot with the data-out credit flag for one that does). The
+testbench keeps room high, so a write-back has its resources in every slot
+and no room waits enter its term. In those slots it counts the grants as
+follows:
 
 .. list-table:: Wait bound of the unit tops
    :header-rows: 1
@@ -1145,10 +1131,10 @@ those slots it counts the grants as follows:
    * - grants of tracker or back-invalidation passes ready from the ready
        cycle on, or with no known ready cycle
      - K + 1 = 48
-   * - slots with the resources in the cycle before as well
-     - 194
+   * - slots with the resources
+     - 2 (N + K + 1) + 1 = 193
    * - cycles of a pass that books no data-out cycles
-     - 230
+     - 229
 
 A grant whose ready cycle equals that of the waiting pass counts both as
 waiting before it and as younger, which makes both limits stricter. Each top
@@ -1223,9 +1209,8 @@ the fixed times of the pipeline and of the testbench's models:
        eligible on arrival and waits at most for the 15 older requests of
        the queue, one a cycle
    * - first pass of a read
-     - 1,170 + 11 = 1,181
-     - the booking pass issue term of the flush bound, with 94 lines
-       forwarded during the wait, and the stages P0 to P10
+     - 1,179 + 11 = 1,190
+     - the booking pass-issue term (FLUSH_DOMAIN) and the stages P0 to P10
    * - memory read
      - 47 + 80 + 2 x 48 = 223
      - one AR of every other tracker, the read latency, and two read beats of
@@ -1240,14 +1225,15 @@ the fixed times of the pipeline and of the testbench's models:
      - the two beats of a line go in consecutive cycles (Transfer rules), and
        the forward term ends with beat 0
    * - line held before a WRITEBACK
-     - 241 + S + 241 + 130
+     - 5,232 + S + 240 + 130
      - the read that granted the line holds it until its fill pass has
-       placed it (Per-address order), and that pass waits the pass-issue
-       term and the stages. A filter victim of domain 1's own misses can
+       placed it (Per-address order), and that pass waits the room
+       pass-issue term of 5,221 cycles and the stages. A filter victim of domain 1's own misses can
        then make a back-invalidation entry of the line, which the WRITEBACK
        waits behind before its WB_PULL (Per-address order). The entry takes
        the snoop round S = (48 + 16) x C + 3 + 4 of the flush bound with C
-       the domain's cores, a pass for the core's data, and a write-back
+       the domain's cores, a pass for the core's data (the pass-issue term
+       of 229 cycles and the stages), and a write-back
        buffer entry (130, as in the flush bound) for the write to memory,
        because the specification does not say whether the entry ends before
        that write
@@ -1260,8 +1246,8 @@ the fixed times of the pipeline and of the testbench's models:
      - the mesh model sends the pulled lines of the cores in turn, so one
        line of every core (N of them) and the data-in credit loop
    * - pass of a write-back
-     - 230 + 11 = 241
-     - the pass-issue term of the flush bound, and the stages P0 to P10
+     - 5,221 + 11 = 5,232
+     - the room pass-issue term and the stages P0 to P10
    * - links
      - 2
      - the request flit into the queue, and the last beat or WB_DONE to the
@@ -1274,13 +1260,14 @@ last read beat, which the bound takes as the cycle in which the block has
 the line ready, because the specification gives no delay between them.
 Domain 1 reads only lines that no core has read before, so no tracker or
 back-invalidation entry holds the line ahead of the read. Its bound is
-16 + 1,181 + 223 + 20 + 1 + 2 = 1,443 cycles on both builds. A WRITEBACK
+16 + 1,190 + 223 + 20 + 1 + 2 = 1,452 cycles on both builds. A WRITEBACK
 waits for its line, then needs WB_PULL, its pulled beats, its pass and
 WB_DONE. No other core requests domain 1's lines, so only the read that
 granted the line and one back-invalidation entry can hold it. With C = 8
-(S = 519) and N = 32 the bound is 16 + 1,131 + 48 + 68 + 241 + 48 + 2 = 1,554
-cycles on the large build, and with C = 2 (S = 135) and N = 8 it is
-16 + 747 + 48 + 20 + 241 + 48 + 2 = 1,122 on the small build. The wait for a request credit
+(S = 519) and N = 32 the bound is
+16 + 6,121 + 48 + 68 + 5,232 + 48 + 2 = 11,535 cycles on the large build, and
+with C = 2 (S = 135) and N = 8 it is
+16 + 5,737 + 48 + 20 + 5,232 + 48 + 2 = 11,103 on the small build. The wait for a request credit
 comes before the flit and is not bounded, because the credits come back as
 the other domains' requests get trackers. The test reports it. When the
 traffic stops, the test waits for the larger of the two bounds and then fails
@@ -1305,34 +1292,35 @@ over its bound or was left open at the end.
      - Bound (read, write-back)
    * - read hits
      - large
-     - 213 (215)
-     - 213 (215)
-     - 32 (25)
-     - 1,443, 1,554
+     - 188 (189)
+     - 187 (189)
+     - 24 (24)
+     - 1,452, 11,535
    * - read hits
      - small
-     - 191 (201)
-     - 198 (201)
+     - 191 (192)
+     - 191 (193)
      - 32 (32)
-     - 1,443, 1,122
+     - 1,452, 11,103
    * - all-hit mix
      - large
-     - 217 (210)
-     - 229 (203)
-     - 82 (104)
-     - 1,443, 1,554
+     - 198 (184)
+     - 198 (190)
+     - 73 (83)
+     - 1,452, 11,535
    * - all-hit mix
      - small
-     - 209 (213)
-     - 215 (227)
-     - 54 (50)
-     - 1,443, 1,122
+     - 192 (189)
+     - 193 (190)
+     - 46 (44)
+     - 1,452, 11,103
 
-A request waited at most 56 cycles (large) and 13 (small) for its request
-credit, and the block granted 0.451 requests a cycle over both phases on the
-large build and 0.449 on the small build. The test was also run in the
-simulator and in Verilator at seeds 2 to 22 on the small build and 2 to 10 on
-the large build, and every run passed with the same figures in both. The longest read took 234 cycles (small, seed 18) and
+At seed 90 a request waited at most 55 cycles (large) and 13 (small) for its
+request credit, and the block granted 0.450 requests a cycle over both phases
+on the large build and 0.444 on the small build. Before the arbiter with
+ages, the test was also run in the simulator and in Verilator at seeds 2 to
+22 on the small build and 2 to 10 on the large build, and every run passed
+with the same figures in both. The longest read took 234 cycles (small, seed 18) and
 225 (large, seed 10), and the longest WRITEBACK 86 and 120. Before the
 forward rule of the data-out link, a miss whose first pass had issued could
 wait until the hit traffic stopped, more than 8,000 cycles, because read hits
