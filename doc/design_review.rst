@@ -1113,10 +1113,14 @@ bound at 4 trackers and K = 3 (proved by pdr in under 2 minutes). Rows R1 to
 R6 are its findings, and the fixes below are the design that is built. The
 proof jobs ``issue_t4`` and ``issue_t5`` are in the project, and their
 results are not yet in, so the bounds are not described as proved. The
-top-level tests that the rows name, with ``all_hit_mix_din_loop``,
-``all_hit_mix_two_domains``, ``flush_request_storm`` and
-``reservation_hold``, and the three home unit tops ran on both builds in the
-simulator and in Verilator (see the test plan for their figures).
+top-level tests that the rows name (``hold_turn_kept``, ``all_hit_mix``,
+``all_hit_mix_din_loop``, ``all_hit_mix_two_domains``,
+``flush_request_storm``, ``reservation_hold`` and ``miss_under_hit_stream``)
+ran on both builds, and ``unit/home``, ``unit/home_turn`` and
+``unit/home_slots`` on the small build, in the simulator and in Verilator.
+Every run passed, with the same figures in both simulators (see the test
+plan). ``miss_rate`` and the rest of the suite were not run on the change,
+and no synthesis of the arbiter is reported here.
 
 .. list-table::
    :header-rows: 1
