@@ -15,7 +15,8 @@ endtask
 
 task automatic setup_partitions(int unsigned domains);
   for (int unsigned index = 0; index < domains; index++) begin
-    setup_domain(index + 1, index, 2 * index, 2, index % NumColumns, std_lchunks);
+    setup_domain(index + 1, index, partition_chunks * index, partition_chunks,
+                 index % NumColumns, std_lchunks);
   end
   foreach (cores[core]) cores[core].domain = domain_id_t'((core % domains) + 1);
   tb_info("partitions set up");
@@ -677,6 +678,21 @@ endtask
 
 // Cleared by a characterization run, which reports the lookup rate without the target
 bit all_hit_target_checked = 1'b1;
+int unsigned all_hit_domains = 4;
+real all_hit_first_rate;
+
+// Give each domain enough chunks for one own line per set. Fewer domains than four have more
+// cores each, and their lines would otherwise meet other cores' lines in a set.
+task automatic all_hit_chunks(int unsigned domains);
+  int unsigned lines;
+  lines = (NumCores + domains - 1) / domains * all_hit_lines;
+  partition_chunks = (lines + TbCfg.BlockSets - 1) / TbCfg.BlockSets;
+  if (partition_chunks < 2) partition_chunks = 2;
+  if (partition_chunks > std_lchunks.size() || partition_chunks * domains > LlcChunks)
+    fail_now($sformatf("%0d domains need %0d chunks each for their own lines", domains,
+                       partition_chunks));
+  tb_info($sformatf("%0d lines of each domain in %0d chunks", lines, partition_chunks));
+endtask
 
 // Each core reads lines of its own that stay in the LLC and writes them back
 task automatic test_all_hit_mix();
@@ -687,8 +703,10 @@ task automatic test_all_hit_mix();
   int unsigned read_passes;
   int unsigned writeback_passes;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = all_hit_domains;
   watchdog_limit = 300000;
+  all_hit_chunks(domains);
   start_block(domains);
   traffic_domains = domains;
   foreach (cores[core]) cores[core].keep_log = 1'b0;
@@ -728,6 +746,7 @@ task automatic test_all_hit_mix();
   tb_info($sformatf("passes in the window: %0d of reads, %0d of write-backs",
                     read_passes, writeback_passes));
   first_rate = real'(mesh.first_lookups) / real'(cycles);
+  all_hit_first_rate = first_rate;
   rate = real'(mesh.lookups) / real'(cycles);
   tb_info($sformatf(
           "request link idle with a request waiting for a credit in %0d of %0d cycles",
@@ -763,12 +782,21 @@ task automatic test_all_hit_mix();
   report_hit_latency();
 endtask
 
+// The all-hit mix with two domains of more cores each, reported without a target
+task automatic test_all_hit_mix_two_domains();
+  all_hit_domains = 2;
+  all_hit_target_checked = 1'b0;
+  test_all_hit_mix();
+  $display("MEASURE all_hit_two_domains_lookups_per_cycle %0.3f -", all_hit_first_rate);
+endtask
+
 // Clean read misses with the 80-cycle memory
 task automatic test_miss_rate();
   int unsigned domains;
   real rate;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = 4;
   watchdog_limit = 300000;
   start_block(domains);
   traffic_domains = domains;
@@ -797,7 +825,8 @@ endtask
 task automatic test_link_booking();
   int unsigned domains;
 
-  domains = 4;
+  // Four domains, or the count given with +ALL_HIT_DOMAINS=n (a figure, not a target)
+  if (!$value$plusargs("ALL_HIT_DOMAINS=%d", domains)) domains = 4;
   watchdog_limit = 300000;
   start_block(domains);
   traffic_domains = domains;
@@ -1469,27 +1498,47 @@ endtask
 // Cycles between the result's posting and the end of the register read that sees it
 localparam int unsigned FlushPollCycles = 16;
 
-// Pass-issue term of the flush bound. A pass waits behind one pass of its own kind from every
-// other tracker, and each of those grants can be followed by a back-invalidation pass, a pass
-// of the other kind and another back-invalidation pass. Every eighth slot is the migration
-// slot, and one frame is added for the phase.
+// Issue arbiter's wait bound: the other trackers' grants while a pass waits, at most one of each
+// tracker already waiting and UrgentAfter + 1 passes that came ready after it
+localparam int unsigned IssueUrgentAfter = 47;
+
+function automatic int unsigned issue_grant_bound();
+  return (TbCfg.NumTrackers - 1) + (IssueUrgentAfter + 1);
+endfunction
+
+// Pass-issue term of the flush bound. The grants of the bound and one older back-invalidation
+// pass are N + K + 1 events, and each can be followed by a slot that issues nothing, with one
+// more to open the wait. Every eighth slot is the migration slot, and one frame is added for
+// the phase.
 function automatic int unsigned pass_issue_term();
   int unsigned slots;
-  slots = 4 * (TbCfg.NumTrackers - 1);
+  slots = 2 * (issue_grant_bound() + 1) + 1;
   return (slots * 8 + 6) / 7 + 8;
 endfunction
 
-// Lines forwarded outside a booking while a booking pass waits. Each other tracker can forward
-// the line of the request that it holds when the pass comes ready, and that of one more
-// request, whose first pass is its one booking pass ahead of the waiting pass.
+// Lines forwarded outside a booking while a booking pass waits: the requests held by the other
+// trackers when the pass comes ready, and the K + 1 younger first passes that can issue ahead
 function automatic int unsigned forward_lines();
-  return 2 * (TbCfg.NumTrackers - 1);
+  return issue_grant_bound();
 endfunction
 
-// Pass-issue term of a pass that books data-out cycles, which each forwarded line can delay by
-// its own wait
+// Pass-issue term of a pass that books data-out cycles. Each forwarded line can close the
+// bookings for its own wait, and the booking is refused in the cycle after it as well.
 function automatic int unsigned booking_issue_term();
-  return pass_issue_term() + SpecForwardWait * forward_lines();
+  return pass_issue_term() + (SpecForwardWait + 1) * forward_lines();
+endfunction
+
+// Longest interval without room after a pass books the last write-queue entry: its push at P5,
+// the age limit of the oldest entry, a bubble lost to the migration slot, the holdoff before the
+// next request, that bubble, its way to P5 and the registered room flag
+function automatic int unsigned room_wait();
+  return 6 + TbCfg.WqAgeLimit + 1 + 6 + 1 + 5 + 1;
+endfunction
+
+// Pass-issue term of a pass that books room. Room can be low when the pass comes ready, and it
+// can go again at each of the at most N + K room bookings granted in the wait.
+function automatic int unsigned room_issue_term();
+  return pass_issue_term() + (issue_grant_bound() + 1) * room_wait();
 endfunction
 
 // Time from a memory fill being ready to its first beat on the data-out link. The line waits
@@ -1523,9 +1572,9 @@ function automatic int unsigned flush_bound(int unsigned sf_blocks, int unsigned
   trackers = TbCfg.NumTrackers;
   snoop_delay = cores[0].snoop_delay_max;
 
-  // Per-grant waits of one tracker behind one grant of every other tracker of its kind. The
-  // first pass of a read books data-out cycles, and its own memory fill is forwarded.
-  issue_wait = pass_issue_term();
+  // The first pass of a read books data-out cycles, and its pass after the snoops or the fill
+  // books room. Its own memory fill is forwarded.
+  issue_wait = room_issue_term();
   snoop_round = (trackers + TbCfg.BinvShared) * domain_cores + snoop_delay + 4;
   buffer_wait = 2 * (trackers - 1) + memory.write_latency + TbCfg.WbEntries;
   memory_read = buffer_wait + (trackers - 1) + memory.latency + 2 * trackers;
@@ -2197,6 +2246,7 @@ task automatic run_test();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_first_access": test_reset_first_access();
     "all_hit_mix": test_all_hit_mix();
+    "all_hit_mix_two_domains": test_all_hit_mix_two_domains();
     "miss_rate": test_miss_rate();
     "link_booking": test_link_booking();
     "hit_binv_full": test_hit_binv_full();
