@@ -117,12 +117,15 @@ module rl_home_issue
     end
   end
 
-  // Keep the oldest member of a set of waiting passes
+  // Keep the oldest preferred member of a set of waiting passes, or its oldest member when none
+  // is preferred. Both searches are folded into one, so the set is reduced only once.
   function automatic logic [Trackers-1:0] oldest(logic [Trackers-1:0] set,
+                                                 logic [Trackers-1:0] preferred,
                                                  logic [Trackers-1:0][Trackers-1:0] order);
     logic [Trackers-1:0] result;
     for (int t = 0; t < Trackers; t++) begin
-      result[t] = set[t] && ((set & order[t]) == '0);
+      if (preferred[t]) result[t] = set[t] && ((set & preferred & order[t]) == '0);
+      else result[t] = set[t] && ((set & (preferred | order[t])) == '0);
     end
     return result;
   endfunction
@@ -150,6 +153,22 @@ module rl_home_issue
     end
   end
   assign res_ok = res_case[room_i];
+
+  // Keep the fields of each pass for the next cycle. A waiting pass does not change them until it
+  // is granted, so the terms that an urgent pass contributes are taken from these registers and
+  // stay off the path from the trackers' pass decode.
+  logic [Trackers-1:0] is_read_q;
+  logic [Trackers-1:0] books_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      is_read_q    <= '0;
+      books_room_q <= '0;
+    end else begin
+      is_read_q    <= is_read;
+      books_room_q <= books_room;
+    end
+  end
 
   // Compare the domains of every pair of passes
   logic [Trackers-1:0][Trackers-1:0] same_domain;
@@ -215,15 +234,25 @@ module rl_home_issue
   // of its own domain, so that only an older pass can hold it, the younger bookings when it
   // books, and the younger room bookings when it books room
   logic [Trackers-1:0] urgent;
+  logic [Trackers-1:0] keeps_domain;
+  logic [Trackers-1:0] keeps_read;
+  logic [Trackers-1:0] keeps_room;
   logic [Trackers-1:0] kept;
+  logic [Trackers-1:0] kept_waiting;
   logic                binv_kept;
 
   assign urgent = urgent_q & issue_req_i & ~fresh;
 
+  // Gather the older urgent passes by relation first, so that a pass's own kind enters last
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      kept[t] = ((younger_than[t] & urgent & (same_domain[t] | (is_read[t] ? is_read : '0)
-                  | (books_room[t] ? books_room : '0))) != '0);
+      keeps_domain[t] = ((younger_than[t] & urgent & same_domain[t]) != '0);
+      keeps_read[t] = ((younger_than[t] & urgent & is_read_q) != '0);
+      keeps_room[t] = ((younger_than[t] & urgent & books_room_q) != '0);
+      kept[t] = keeps_domain[t] || (is_read[t] && keeps_read[t])
+          || (books_room[t] && keeps_room[t]);
+      kept_waiting[t] = keeps_domain[t] || (is_read_q[t] && keeps_read[t])
+          || (books_room_q[t] && keeps_room[t]);
     end
     binv_kept = ((~binv_older & urgent & binv_same_domain) != '0);
   end
@@ -245,7 +274,8 @@ module rl_home_issue
   logic                      single_other_q;
   domain_id_t                read_domain_q;
   domain_id_t                other_domain_q;
-  logic       [Trackers-1:0] prefer;
+  logic       [Trackers-1:0] prefer_read;
+  logic       [Trackers-1:0] prefer_other;
 
   assign first_read  = rl_onehot#(Trackers)::lowest(ready_read);
   assign first_other = rl_onehot#(Trackers)::lowest(ready_other);
@@ -281,8 +311,8 @@ module rl_home_issue
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      if (is_read[t]) prefer[t] = !(single_other_q && (issue_op_i[t].domain == other_domain_q));
-      else prefer[t] = !(single_read_q && (issue_op_i[t].domain == read_domain_q));
+      prefer_read[t]  = !(single_other_q && (issue_op_i[t].domain == other_domain_q));
+      prefer_other[t] = !(single_read_q && (issue_op_i[t].domain == read_domain_q));
     end
   end
 
@@ -303,10 +333,6 @@ module rl_home_issue
   for (genvar r = 0; r < RoomCases; r++) begin : gen_room
     logic [Trackers-1:0] allowed_read;
     logic [Trackers-1:0] allowed_other;
-    logic [Trackers-1:0] grant_read_all;
-    logic [Trackers-1:0] grant_other_all;
-    logic [Trackers-1:0] grant_read_preferred;
-    logic [Trackers-1:0] grant_other_preferred;
     logic [Trackers-1:0] grant_read;
     logic [Trackers-1:0] grant_other;
     logic                reads_waiting;
@@ -314,7 +340,8 @@ module rl_home_issue
     logic                others_ready;
     logic                read_turn;
 
-    assign block_case[r] = urgent & room_case[r] & ~issue_held & ~kept;
+    // Take the urgent passes' room needs from registers, as they are waiting passes
+    assign block_case[r] = urgent & (r == 1 ? '1 : ~books_room_q) & ~issue_held & ~kept_waiting;
 
     always_comb begin
       for (int t = 0; t < Trackers; t++) begin
@@ -340,12 +367,8 @@ module rl_home_issue
     assign booking_open_case[r] = reads_waiting && !booked_last && read_turn;
 
     // Grant the oldest preferred allowed pass of the cycle's kind, or the oldest allowed one
-    assign grant_read_all = oldest(allowed_read, younger_than);
-    assign grant_other_all = oldest(allowed_other, younger_than);
-    assign grant_read_preferred = oldest(allowed_read & prefer, younger_than);
-    assign grant_other_preferred = oldest(allowed_other & prefer, younger_than);
-    assign grant_read = (grant_read_preferred != '0) ? grant_read_preferred : grant_read_all;
-    assign grant_other = (grant_other_preferred != '0) ? grant_other_preferred : grant_other_all;
+    assign grant_read = oldest(allowed_read, prefer_read, younger_than);
+    assign grant_other = oldest(allowed_other, prefer_other, younger_than);
     assign grant_case[r] = booking_open_case[r] ? grant_read : grant_other;
     assign issue_any_case[r] = booking_open_case[r] || others_ready;
 
@@ -454,6 +477,12 @@ module rl_home_issue
                    |-> op_o.books_data)
   else $error("rl_home_issue: other pass issued while a booking could issue");
 
+  // Keep the kind of a waiting pass until it is granted, as the urgent passes' registered
+  // fields rely on it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q & issue_req_i
+                   & ((is_read ^ is_read_q) | (books_room ^ books_room_q))) == '0)
+  else $error("rl_home_issue: a waiting pass changed its booking kind");
+
   // Keep the ages of the waiting passes one order, antisymmetric and transitive
   logic [Trackers-1:0] age_fault;
 
@@ -480,7 +509,6 @@ module rl_home_issue
   logic       [Trackers-1:0] allowed_reference;
   logic       [Trackers-1:0] ready_reference;
   logic       [Trackers-1:0] ready_reference_q;
-  logic       [Trackers-1:0] is_read_q;
   domain_id_t [Trackers-1:0] domain_q;
   logic       [Trackers-1:0] prefer_reference;
   logic       [Trackers-1:0] kind_reference;
@@ -513,7 +541,6 @@ module rl_home_issue
 
   always_ff @(posedge clk_i) begin
     ready_reference_q <= rst_ni ? ready_reference : '0;
-    is_read_q <= is_read;
     for (int t = 0; t < Trackers; t++) domain_q[t] <= issue_op_i[t].domain;
   end
 
