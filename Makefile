@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: pnr-report lint-regs all lint test test-macros netlist coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: formal-issue pnr-report lint-regs all lint test test-macros netlist coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -24,6 +24,7 @@ help:
 	@echo "make mutants  mutants of the units listed in dv/mutants/ci.txt"
 	@echo "make model    protocol model checks (outside CI)"
 	@echo "make formal   proofs at the proof size, FORMAL_JOBS in parallel"
+	@echo "make formal-issue  the issue arbiter's bound proofs (outside CI)"
 	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
 	@echo "make netlist  each build's synthesized netlist in the simulator (outside CI)"
 	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
@@ -97,13 +98,21 @@ space := $(empty) $(empty)
 
 # Proofs at the proof size, FORMAL_JOBS at a time, each with a wall-clock limit in seconds.
 # Any result but a pass fails, a limit reached included.
-FORMAL_SBY   = $(sort $(wildcard dv/formal/*.sby))
+FORMAL_SBY   = $(sort $(filter-out $(FORMAL_ISSUE_SBY),$(wildcard dv/formal/*.sby)))
+FORMAL_ISSUE_SBY = $(sort $(wildcard dv/formal/issue_*.sby))
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 600
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
 	  --limit $(FORMAL_LIMIT) $(FORMAL_SBY)
+
+# The issue arbiter's bound proofs, outside CI because they have not finished within its time
+formal-issue:
+	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
+	  --limit $(FORMAL_ISSUE_LIMIT) $(FORMAL_ISSUE_SBY)
+
+FORMAL_ISSUE_LIMIT ?= 3600
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \

@@ -920,3 +920,15 @@ domain, or both book data-out cycles, or both book room) or, as a booking
 pass that is not held, blocks it, and that pass lacks its resources or waits
 itself. Those cycles count toward the urgent pass's own wait. A pass that is
 kept back by a held urgent pass counts the cycle as held.
+
+The two jobs run with ``make formal-issue``, not in ``make formal``, because
+neither has finished within the time that CI allows. Run with abc pdr on 1
+core each against the arbiter of commit ea3278e, whose pick the later timing
+change reorganizes without changing its function, ``issue_t4`` was still
+undecided after 40 minutes (about 20 frames, several passes over every
+output) and ``issue_t5`` after 35. A bounded check by smtbmc at 4 trackers
+reached only step 15 in 6 minutes. Neither bound is proved, so an undecided
+job fails ``make formal-issue`` as any other proof would. The bounds at 48
+trackers rest on the derivation in the interface specification (FLUSH_DOMAIN)
+and on the concurrent assertions at the end of ``rl_home_issue``, which every
+simulation runs.
