@@ -586,6 +586,42 @@ module rl_home_issue
   int unsigned grants_seen[Trackers];
   int unsigned slots_seen [Trackers];
 
+  // Find the passes that wait on an older urgent pass. Those cycles count toward the urgent
+  // pass's own wait while it lacks its resources, and as held cycles while it is held, so they
+  // are left out of the bound of the passes behind it.
+  logic [Trackers-1:0] kept_back_reference;
+  logic [Trackers-1:0] held_behind_reference;
+
+  always_comb begin
+    logic changed;
+    logic keeps;
+    logic blocks;
+    kept_back_reference   = '0;
+    held_behind_reference = issue_held & issue_req_i;
+    changed               = urgent != '0;
+    while (changed) begin
+      changed = 1'b0;
+      for (int p = 0; p < Trackers; p++) begin
+        if (!urgent[p] || !issue_req_i[p]) continue;
+        for (int t = 0; t < Trackers; t++) begin
+          if (t == p || !issue_req_i[t] || !older[p][t]) continue;
+          keeps = (issue_op_i[p].domain == issue_op_i[t].domain)
+              || (issue_op_i[p].books_data && issue_op_i[t].books_data)
+              || (issue_op_i[p].books_room && issue_op_i[t].books_room);
+          blocks = keeps || (issue_op_i[p].books_data && !issue_held[p]);
+          if (blocks && (!res_ok[p] || kept_back_reference[p]) && !kept_back_reference[t]) begin
+            kept_back_reference[t] = 1'b1;
+            changed = 1'b1;
+          end
+          if (keeps && held_behind_reference[p] && !held_behind_reference[t]) begin
+            held_behind_reference[t] = 1'b1;
+            changed = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Trackers; t++) begin
       if (!rst_ni || !issue_req_i[t] || issue_gnt_o[t]) begin
@@ -593,10 +629,11 @@ module rl_home_issue
         slots_seen[t]  <= 0;
       end else begin
         grants_seen[t] <= (fresh[t] ? 0 : grants_seen[t])
-            + ((res_ok[t] && !issue_held[t]
+            + ((res_ok[t] && !kept_back_reference[t] && !held_behind_reference[t]
                 && (((issue_gnt_o & ~(Trackers'(1) << t)) != '0)
                     || (binv_op_ready_o && !binv_older[t]))) ? 1 : 0);
-        slots_seen[t] <= (fresh[t] ? 0 : slots_seen[t]) + ((res_ok[t] && op_ready_i) ? 1 : 0);
+        slots_seen[t] <= (fresh[t] ? 0 : slots_seen[t])
+            + ((res_ok[t] && !kept_back_reference[t] && op_ready_i) ? 1 : 0);
       end
     end
   end
