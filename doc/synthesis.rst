@@ -71,7 +71,54 @@ picoseconds. Compare figures only between runs of the same tree.
 Results
 -------
 
-Both builds meet the clock in both figures on commit 99ec6e9, whose RTL is
+With the new issue arbiter (commit 08b51a8) both builds miss the clock in the
+static report and meet it in the layout estimate. Each build was synthesized
+once with ``make synth SYNTH_THREADS=3`` (the small build with 2 threads) on
+a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Macros
+     - Slack, layout estimate (ps)
+     - Worst slack, static report (ps)
+     - Failing endpoints
+   * - small
+     - 390,937
+     - 59,616
+     - 311,770
+     - 521
+     - 57
+     - -223.7
+     - 245
+   * - large
+     - 501,612
+     - 75,790
+     - 1,044,540
+     - 841
+     - 42
+     - -294.7
+     - 395
+
+Every failing path starts at a tracker's phase register, runs through the
+arbiter's search for the oldest allowed pass and its grant, and ends at the
+trackers' phase registers, the arbiter's ``held_domain``, ``last_read`` and
+``binv_after_read`` registers or the tag pipeline's P1 register. A tracker's
+pass can be granted in the cycle in which it first asks, so its request
+feeds the whole search, and the static report leaves nets of 28 to 64 loads
+unbuffered on these paths. Synthesis of ``rl_home`` alone met the clock on
+the large build (+95.5 ps) once the arbiter took its keep-back terms from
+registers. A registered request stage would take the request off the path,
+but it moves every pass's issue by a cycle, so it is a change of the
+pipeline that needs its own review.
+
+The figures below are those of the release arbiter.
+
+Both builds met the clock in both figures on commit 99ec6e9, whose RTL is
 that of the release. It holds the issue hold of the tag pipeline,
 the shortened allocation path of the home engine (see below), the issue
 arbiter's round-robin pointer for each kind of pass with its kept masks

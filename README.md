@@ -9,15 +9,20 @@ fixed number of cycles. The partitioning follows "ElaCache: Fine-Grain
 Dynamic Partitioning of LLCs and Coherence Directories in Multiprocessors"
 (sections 4.2, 4.5 and 5).
 
-This is release 1.0. It contains the RTL of the large and small builds with
-every unit and feature of the architecture, the testbench with its reference
-model and hypervisor driver, the formal proofs, the protocol models, the
-synthesis constraints and the unit layout scripts. Both builds meet the
-3.0 ns clock in synthesis on one tree, and every unit is laid out at 3.0 ns
-with its routed netlist proved equal to the RTL, except the large build's tag
-pipeline, which misses setup by 85.5 ps at the slow corner after three
-attempts. The known issues list that miss, the other unmet targets and the
-limits of the design, with their best figures. None of them is a data
+This tree is release 1.0 with a new issue arbiter in the home engine. It
+contains the RTL of the large and small builds with every unit and feature of
+the architecture, the testbench with its reference model and hypervisor
+driver, the formal proofs, the protocol models, the synthesis constraints and
+the unit layout scripts. The arbiter grants each kind of tracker pass oldest
+first and bounds every pass's wait with no exception, and both builds now
+reach 7 lookups per 8 cycles. Its bound is derived and checked by assertions
+in every simulation, but its proofs have not finished, and both builds miss
+the 3.0 ns clock in the static report of `make synth` on paths through it,
+while the layout estimate meets it. Every unit was laid out at 3.0 ns with its routed netlist proved
+equal to the RTL on the release RTL, the large tag pipeline included; the
+home engine and the mesh port have changed since. The known issues list these
+and the other unmet targets and limits of the design, with their best
+figures. None of them is a data
 corruption or a hang. A line or sharer list whose entry has an uncorrectable
 error can be lost when its block is released or flushed, which is the
 error's own loss and is logged, and each wait that the known issues name
@@ -88,11 +93,12 @@ file lists are `rtl/rl_large.f` and `rtl/rl_small.f`.
 - Issue hold: the home never issues two passes of one domain in adjacent
   cycles, so a lookup never needs the write of the pass just ahead of it.
   The hold depends on the domain alone, never on an address.
-- Issue arbiter with a round-robin pointer for the passes that book
-  data-out cycles and one for the other passes, and masks that keep the turn
-  of a held pass, so a pass waits behind at most one pass of its kind from
-  each other tracker, apart from the cases that the interface specification
-  names (FLUSH_DOMAIN).
+- Issue arbiter that grants each kind of pass oldest first, with a
+  registered domain preference for the lookup rate and a count of overtakes
+  for each waiting pass. A pass that younger passes have overtaken 47 times
+  keeps them back, so while a pass waits the other trackers get at most 95
+  passes in the slots in which it has what it needs, with no exception
+  (interface specification, FLUSH_DOMAIN).
 - Data-out link shared by booked read data and forwarded memory fills: a
   read books its two link cycles before it issues, and while a fill waits
   the mesh port books no read that would take the fill's gap, so a fill
@@ -167,8 +173,9 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make netlist` runs each build's synthesized netlist in the simulator,
 `make pnr` lays out the units listed in `syn/pnr_units.txt` (and
 `make pnr-report` judges the reports that it left) and `make model` runs the
-protocol models (it installs `rumur`). The commands of the team's tools are
-in `tools/`.
+protocol models (it installs `rumur`). `make formal-issue` runs the issue
+arbiter's bound proofs, which have not finished within CI's time. The commands
+of the team's tools are in `tools/`.
 
 ## Measured results
 
@@ -206,7 +213,7 @@ attempt, which ran on commit a060bed.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large and 15 small, `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read and 1,533 large or 1,101 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns | no negative slack | small +158.3 ps in the static report and +35 ps in the layout estimate, large +81.4 ps and +106 ps, no failing endpoint | `make synth` |
+| Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met in the static report: small -223.7 ps and large -294.7 ps, with +57 ps and +42 ps in the layout estimate (known issue) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by six of the seven units of the large build whose RTL differs. The large `rl_tag_pipe` misses setup by 85.5 ps at WC after three attempts (known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.2% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
@@ -220,23 +227,22 @@ attempt, which ran on commit a060bed.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The runs listed today are named in the rows below
-(`all_hit_mix` and `all_hit_mix_din_loop` on the small build,
-`hold_turn_kept`, `unit/home_turn` and `unit/home_slots`).
+of time, still fails CI. No run is listed today.
 
 | Issue | Reason |
 |---|---|
-| All-hit throughput of the small build | The home never issues two passes of one domain in adjacent cycles, which takes the tag pipeline's P5-to-P4 loop off the clock path. With four domains of two cores each, the small build's `all_hit_mix` and `all_hit_mix_din_loop` reach 3,492 lookups in 4,000 cycles (0.873, target 0.875), because after a domain's read the next cycle can take only a write-back, and a cycle stays empty when the only write-backs waiting are of the same domain. A hold on the domain and the chunk offset reached 3,500 on both builds and 0.416 in `miss_rate`, but it was not taken, because it makes another domain's issue times depend on a domain's chunk offsets. See Synthesis, section Remaining paths. |
-| A pass can wait behind two passes of one tracker | The issue arbiter keeps a round-robin pointer for each kind of pass and masks that keep the turn of a held pass (design review, rows A0 to A8). In `hold_turn_kept` every first pass of the flushed domain issues within its term (write-backs within 52 cycles large and 49 small of the 223-cycle pass-issue term, reads within 112 and 103 of the 1,069-cycle term of a booking pass), and the flush ends within its bound. But 2 of 597 first passes (large) and 1 of 602 (small) wait behind two passes of one other tracker. The test holds every pass to one pass of each other tracker, with no exception for the two cases that the interface specification (FLUSH_DOMAIN) names as outside that bound. On an earlier tree such a case was traced to row A6, the first of those two cases, and the cases of this tree were not traced. `unit/home_turn` shows a case that the specification does not name: a pass held in the cycle after its own domain's grant, when every ready tracker has already been granted once in its wait. The test also counts fewer passes issued right after a held cycle than its floor (15 of 20 large, 19 small). A fix proposed for row A6 was reviewed and not built. |
-| A pass can wait 6 slots after the last grant of its kind | The interface specification (FLUSH_DOMAIN) lets a back-invalidation pass, a pass of the other kind and another back-invalidation pass come between two grants of one kind, which gives the 223-cycle pass-issue term. In the third run of `unit/home_slots` a filter update of domain 1 is granted 6 slots after that of domain 5, because a read and a back-invalidation pass of domain 1 each hold it in a cycle that it could take, and reads of domains 6 and 7 and a back-invalidation pass take the other cycles (design review, row A8). A waiting write-back takes the cycle after a read and is not delayed this way (the first two runs). If the pattern repeated for every other tracker, a pass could wait about 384 cycles instead of 223. No top-level test has shown it. |
-| Layout of the large tag pipeline | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets (`RlCfgLayoutSmall`, `RlCfgLayoutLarge`), whose full-size timing is that of `make synth`. The large `rl_tag_pipe` misses setup after three attempts. The best, the third (40 % utilization, commit a060bed), routed every net with no DRC violation and met hold, but missed setup by 85.5 ps at the slow corner on a path from an input port through a chain of hold buffers into a data array macro. The first missed by 110.7 ps on paths to output ports. Both come from the port delays (900 ps), which are measured from the clock at `clk_i` while the unit's own clock tree has up to about 970 ps of latency, and which the constraints keep as they are for every unit. Its routed netlist was proved equal to the RTL. The glue logic of `rl_llc_top` is not laid out, and every unit takes the block's port delays rather than budgets from its neighbours. See Layout, section The large tag pipeline. |
+| Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
+| Issue wait bound not proved | The proof jobs `issue_t4` and `issue_t5` (`make formal-issue`, outside CI) state the grant bound (T - 1) + (K + 1) and the slot bound 2 (T + K + 1) + 1 at 4 and 5 trackers with K = T - 1, and neither finished: after 40 and 35 minutes of abc pdr they were undecided, and a bounded check reached only 15 steps in 6 minutes. No invariant carries them to 48 trackers. At full size the bound rests on the derivation in the interface specification (FLUSH_DOMAIN) and on the concurrent assertions in `rl_home_issue`, which every simulation runs. See Formal proofs. |
+| Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
+| Mutants of the new arbiter not drawn | The mutant rows of the release's arbiter lost their lines when it was replaced, and no rows have been drawn for `rl_home_issue` yet. |
+| Unit layouts of the changed units | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). All 17 unit layouts passed on the release RTL (commit 8a3680a), but `rl_home` (new arbiter) and `rl_mesh_port` (the data-out gap rule) have changed since and have not been laid out again. See Layout, section Port delays and the clock tree. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
-| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush (the last clause goes beyond the interface specification), and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
+| Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
-| Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted round robin among every domain's passes, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
+| Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted oldest first among every domain's passes within the wait bound, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
 | Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.451 a cycle (large) and 0.449 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. The waiver of m35 depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
-| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). The data-out gap's rule for a pending second beat is reached by no test (design review, row G4), and no test returns data-out credits later than the cycle after a beat. The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. A map write past the build's chunks is refused after 13 wait states on the small build, and the interface specification gives no bound for it, so none is checked. A review suspected, and did not show, that a pass waiting for buffer room loses its round-robin turn without being kept. |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI, because each takes longer than CI's time. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
+| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model`, `make test-macros` and `make formal-issue` run outside CI, because each takes longer than CI's time. `make netlist` and `make test-macros` were not run on this tree. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
