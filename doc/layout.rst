@@ -604,9 +604,16 @@ unit's RTL, with the macros compared at their pins.
      - proved
      - 21.1
 
-The RTL of ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
-``rl_migrate`` is still to change, so their rows are an early check of the
-new port delays, and these units must be laid out again on the final tree.
+The rows of ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
+``rl_migrate`` were an early check of the new port delays on the release RTL.
+Since then ``rl_home`` has a new issue arbiter and ``rl_mesh_port`` has lost
+the data-out gap rule for a pending second beat. The small ``rl_home`` was
+laid out once on commit 08b51a8 with ``make pnr PNR_CORES=2``: 133,613 cells
+synthesized and 168,082 routed, every net routed, no DRC violation, and the
+routed netlist proved equal to the RTL, but setup misses at WC by 134.7 ps
+(hold 44.0 ps at WC and 18.7 ps at BC, setup 412.7 ps at BC), in 23.4
+minutes on a loaded machine. The large ``rl_home`` and ``rl_mesh_port`` were
+not laid out again.
 
 The same units had been laid out on commit 99ec6e9 with the port delays
 counted from the clock at ``clk_i``. The RTL of every unit is the same on

@@ -182,45 +182,46 @@ of the team's tools are in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit 2eb041a with an empty home folder, which passed in 999 s with 481
-checks and none failed, the listed known failures apart. Later commits change
-only the documents. The macro-model row comes
-from commit a060bed, whose RTL and top-level testbench are those of this
-tree. The synthesis, netlist, layout and protocol-model rows come from commit
-99ec6e9, whose RTL is that of this tree apart from one simulation-only
-assertion in `rl_home_issue`, except the large tag pipeline's third layout
-attempt, which ran on commit a060bed.
+of commit CI_COMMIT with an empty home folder, which passed in CI_SECONDS s with
+CI_CHECKS checks and none failed. Later commits change only the documents. The
+synthesis figures come from commit 08b51a8, whose RTL is that of this tree
+apart from a simulation-only assertion. The layout row comes from commit
+8a3680a, whose RTL is that of the release. The netlist, macro-model and
+protocol-model rows come from earlier commits of the release, as each row
+says.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
 | Read-hit latency, issue to first beat | exactly 9 cycles | 9 in every hit of every test, also for other domains' hits during a window | `make test` |
 | LLC migration hold time (empty, clean, dirty and destination-full blocks, each under saturating traffic from seven other domains) | one constant, zero spread | 1,296 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | Filter migration hold time, same cases | one constant, zero spread | 528 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
-| All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 large. Not met on the small build, 3,492 lookups (0.873, known issue) | `make test` (`all_hit_mix`) |
-| Read-only hits per cycle (bound 0.5) | reported beside it | 0.472 large, 0.405 small | `make test` (`all_hit_mix`) |
+| All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 on both builds (3,500 lookups in 4,000 cycles) | `make test` (`all_hit_mix`) |
+| Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.400 small | `make test` (`all_hit_mix`) |
+| All-hit lookups per cycle with two domains, same mix | reported, no target | 0.875 large, 0.847 small | `make test` (`all_hit_mix_two_domains`) |
 | All-hit lookups per cycle from one domain alone | at most 0.5 (issue hold), at least the test plan's floor of 0.5 | 0.500 | `make test` (`hold_single_domain`) |
-| Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.411 large, 0.409 small | `make test` (`miss_rate`) |
-| All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 large, 0.873 small (known issue) | `make test` (`all_hit_mix_din_loop`) |
-| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,800 of 9,052 cycles large, 4,200 of 6,864 small | `make test` (`flush_request_storm`) |
+| Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 on both builds | `make test` (`miss_rate`) |
+| All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
+| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,810 of 14,160 cycles large, 4,195 of 11,972 small | `make test` (`flush_request_storm`) |
+| Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 62 passes large and 63 small, write-backs 38 and 24 cycles, reads 89 and 86, and the flush 4,765 of 12,568 cycles large, 4,145 of 11,490 small | `make test` (`hold_turn_kept`) |
 | A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 38 of 71 fills (large) and 41 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
-| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (14,374 port events of B and 4,028 timing events of A large, 9,882 and 5,760 small) | `make test` (`hold_address_independent`) |
+| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (13,752 port events of B and 3,884 timing events of A large, 9,896 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
 | A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given until the first CompAck, over 400 cycles later, and the raised domain's read went first, 11 cycles after it | `make test` (`reservation_change_latency`) |
-| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,089) | longest 20 and 79 large, 21 and 69 small | `make test` (`reservation_hold`) |
-| Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,045 and 1,276 read and write-back pairs, 3,374 and 4,003 pairs of two logical chunks and 374 and 402 pairs of two domains (large and small) | `make test` (`same_set_*`) |
-| Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event | refused in every case on the small build (8 writes), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
+| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,199) | longest 19 and 45 large, 19 and 50 small | `make test` (`reservation_hold`) |
+| Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,182 and 1,337 read and write-back pairs, 3,199 and 4,131 pairs of two logical chunks and 362 and 375 pairs of two domains (large and small) | `make test` (`same_set_*`) |
+| Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event; map writes past the count refused after 8 to 15 wait states (a table access) | refused in every case on the small build (8 owner writes after 2 wait states, 8 map writes after 8 to 15, both ends reached), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
-| Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 13 of 16 large and 15 small, `allocation_busy_way` 7 and 5 large, 8 and 6 small | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
-| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,342 cycles for a read and 1,533 large or 1,101 small for a WRITEBACK | met at seeds 90 and 5, the longest read 229 cycles large and 227 small, the longest WRITEBACK 104 and 54 | `make test` (`miss_under_hit_stream`) |
+| Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
+| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met in the static report: small -223.7 ps and large -294.7 ps, with +57 ps and +42 ps in the layout estimate (known issue) | `make synth` |
-| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks pass on both builds | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by every unit of the small build and by six of the seven units of the large build whose RTL differs. The large `rl_tag_pipe` misses setup by 85.5 ps at WC after three attempts (known issue). The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.2% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator, and the 4 listed known failures failed as listed | `make test-macros` |
+| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks passed on both builds on commit 99ec6e9, not run on this tree | `make netlist` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by all 17 units of both builds on the release RTL (commit 8a3680a), with the port delays counted from a register of median clock latency in each unit after the clock tree. The large `rl_tag_pipe` meets setup with 522.3 ps at WC. `rl_home` and `rl_mesh_port` have changed since. The small `rl_home` was laid out once on commit 08b51a8 and misses setup by 134.7 ps at WC (known issue), and the others are not laid out again. The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 27 killed, 2 waived (m22, m35) and 1 proved equivalent (m19) of 30 live rows | `make mutants` |
-| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end | `make formal` |
-| Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error | `make model` |
+| Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's bound proofs are not finished and run outside CI (known issue) | `make formal` |
+| Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
 ## Known issues
 
@@ -231,16 +232,16 @@ of time, still fails CI. No run is listed today.
 
 | Issue | Reason |
 |---|---|
-| Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
+| Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A layout of the small `rl_home` on commit 08b51a8 (`make pnr`, one attempt) routed every net with no DRC violation and was proved equal to its RTL, but missed setup by 134.7 ps at WC (hold met, BC setup +412.7 ps). A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
 | Issue wait bound not proved | The proof jobs `issue_t4` and `issue_t5` (`make formal-issue`, outside CI) state the grant bound (T - 1) + (K + 1) and the slot bound 2 (T + K + 1) + 1 at 4 and 5 trackers with K = T - 1, and neither finished: after 40 and 35 minutes of abc pdr they were undecided, and a bounded check reached only 15 steps in 6 minutes. No invariant carries them to 48 trackers. At full size the bound rests on the derivation in the interface specification (FLUSH_DOMAIN) and on the concurrent assertions in `rl_home_issue`, which every simulation runs. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Mutants of the new arbiter not drawn | The mutant rows of the release's arbiter lost their lines when it was replaced, and no rows have been drawn for `rl_home_issue` yet. |
-| Unit layouts of the changed units | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). All 17 unit layouts passed on the release RTL (commit 8a3680a), but `rl_home` (new arbiter) and `rl_mesh_port` (the data-out gap rule) have changed since and have not been laid out again. See Layout, section Port delays and the clock tree. |
+| Unit layouts of the changed units | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). All 17 unit layouts passed on the release RTL (commit 8a3680a), but `rl_home` (new arbiter) and `rl_mesh_port` (the data-out gap rule) have changed since. Of these only the small `rl_home` was laid out again (commit 08b51a8), and it misses setup at WC (see Clock in the static report). See Layout, section Port delays and the clock tree. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
 | Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted oldest first among every domain's passes within the wait bound, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
-| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.451 a cycle (large) and 0.449 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
+| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.450 a cycle (large) and 0.444 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | Both mutant waivers used | m22 and m35 are waived as equivalent by reading (reasons in `dv/mutants/waivers.txt`), so the next survivor needs a test or a proof. The waiver of m35 depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
