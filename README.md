@@ -182,8 +182,8 @@ of the team's tools are in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test`, `make coverage`,
 `make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit CI_COMMIT with an empty home folder, which passed in CI_SECONDS s with
-CI_CHECKS checks and none failed. Later commits change only the documents. The
+of commit 0811846 with an empty home folder, which passed in 1,212 s with
+497 checks and none failed. Later commits change only the documents. The
 synthesis figures come from commit 08b51a8, whose RTL is that of this tree
 apart from a simulation-only assertion. The layout row comes from commit
 8a3680a, whose RTL is that of the release. The netlist, macro-model and
@@ -203,7 +203,7 @@ says.
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,810 of 14,160 cycles large, 4,195 of 11,972 small | `make test` (`flush_request_storm`) |
 | Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 62 passes large and 63 small, write-backs 38 and 24 cycles, reads 89 and 86, and the flush 4,765 of 12,568 cycles large, 4,145 of 11,490 small | `make test` (`hold_turn_kept`) |
-| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 38 of 71 fills (large) and 41 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
+| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 28 of 71 fills (large) and 48 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
 | Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (13,752 port events of B and 3,884 timing events of A large, 9,896 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
