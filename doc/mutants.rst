@@ -269,9 +269,9 @@ as follows.
      - Test changed to ``random_multi``, which kills both.
    * - m22
      - pipe_decode
-     - Waived. Without the touch on fills and write-backs only the
-       pseudo-LRU state changes, so only which valid way a later miss
-       evicts. The specification leaves that choice free.
+     - Test changed to ``tag_pipe``. Without the touch, fills, write-backs
+       and snoop-data writes leave the pseudo-LRU row unchanged, and the
+       testbench compares that row after fills of two domains in one set.
    * - m24
      - snoop_filter
      - Test changed to ``window_hold``, whose filter window trips the
@@ -320,7 +320,8 @@ Final run
 ~~~~~~~~~
 
 The table below is the result of ``python3 dv/mutants/run.py --rows all``,
-with the simulator only. After later changes of the RTL every live line was
+with the simulator only. The m22 row is the result of ``--rows m22`` with its
+current test. After later changes of the RTL every live line was
 still found, and ``make mutants`` ran the thirty rows of the CI units again
 with the same results.
 
@@ -486,9 +487,9 @@ with the same results.
      - pipe_decode
      - data
      - ``flip-constant``
-     - ``unit/home``
+     - ``unit/tag_pipe``
      - yes
-     - waived
+     - killed
    * - m23
      - home
      - data
@@ -567,8 +568,8 @@ with the same results.
      - yes
      - killed
 
-Of the thirty live rows, 28 were killed, m22 was waived and m19 survived.
-Every unit whose rows were all killed or waived was then in
+Of the thirty live rows, 29 were killed and m19 survived.
+Every unit whose rows were all killed was then in
 ``dv/mutants/ci.txt``, which was every unit with rows except the register
 file. The profiling unit and the back-invalidation buffer have no rows.
 
@@ -616,11 +617,8 @@ every event to a valid event of kind 0 ended in a difference on
      - ``proof/m19``
      - equivalent
 
-Every register file row is killed, retired or proved equivalent, and m22
-remains the only waiver, so the register file was added to
-``dv/mutants/ci.txt``. ``make mutants`` then ran the 33 rows of the CI units
-with an empty ``HOME`` and passed: 28 killed, m22 waived, m19 equivalent and
-the three retired rows skipped.
+Every register file row is killed, retired or proved equivalent, so the
+register file was added to ``dv/mutants/ci.txt``.
 
 Third draw
 ~~~~~~~~~~
@@ -666,8 +664,7 @@ correctable, and then nothing reads ``fix_way``, because the correction write,
 the error log and its address all wait for a correctable way. No test can
 tell the two apart. An equivalence run of the snoop filter alone would need
 its RAM wrapper, SECDED decoder and replacement submodules, which the proof
-hook does not take, so the row is waived in ``dv/mutants/waivers.txt``. It is
-the second and last waiver that the rules allow, beside m22.
+hook does not take, so the row is waived in ``dv/mutants/waivers.txt``.
 
 Issue hold and allocation changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -682,19 +679,28 @@ and m35). ``rl_home_resv.sv`` holds none, because m12 is retired.
 
 ``make mutants`` with ``JOBS=2`` found the old text of all thirty live rows,
 21 of them at a moved line, so no row was retired. ``dv/mutants/draw.py``, run
-on a copy of the table, added nothing. Every row kept its earlier result: 27
-killed, m22 and m35 waived, m19 equivalent, and the six retired rows skipped.
-Each kill was a failed check or assertion, as the test logs show. The run took
-8 min 52 s of wall-clock time on a shared machine.
+on a copy of the table, added nothing. Every row kept its earlier result, and
+the six retired rows were skipped. Each kill was a failed check or assertion,
+as the test logs show. The run took 8 min 52 s of wall-clock time on a shared machine.
 
 One more change of the tag pipeline's timing followed. It changed only an
 assertion of ``rl_snoop_filter.sv`` and added a check of the issue hold to the
 home testbench. ``make mutants`` with ``JOBS=2`` then ran the thirty live rows
 again with the same results, in 5 min 14 s.
 
-Both waiver reasons still hold for the changed code. The pseudo-LRU touch of
-m22 still feeds only the replacement update. For m35, ``fix_way`` is now picked from the lookup's correctable owned ways, while the
-corrected-entry error log still waits for the reported ways of the row. During
-a lookup the two sets are equal by an assertion of the filter, so the log
-still never reads the default of ``fix_way``. That assertion is checked in
-simulation only, and no proof covers it.
+The waiver reason of m35 still holds for the changed code. ``fix_way`` is now
+picked from the lookup's correctable owned ways, while the corrected-entry
+error log still waits for the reported ways of the row. During a lookup the
+two sets are equal by an assertion of the filter, so the log still never reads
+the default of ``fix_way``. That assertion is checked in simulation only, and
+no proof covers it.
+
+Current result
+~~~~~~~~~~~~~~
+
+The table holds thirty live rows and six retired ones (m06, m12, m13, m14,
+m16 and m25), and every row belongs to a CI unit. ``make mutants`` with
+``JOBS=2`` kills 28 live rows, proves m19 equivalent, shows m35 as waived and
+skips the retired rows, in 1 min 28 s of wall-clock time. m35 is the only
+row in ``dv/mutants/waivers.txt``, so one more survivor may be waived with its
+reason.
