@@ -139,8 +139,9 @@ module rl_regs_forward
           if (tbl_ready_i && !tbl_sent_q) begin
             tbl_sent_q <= 1'b1;
           end
+          // Keep the old data when the table refuses a read
           if (tbl_sent_q && tbl_rsp_i.valid) begin
-            if (!tbl_write_q) begin
+            if (!tbl_write_q && !tbl_rsp_i.error) begin
               tbl_data_q <= tbl_rsp_i.rdata;
             end
             state_q <= ApbIdle;
@@ -199,6 +200,13 @@ module rl_regs_forward
       tbl_req_o
   ))
   else $error("rl_regs_forward: table request withdrawn");
+
+  // A refused read leaves TBL_DATA as it was
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   table_refused_o && !tbl_write_q |=> $stable(
+      tbl_data_q
+  ))
+  else $error("rl_regs_forward: refused table read changed TBL_DATA");
 
   // Owner writes that reach the tables name a domain of the build
   owner_entry_t tbl_owner;

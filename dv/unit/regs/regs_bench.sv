@@ -17,6 +17,8 @@ module regs_bench
   localparam int unsigned MaxWaits = 200;
   localparam int unsigned TableLatency = 3;
 
+  localparam logic [31:0] CamEntry = 32'h0000_0040;
+
   logic                                                 rst_n;
   logic                                                 init_done;
   apb_req_t                                             apb_req;
@@ -71,15 +73,36 @@ module regs_bench
       .err_events_i       (err_events)
   );
 
-  // Table side: every entry reads back what was last written to it, and a free entry otherwise
-  logic        [15:0] table_entries [int unsigned];
-  tbl_req_t           table_writes  [$];
+  // Table side: every entry reads back what was last written to it, and a free entry otherwise.
+  // An access to a slot, chunk or column past the build is refused and answers zero.
+  logic        [15:0] table_entries  [int unsigned];
+  tbl_req_t           table_writes   [$];
   logic               table_open;
   int unsigned        table_delay;
   logic        [15:0] response_data;
+  logic               response_error;
 
   function automatic int unsigned table_key(tbl_req_t request);
     return {request.sel, request.slot, request.index, request.column};
+  endfunction
+
+  function automatic bit table_refuses(tbl_req_t request);
+    unique case (request.sel)
+      TblCam: return int'(request.slot) >= Cfg.NumSlots;
+      TblLlcMap:
+      return (int'(request.slot) >= Cfg.NumSlots) ||
+          (int'(request.index) >= Cfg.LlcSets / Cfg.BlockSets);
+      TblSfMap:
+      return (int'(request.slot) >= Cfg.NumSlots) ||
+          (int'(request.index) >= Cfg.SfSets / Cfg.BlockSets);
+      TblLlcOwner:
+      return (int'(request.index) >= Cfg.LlcSets / Cfg.BlockSets) ||
+          (int'(request.column) >= Cfg.LlcWays / Cfg.ColumnWays);
+      TblSfOwner:
+      return (int'(request.index) >= Cfg.SfSets / Cfg.BlockSets) ||
+          (int'(request.column) >= Cfg.SfWays / Cfg.ColumnWays);
+      default: return 1'b1;
+    endcase
   endfunction
 
   assign tbl_ready = table_open && (table_delay == 0);
@@ -94,19 +117,26 @@ module regs_bench
         table_delay <= table_delay - 1;
       end else if (table_delay == 1) begin
         table_delay <= 0;
-        tbl_rsp     <= '{valid: 1'b1, error: 1'b0, rdata: response_data};
+        tbl_rsp     <= '{valid: 1'b1, error: response_error, rdata: response_data};
       end
 
       if (tbl_req.valid && tbl_ready) begin
         if (tbl_req.write) begin
-          table_entries[table_key(tbl_req)] = tbl_req.wdata;
           table_writes.push_back(tbl_req);
         end
-        response_data <= table_entries.exists(
-            table_key(tbl_req)
-        ) ? table_entries[table_key(
-            tbl_req
-        )] : 16'h0040;
+        response_error <= table_refuses(tbl_req);
+        if (table_refuses(tbl_req)) begin
+          response_data <= '0;
+        end else begin
+          if (tbl_req.write) begin
+            table_entries[table_key(tbl_req)] = tbl_req.wdata;
+          end
+          response_data <= table_entries.exists(
+              table_key(tbl_req)
+          ) ? table_entries[table_key(
+              tbl_req
+          )] : 16'h0040;
+        end
         table_delay <= TableLatency;
       end
     end
@@ -225,6 +255,31 @@ module regs_bench
              waits);
   endtask
 
+  // Name an entry whose read the table refuses, and check that only TBL_INDEX changes
+  task automatic refused_index(input logic [31:0] index, input string what);
+    bit                 slverr;
+    int unsigned        waits;
+    logic        [31:0] data;
+    logic        [31:0] value;
+
+    reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(RL_LLC_TBL_SEL_CAM, 0, 0), slverr, waits);
+    expect_true(!slverr, $sformatf("%s: CAM slot 0 index refused", what));
+    reg_write(RL_LLC_TBL_DATA_OFFSET, CamEntry, slverr, waits);
+    expect_true(!slverr, $sformatf("%s: CAM slot 0 write refused", what));
+
+    reg_write(RL_LLC_TBL_INDEX_OFFSET, index, slverr, waits);
+    expect_true(slverr, $sformatf("%s: index write taken", what));
+
+    reg_read(RL_LLC_TBL_DATA_OFFSET, data);
+    expect_true(data == CamEntry, $sformatf(
+                "%s: TBL_DATA reads 0x%0h, expected 0x%0h", what, data, CamEntry));
+    reg_read(RL_LLC_TBL_INDEX_OFFSET, value);
+    expect_true(value == index, $sformatf(
+                "%s: TBL_INDEX reads 0x%0h, expected 0x%0h", what, value, index));
+    $display("regs %s: %s, index %s, TBL_DATA 0x%0h", Name, what, slverr ? "refused" : "taken",
+             data);
+  endtask
+
   initial begin
     bit                 slverr;
     int unsigned        waits;
@@ -233,7 +288,9 @@ module regs_bench
     int unsigned        llc_chunks;
     int unsigned        sf_chunks;
     int unsigned        chunks;
+    int unsigned        slots;
     int unsigned        past_chunks[$];
+    logic        [31:0] past_slot;
     logic        [31:0] value;
 
     done_o     = 1'b0;
@@ -320,6 +377,52 @@ module regs_bench
     reg_write(RL_LLC_TBL_DATA_OFFSET, 32'h3F, slverr, waits);
     expect_true(!slverr && table_writes[$].sel == TblCam && table_writes[$].wdata == 16'h3F,
                 "CAM write with bits 5:0 at 63 passed to the table");
+
+    // Refuse index reads past the build and keep TBL_DATA
+    slots = Cfg.NumSlots;
+    past_slot = index_value(RL_LLC_TBL_SEL_CAM, 0, 0) | (slots << RL_LLC_TBL_INDEX_SLOT_SHIFT);
+    if (slots < 16) begin
+      refused_index(past_slot, $sformatf("CAM slot %0d", slots));
+      refused_index(past_slot | RL_LLC_TBL_SEL_LLC_MAP, $sformatf("LLC map slot %0d", slots));
+      refused_index(past_slot | RL_LLC_TBL_SEL_SF_MAP, $sformatf("filter map slot %0d", slots));
+    end
+    if (llc_chunks < 128) begin
+      refused_index(index_value(RL_LLC_TBL_SEL_LLC_MAP, llc_chunks, 0), $sformatf(
+                    "LLC map chunk %0d", llc_chunks));
+      refused_index(index_value(RL_LLC_TBL_SEL_LLC_OWNER, llc_chunks + 1, 0), $sformatf(
+                    "LLC owner chunk %0d", llc_chunks + 1));
+    end
+    if (sf_chunks < 128) begin
+      refused_index(index_value(RL_LLC_TBL_SEL_SF_MAP, sf_chunks, 0), $sformatf(
+                    "filter map chunk %0d", sf_chunks));
+      refused_index(index_value(RL_LLC_TBL_SEL_SF_OWNER, sf_chunks + 1, 0), $sformatf(
+                    "filter owner chunk %0d", sf_chunks + 1));
+    end
+    if (slots >= 16 && llc_chunks >= 128 && sf_chunks >= 128) begin
+      $display("regs %s: the index fields name no slot or chunk past the build", Name);
+    end
+
+    // Keep the data of a write that the table refused
+    if (slots < 16) begin
+      reg_write(RL_LLC_TBL_INDEX_OFFSET, past_slot, slverr, waits);
+      reg_write(RL_LLC_TBL_DATA_OFFSET, 32'h55, slverr, waits);
+      expect_true(slverr, $sformatf("CAM slot %0d write taken", slots));
+      reg_read(RL_LLC_TBL_DATA_OFFSET, value);
+      expect_true(value == 32'h55, $sformatf(
+                  "TBL_DATA reads 0x%0h after a refused CAM write of 0x55", value));
+      $display("regs %s: CAM slot %0d write refused, TBL_DATA 0x%0h", Name, slots, value);
+    end
+
+    // Refuse a table select past the owners and change neither register
+    reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(RL_LLC_TBL_SEL_CAM, 0, 0), slverr, waits);
+    reg_write(RL_LLC_TBL_DATA_OFFSET, CamEntry, slverr, waits);
+    reg_write(RL_LLC_TBL_INDEX_OFFSET, index_value(5, 1, 0), slverr, waits);
+    expect_true(slverr, "index write of SEL 5 taken");
+    reg_read(RL_LLC_TBL_INDEX_OFFSET, value);
+    expect_true(value == index_value(RL_LLC_TBL_SEL_CAM, 0, 0), $sformatf(
+                "TBL_INDEX reads 0x%0h after SEL 5", value));
+    reg_read(RL_LLC_TBL_DATA_OFFSET, value);
+    expect_true(value == CamEntry, $sformatf("TBL_DATA reads 0x%0h after SEL 5", value));
 
     $display("regs %s: %0d table writes, %0d errors", Name, table_writes.size(), errors);
     done_o = 1'b1;
