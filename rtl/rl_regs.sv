@@ -68,6 +68,11 @@ module rl_regs
   localparam logic [IntervalWidth-1:0] ResetInterval = 32'h0010_0000;
   localparam logic [31:0] IdValue = 32'h524C_0100;
 
+  // Field bits of the command registers
+  localparam logic [ApbDataWidth-1:0] CmdCtrlFields = 32'h033F_3F0F;
+  localparam logic [ApbDataWidth-1:0] CmdSrcFields = 32'h007F_037F;
+  localparam logic [ApbDataWidth-1:0] CmdDstFields = 32'h0000_037F;
+
   // Register offsets
   localparam logic [ApbAddrWidth-1:0] OffId = 16'h0000;
   localparam logic [ApbAddrWidth-1:0] OffCfgSets = 16'h0004;
@@ -461,9 +466,9 @@ module rl_regs
       if (respond && write && !respond_error) begin
         unique case (decoded)
           RegIrqEnable:    irq_enable_q <= wdata[IrqBits-1:0];
-          RegCmdCtrl:      cmd_ctrl_q <= wdata;
-          RegCmdSrc:       cmd_src_q <= wdata;
-          RegCmdDst:       cmd_dst_q <= wdata;
+          RegCmdCtrl:      cmd_ctrl_q <= wdata & CmdCtrlFields;
+          RegCmdSrc:       cmd_src_q <= wdata & CmdSrcFields;
+          RegCmdDst:       cmd_dst_q <= wdata & CmdDstFields;
           RegProfCtrl:     prof_enable_q <= wdata[0];
           RegProfInterval: prof_interval_q <= wdata;
           RegErrMask:      err_mask_q <= wdata[NumErrKinds-1:0];
@@ -666,6 +671,12 @@ module rl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    access && decoded == RegReserve |-> reserve_old_q == reserve_q[reg_domain])
   else $error("rl_regs: reservation of domain %0d changed since the setup phase", reg_domain);
+
+  // Reserved bits of the command registers stay clear
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((cmd_ctrl_q & ~CmdCtrlFields) == '0) && ((cmd_src_q & ~CmdSrcFields) == '0) &&
+                   ((cmd_dst_q & ~CmdDstFields) == '0))
+  else $error("rl_regs: command registers hold reserved bits");
 
   // PREADY is a single-cycle pulse inside an access phase
   assert property (@(posedge clk_i) disable iff (!rst_ni)

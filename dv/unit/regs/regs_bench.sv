@@ -17,6 +17,35 @@ module regs_bench
   localparam int unsigned MaxWaits = 200;
   localparam int unsigned TableLatency = 3;
 
+  // Field bits of the writable registers
+  localparam logic [31:0] IrqFields =
+      RL_LLC_IRQ_CMD_DONE_MASK | RL_LLC_IRQ_PROF_INTERVAL_MASK | RL_LLC_IRQ_ERROR_MASK;
+  localparam logic [31:0] IndexFields = RL_LLC_TBL_INDEX_SEL_MASK | RL_LLC_TBL_INDEX_SLOT_MASK |
+      RL_LLC_TBL_INDEX_INDEX_MASK | RL_LLC_TBL_INDEX_COLUMN_MASK;
+  localparam logic [31:0] TableDataFields = 32'h0000_FFFF;
+  localparam logic [31:0] CmdCtrlFields = RL_LLC_CMD_CTRL_KIND_MASK | RL_LLC_CMD_CTRL_SF_MASK |
+      RL_LLC_CMD_CTRL_FREE_SRC_MASK | RL_LLC_CMD_CTRL_DOMAIN_MASK |
+      RL_LLC_CMD_CTRL_NEW_OWNER_MASK | RL_LLC_CMD_CTRL_GROUP_MASK;
+  localparam logic [31:0] CmdSrcFields =
+      RL_LLC_CMD_SRC_CHUNK_MASK | RL_LLC_CMD_SRC_COLUMN_MASK | RL_LLC_CMD_SRC_LCHUNK_MASK;
+  localparam logic [31:0] CmdDstFields = RL_LLC_CMD_DST_CHUNK_MASK | RL_LLC_CMD_DST_COLUMN_MASK;
+  localparam logic [31:0] ErrMaskFields = RL_LLC_ERR_MASK_RESET;
+
+  // FLUSH_DOMAIN of domain 1 with every reserved bit of CMD_CTRL set
+  localparam logic [31:0] FlushWithReserved = 32'hFCC0_C1F2;
+  localparam mig_cmd_t FlushCommand = '{
+      kind: CmdFlushDomain,
+      sf: 1'b0,
+      domain: 1,
+      lchunk: 7'h7F,
+      src_chunk: 7'h7F,
+      src_column: 2'd3,
+      dst_chunk: 7'h7F,
+      dst_column: 2'd3,
+      group: '0,
+      free_src: 1'b0,
+      src_new_owner: '0
+  };
   localparam logic [31:0] CamEntry = 32'h0000_0040;
 
   logic                                                 rst_n;
@@ -255,6 +284,21 @@ module regs_bench
              waits);
   endtask
 
+  // Write a register and check that only its field bits read back
+  task automatic field_write(input logic [31:0] offset, input logic [31:0] data,
+                             input logic [31:0] expected, input string what);
+    bit                 slverr;
+    int unsigned        waits;
+    logic        [31:0] value;
+
+    reg_write(offset, data, slverr, waits);
+    expect_true(!slverr, $sformatf("%s: write of 0x%08h refused", what, data));
+    reg_read(offset, value);
+    expect_true(value == expected, $sformatf(
+                "%s reads 0x%08h after 0x%08h, expected 0x%08h", what, value, data, expected));
+    $display("regs %s: %s reads 0x%08h after a write of 0x%08h", Name, what, value, data);
+  endtask
+
   // Name an entry whose read the table refuses, and check that only TBL_INDEX changes
   task automatic refused_index(input logic [31:0] index, input string what);
     bit                 slverr;
@@ -423,6 +467,37 @@ module regs_bench
                 "TBL_INDEX reads 0x%0h after SEL 5", value));
     reg_read(RL_LLC_TBL_DATA_OFFSET, value);
     expect_true(value == CamEntry, $sformatf("TBL_DATA reads 0x%0h after SEL 5", value));
+
+    // Keep only the field bits of the command registers
+    field_write(RL_LLC_CMD_SRC_OFFSET, '1, CmdSrcFields, "CMD_SRC");
+    field_write(RL_LLC_CMD_DST_OFFSET, '1, CmdDstFields, "CMD_DST");
+    field_write(RL_LLC_CMD_CTRL_OFFSET, FlushWithReserved, FlushWithReserved & CmdCtrlFields,
+                "CMD_CTRL");
+
+    // Check the pushed command, which the engine never takes here
+    repeat (4) @(negedge clk_i);
+    expect_true(cmd_valid, "no command offered after the CMD_CTRL write");
+    expect_true(cmd == FlushCommand, $sformatf(
+                "pushed command 0x%0h, expected 0x%0h", cmd, FlushCommand));
+
+    // Keep only the field bits of the other writable registers
+    field_write(RL_LLC_IRQ_ENABLE_OFFSET, '1, IrqFields, "IRQ_ENABLE");
+    field_write(RL_LLC_IRQ_ENABLE_OFFSET, '0, '0, "IRQ_ENABLE");
+    reg_write(RL_LLC_IRQ_STATUS_OFFSET, '1, slverr, waits);
+    expect_true(!slverr, "IRQ_STATUS write refused");
+    reg_read(RL_LLC_IRQ_STATUS_OFFSET, value);
+    expect_true((value & ~IrqFields) == '0, $sformatf("IRQ_STATUS reads 0x%08h", value));
+    field_write(RL_LLC_TBL_INDEX_OFFSET, index_value(RL_LLC_TBL_SEL_CAM, 1, 0) | ~IndexFields,
+                index_value(RL_LLC_TBL_SEL_CAM, 1, 0), "TBL_INDEX");
+    field_write(RL_LLC_TBL_DATA_OFFSET, 32'hFFFF_0041, 32'hFFFF_0041 & TableDataFields, "TBL_DATA");
+    field_write(RL_LLC_PROF_CTRL_OFFSET, 32'hFFFF_FFFE, '0, "PROF_CTRL");
+    field_write(RL_LLC_PROF_CTRL_OFFSET, '1, RL_LLC_PROF_CTRL_ENABLE_MASK, "PROF_CTRL");
+    field_write(RL_LLC_PROF_CTRL_OFFSET, '0, '0, "PROF_CTRL");
+    field_write(RL_LLC_ERR_MASK_OFFSET, '1, ErrMaskFields, "ERR_MASK");
+    field_write(RL_LLC_BUDGET_OFFSET(0), '1, RL_LLC_BUDGET_UNITS_MASK, "BUDGET[0]");
+    field_write(RL_LLC_BUDGET_OFFSET(0), '0, '0, "BUDGET[0]");
+    field_write(RL_LLC_RESERVE_OFFSET(0), 32'hFFFF_FFC5, 32'd5, "RESERVE[0]");
+    field_write(RL_LLC_RESERVE_OFFSET(0), '0, '0, "RESERVE[0]");
 
     $display("regs %s: %0d table writes, %0d errors", Name, table_writes.size(), errors);
     done_o = 1'b1;
