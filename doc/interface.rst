@@ -118,8 +118,7 @@ so several logical chunks can share one physical chunk.
      - PA[6]
      - PA[47:9]
 
-Fields in ``rl_pkg`` are sized for the large build. In a smaller build the
-upper bits of the domain, core and chunk fields must be zero.
+Fields in ``rl_pkg`` are sized for the large build.
 
 Ports
 -----
@@ -538,7 +537,7 @@ bit down.
    * -
      - 2
      - DATA
-     - dirty data follows on the data-in link
+     - dirty data, sent on the data-in link
    * -
      - 3
      - COMP_ACK
@@ -569,17 +568,19 @@ Transfer rules
   issues a read
   only when the line's two link cycles lie free ahead of that read's, so read
   hits of any domain delay the line but never hold it back.
-* Data is sent on the data-in link only in answer to WB_PULL or together with
-  a DATA response, two beats for each, with the ``home_id`` of the message it
+* Data is sent on the data-in link only in answer to WB_PULL or for a DATA
+  response, two beats for each, with the ``home_id`` of the message it
   answers. Beat 0 of a line must come before its beat 1, and beats of
-  different lines may interleave.
+  different lines may interleave. The two beats of a DATA answer can come
+  before, with or after its DATA flit, because the block collects the flit
+  and the beats independently.
 * A ``home_id`` with bit 7 clear names a tracker by its number. One with bit
   7 set names a back-invalidation entry, whose number is in bits 6:0 (shared
   entries first, then the migration reserve). A core copies ``home_id``
   unchanged into its answer.
-* Upper bits of ``domain`` and ``core`` beyond the build's range must be zero.
-  A request whose domain ID is outside the build's range is treated as a
-  request from a domain that has no resident slot.
+* Upper bits of ``core`` beyond the build's range must be zero. A request
+  whose domain ID is outside the build's range is treated as a request from a
+  domain that has no resident slot.
 
 Coherence
 ---------
@@ -589,7 +590,8 @@ inclusive. An LLC line holds its tag, logical chunk number, a valid bit and a
 dirty bit. The filter holds one entry for each line that a private cache may
 hold, with a state (shared or exclusive) and a sharer vector. A core drops
 clean lines (S or E) silently, so an entry can list cores that no longer hold
-the line. A core leaves M only through WRITEBACK or by answering a snoop with
+the line. A core may also write an E line and hold it in M without a message.
+A core leaves M only through WRITEBACK or by answering a snoop with
 DATA.
 
 A request looks up the LLC and the filter of its own domain together. In
@@ -691,7 +693,7 @@ core may free its write-back buffer entry when WB_DONE or ERROR arrives.
      - data-out beats 0 and 1 with the grant, then COMP_ACK from *r*
    * - read that snoops first
      - one snoop to each core to be snooped, one answer from each (a DATA
-       answer followed by two data-in beats), data-out beats 0 and 1 with the
+       answer with two data-in beats), data-out beats 0 and 1 with the
        grant, then COMP_ACK from *r*
    * - UPGRADE from a listed core
      - SNP_INV to each other listed core and one answer from each, GRANT,
@@ -699,12 +701,13 @@ core may free its write-back buffer entry when WB_DONE or ERROR arrives.
    * - WRITEBACK
      - WB_PULL, two data-in beats from *r*, then WB_DONE
    * - refused RD_SHARED, RD_UNIQUE or UPGRADE
-     - ERROR only
+     - ERROR only, or, after a flush's close, the snoops already sent and
+       their answers, then ERROR (see `FLUSH_DOMAIN`_)
    * - refused WRITEBACK
      - WB_PULL, two data-in beats from *r*, then ERROR
    * - filter victim or displaced filter entry
      - BACK_INV to each listed core and one answer from each (a DATA answer
-       followed by two data-in beats)
+       with two data-in beats)
 
 Snoops of one round may be sent in any order, and their answers may come back
 in any order.
@@ -1009,6 +1012,9 @@ state, LFSR, entries or counters that another domain uses.
      - set when a line is placed in the block
      - clear
 
+A block that a release or FLUSH_DOMAIN frees reads as free with domain 0
+(0x40).
+
 You read and write these tables through ``TBL_INDEX`` and ``TBL_DATA`` (see Table access in the
 register map). A change to them takes effect in one cycle, so a lookup sees
 a table wholly before or wholly after a change.
@@ -1059,7 +1065,9 @@ logged.
      - RD_SHARED, RD_UNIQUE, UPGRADE, and WRITEBACK for a filter mark (see
        `Errors and ECC`_)
 
-The first three are the partitioning errors. A WRITEBACK is refused only at
+The first three are the partitioning errors. A read or upgrade refused
+because its domain is being flushed gets its ERROR after the snoops that it
+had already sent have been answered. A WRITEBACK is refused only at
 its lookup, after its data has been pulled. It gets WB_PULL, sends its two
 beats, and then gets ERROR, and its data is lost. The block logs the domain
 and the line address, so that software can see the loss. You avoid it by
@@ -1199,7 +1207,8 @@ completes with the first failing status in this list.
      - 0
      - the command ran and committed
 
-FLUSH_DOMAIN is checked only against steps 2 and 3. Each MIGRATE that commits
+A MIGRATE that names a domain past the build fails check 2. FLUSH_DOMAIN is
+checked only against steps 2 and 3. Each MIGRATE that commits
 takes one unit from the domain's resize budget (``BUDGET[d]``), and
 FLUSH_DOMAIN costs nothing. The budget is zero after reset, so no MIGRATE runs
 until you set one. An LLC MIGRATE for a domain that is not resident moves the
@@ -1299,8 +1308,12 @@ that it had in flight when it was closed, but not on what the domain sends
 afterwards. It runs these steps:
 
 #. It closes the domain to allocation. From then on, the domain's reads and
-   upgrades complete with ERROR. Its write-backs are pulled, written in place
-   on an LLC hit, and otherwise written to memory without allocating.
+   upgrades complete with ERROR. A read or upgrade that sent its snoops
+   before the close gets ERROR at its next pass, unless a snooped core
+   answered DATA. It is then granted with that data (S for RD_SHARED, M
+   otherwise), and an RD_SHARED's data is written in place on an LLC hit and
+   to memory otherwise. Its write-backs are pulled, written in place on an
+   LLC hit, and otherwise written to memory without allocating.
 #. Two frames after the close slot, when the close has settled, it notes
    every active tracker of the domain and waits until each of them has
    retired. A tracker that the domain gets later sees the closed domain in
@@ -1308,8 +1321,10 @@ afterwards. It runs these steps:
    read hit whose filter update was deferred makes that update before it
    retires.
 #. It back-invalidates all filter entries of the domain and waits for the last
-   answer. Dirty data is written into the LLC if the LLC holds the line, and
-   to memory otherwise.
+   answer. Each entry's BACK_INV snoops go to the cores that it listed when
+   the flush read it, so a core whose WRITEBACK of the line completed since
+   then gets one and answers NO_COPY. Dirty data is written into the LLC if
+   the LLC holds the line, and to memory otherwise.
 #. It sweeps the domain's LLC blocks one at a time. Every valid line, clean or
    dirty, is written to memory through the eviction buffer and invalidated.
    The swept block stays open, so a write-back that updates a line in place
@@ -1557,9 +1572,10 @@ reset does.
      - outstanding reads and writes are abandoned, and a write burst may be
        cut between its beats. The block may reuse any ID after reset.
    * - APB
-     - an access in progress is not answered until reset and, for table
-       registers, the sweep have finished. Writes accepted before reset are
-       lost with the rest of the control state.
+     - an access whose setup phase was sampled before edge 1 completes at
+       edge 2 with PSLVERR, changes nothing and is logged as an
+       ``ErrRegister`` event with its offset. Writes accepted before reset
+       are lost with the rest of the control state.
    * - ``irq_o``
      - low, and all status bits and logs are cleared
 
@@ -1591,9 +1607,11 @@ stays correct only if the hypervisor keeps these rules:
    longer owns, and its requests there complete with ERROR. The block checks
    each restore against the owner table but does not check the CAM write
    against the maps.
-#. Write back a domain's private caches, and wait for all WB_DONE
-   completions, before you release its slot. A WRITEBACK from a domain that
-   is not resident is refused and its data is lost.
+#. Before you release a domain's slot, wait until all of its requests have
+   completed, write back its private caches and wait for all WB_DONE
+   completions. A read still in flight when its slot is released can be
+   granted without a filter entry for its requester. A WRITEBACK from a
+   domain that is not resident is refused and its data is lost.
 #. Before you migrate a logical chunk to another chunk, gather the domain's
    columns of the source chunk into one block. Use one MIGRATE inside the
    chunk for each logical chunk mapped there, the last one with release, so
