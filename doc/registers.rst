@@ -8,10 +8,12 @@ replaces the whole word, so PSTRB and PPROT are not used. Reserved bits read
 as zero and are ignored on writes.
 
 Every access takes at least two wait states: PREADY rises in the third cycle
-of the access phase. Table accesses and snapshot reads take longer (see
-`Wait states`_). An access to an offset that holds no register, or a write
-that breaks a rule, completes with PSLVERR, changes nothing and is logged as
-an ``ErrRegister`` event (see `Refused accesses`_). The C header
+of the access phase. After the sweep, every access completes after exactly
+two wait states, refused ones included, except a table access that reaches
+the table and a ``SNAP`` read, which take longer (see `Wait states`_). An
+access to an offset that holds no register, or a write that breaks a rule,
+completes with PSLVERR, changes nothing and is logged as an ``ErrRegister``
+event (see `Refused accesses`_). The C header
 ``sw/rl_llc_regs.h`` gives every offset below, and a mask and a shift for
 every field.
 
@@ -307,8 +309,10 @@ Status and hold time
      - length in cycles of the last window, counted from its close slot to the
        end of its commit slot's frame
 
-``HOLD`` changes only when a window ends. A rejected command, an owner write
-and FLUSH_DOMAIN leave it as it was. For every accepted MIGRATE it reads 1,296
+``HOLD`` changes only when a window ends. A MIGRATE's result is posted at its
+commit slot, before its hold ends, so read ``HOLD`` after ``WINDOW_ACTIVE``
+has cleared. A rejected command, an owner write and FLUSH_DOMAIN leave it as
+it was. For every accepted MIGRATE it reads 1,296
 after an LLC window and 528 after a filter window, in both builds.
 
 Interrupts
@@ -429,14 +433,13 @@ out of range is refused whatever the entry holds, a free entry included. A
 free entry (bit 6 set) in range is never refused for its domain bits, which
 are stored as written.
 
-After the initialization sweep, an owner write refused for its block or its
-domain completes with PSLVERR after two wait states, whatever the migration
-engine is doing. It takes no migration slot, closes no block, changes no
-table entry, leaves ``TBL_DATA`` unchanged and is logged as an ``ErrRegister``
-event at the offset of ``TBL_DATA``. Note that the ``TBL_INDEX`` write that
-named a block out of range was itself refused, because the owner table
-refuses the read, but ``TBL_INDEX`` keeps the index, so the owner write that
-follows reaches the register port's check.
+An owner write refused for its block or its domain completes with PSLVERR
+whatever the migration engine is doing. It takes no migration slot, closes no
+block, changes no table entry, leaves ``TBL_DATA`` unchanged and is logged as
+an ``ErrRegister`` event at the offset of ``TBL_DATA``. Note that the
+``TBL_INDEX`` write that named a block out of range was itself refused,
+because the owner table refuses the read, but ``TBL_INDEX`` keeps the index,
+so the owner write that follows reaches the register port's check.
 
 Migration commands
 ------------------
@@ -635,7 +638,9 @@ Error logs
 Each error kind has a counter and a log of its first event. The counter counts
 every event of the kind, several in one cycle included, and stops at 0xFFFF.
 The log keeps the first event after reset or after you cleared it. Writing any
-value to ``ERR_COUNT[k]`` clears the count and the log of kind k.
+value to ``ERR_COUNT[k]`` clears the count and the log of kind k. An event in
+the cycle in which ``ERR_COUNT[k]`` is written is cleared with the rest of
+kind k, though it still sets ``IRQ_STATUS.ERROR``.
 
 .. list-table:: Error kinds (``err_kind_e``)
    :header-rows: 1
@@ -701,7 +706,10 @@ value to ``ERR_COUNT[k]`` clears the count and the log of kind k.
      - ``LINE``
      - line address bits 41 to 32 (PA bits 47 to 38)
 
-Fields that do not apply to an event read zero. An ``ErrRegister`` event
+Fields that do not apply to an event read zero. ``ErrRequest`` and
+``ErrWbNonResident`` log the request's domain and line. ``ErrAxiResponse``
+logs the line, and for a write also the domain of the line. ``SET`` and
+``WAY`` read zero for these kinds. An ``ErrRegister`` event
 of a refused access holds the access's register offset as its line address.
 A rejected command holds the domain, the source chunk's first set and the
 source column's first way. Its line address is the offset of ``CMD_CTRL``
@@ -737,6 +745,11 @@ slot. This is not the mechanism of the two wait states of an owner write
 refused for its block or its domain, which the register port refuses before
 the write reaches the table.
 
+An owner write that the register port does not refuse completes after 17 to
+24 wait states while no command runs. Its first slot comes 2 to 9 cycles
+after it reaches the migration engine, and PREADY rises 4 cycles after its
+second slot, one frame later.
+
 Refused accesses
 ----------------
 
@@ -766,8 +779,13 @@ Refused accesses
      - the value is below 64
    * - write ``RESERVE[d]``
      - the reservations would add up to more than the tracker count
+   * - any access cut by reset
+     - its setup phase was sampled before the first rising edge of
+       ``clk_i`` with ``rst_ni`` high (see Reset and initialization in the
+       interface specification)
 
 A refused write changes no register, except that ``TBL_INDEX`` keeps the new
 index after its read was refused and ``TBL_DATA`` keeps the data of a write
-that the table refused. Each refusal is logged as an ``ErrRegister`` event
+that the table refused. A ``TBL_INDEX`` write with ``SEL`` 5 to 7 leaves
+``TBL_INDEX`` unchanged. Each refusal is logged as an ``ErrRegister`` event
 with the offset of the access.
