@@ -1362,38 +1362,42 @@ cycle in which its result is posted, is at most
        last one, and the eviction buffer's writes to memory before each LLC
        block. Each pass of a noted tracker takes at most the pass-issue term
        of its kind below (1,179 cycles for the first pass of a read, 5,221
-       for a fill, snoop-data or WRITEBACK pass).
+       for a fill, snoop-data or WRITEBACK pass), counted as at the
+       observation port (below).
 
 Each wait in W ends when work that existed at the close is done. It depends on
-the answers of memory and of the domain's cores, and on one shared resource: a
-noted tracker whose filter update was deferred (see `Read-hit latency`_) waits
-for a free entry among the 16 shared back-invalidation entries, which other
-domains' filter victims hold until their own cores answer. A flush of a domain
-whose read hit deferred its filter update can therefore last as long as other
-domains' cores take to answer their BACK_INV snoops. Requests that arrive
-after the close can only compete with the noted trackers for shared
-resources. The outbound completion link, the memory read requests and the
-write-back buffer are granted round-robin among the trackers, so each grant
-of these that a noted tracker needs waits behind at most one grant of each
-other tracker, however many requests the domain sends. Each pass of a noted
-tracker issues within the term of its kind in the table below, whatever the
-domain sends.
+the answers of memory and of the domain's cores, and on the shared
+back-invalidation entries. A noted tracker whose filter update was deferred
+(see `Read-hit latency`_) waits for a free entry among the 16 shared
+back-invalidation entries, which other domains' filter victims hold until
+their own cores answer. A flush of a domain whose read hit deferred its filter
+update can therefore last as long as other domains' cores take to answer their
+BACK_INV snoops. Requests that arrive after the close can only compete with
+the noted trackers for shared resources. The outbound completion link, the
+memory read requests and the write-back buffer are granted round-robin among
+the trackers, so each grant of these that a noted tracker needs waits behind
+at most one grant of each other tracker, however many requests the domain
+sends. Each pass of a noted tracker issues within the term of its kind in the
+table below, whatever the domain sends, unless an older overtaken pass keeps
+it back. That pass can belong to another domain, and its own wait then adds to
+W.
 
 A tracker pass is ready from the cycle in which its tracker asks to issue it.
 Its resources are room in the write-back buffer and the write queue if it
 books room, and two free data-out credits if it books data-out cycles. While
-it waits, count the issue slots (cycles in which the tag pipeline takes a
-home operation) in which it has its resources. Leave out the slots in which
-it is held after a pass of its own domain, and those in which it is kept
-back by an older pass that younger passes have overtaken K times while that
-older pass is held or lacks its resources. Those slots count toward the
-older pass's own wait. In the remaining slots the other trackers and the back-invalidation
-passes that became ready after it are granted at most (N - 1) + (K + 1)
-passes in total, with N = 48 trackers and K = N - 1 = 47. That is 95 grants:
-at most one pass of each other tracker that was already waiting, and at most
-K + 1 passes that became ready after it. The pass issues within
-2 x (N + K + 1) + 1 = 193 slots in which it has its resources, held slots
-included. The bound has no exceptions.
+it waits, count the issue slots (cycles in which the tag pipeline takes a home
+operation) in which it has its resources. Leave out the slots in which it is
+held after a pass of its own domain, and those in which it is kept back by an
+older pass that younger passes have overtaken K times while that older pass is
+held or lacks its resources. Those slots count toward the older pass's own
+wait, so a pass kept back in this way can wait for that pass as well. In the
+remaining slots the other trackers and the back-invalidation passes that
+became ready after it are granted at most (N - 1) + (K + 1) passes in total,
+with N = 48 trackers and K = N - 1 = 47. That is 95 grants: at most one pass
+of each other tracker that was already waiting, and at most K + 1 passes that
+became ready after it. The pass issues within 2 x (N + K + 1) + 1 = 193 slots
+in which it has its resources, held slots included. The bound has no
+exceptions.
 
 .. list-table:: Pass-issue terms (cycles from ready to issue)
    :header-rows: 1
@@ -1422,8 +1426,11 @@ The term of a pass that books room assumes that the write-back buffer is not
 full. While it is, the pass also waits for memory's write responses, which
 free its entries.
 
-You can check the terms at the observation port: a pass appears there within
-its term of the cycle in which it became ready. The ports do not show the
+At the observation port a pass appears within its term of the cycle in which
+it became ready. If an older overtaken pass kept it back, its term counts
+from the cycle in which the last such pass issued instead. A pass that books
+data-out cycles also waits in the cycles in which the block lacks its two
+data-out credits, which the terms leave out. The ports do not show the
 block's room or data-out credits, so a check of the grant count that counts
 every slot is stricter than the bound.
 
