@@ -468,8 +468,11 @@ one grant of each of the other 47 trackers. Each of its passes issues within
 the pass-issue term of its kind (Interface specification, FLUSH_DOMAIN): 229
 cycles, 1,179 for the first pass of a read or upgrade, which books data-out
 cycles, and 5,221 for a fill, snoop-data or write-back pass, which books
-room. The memory model returns due reads in random order, and the allowance
-lets a read wait for every other outstanding read once. In the table, C is
+room. The allowance counts each term from the cycle in which the pass became
+ready, so it does not cover a noted pass that an older overtaken pass keeps
+back, which the specification lets wait for that pass as well. The memory
+model returns due reads in random order, and the allowance lets a read wait
+for every other outstanding read once. In the table, C is
 the number of cores of the flushed domain and P the number of its lines that
 can hold filter entries.
 
