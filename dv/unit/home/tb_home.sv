@@ -446,7 +446,6 @@ module tb_home #(
   always @(posedge clk) begin
     can_book     <= !credit_shut && (credit_open || ($urandom_range(0, 3) != 0));
     snp_ready    <= ($urandom_range(0, 3) != 0);
-    cmp_ready    <= ($urandom_range(0, 3) != 0);
     fwd_ready    <= ($urandom_range(0, 3) != 0);
     rd_req_ready <= ($urandom_range(0, 3) != 0);
     wr_ready     <= ($urandom_range(0, 3) != 0);
@@ -743,6 +742,54 @@ module tb_home #(
   // Requests in flight, to find the line of a data grant
   line_addr_t txn_addr[Cores][256];
 
+  // Completion link of the mesh port: a queue of two flits, each sent with a credit. The mesh
+  // stop can hold the credits back (cmp_hold).
+  localparam int unsigned CmpLinkDepth = 2;
+
+  mesh_cmp_out_t cmp_link [$];
+  bit            cmp_hold;
+  logic          cmp_sent;
+  home_id_t      cmp_sent_id;
+  int            txn_sent [Cores] [256];
+
+  // Act on a completion as it leaves on the link
+  task automatic complete(input mesh_cmp_out_t flit);
+    int index;
+    index = line_index(txn_addr[flit.core][flit.txn]);
+    cmp_sent <= 1'b1;
+    cmp_sent_id <= flit.home_id;
+    txn_sent[flit.core][flit.txn] = cycle;
+    unique case (flit.op)
+      CmpGrant: begin
+        check(flit.state == MesiM, "dataless grant without state M");
+        core_state[flit.core][index]   = MesiM;
+        txn_state[flit.core][flit.txn] = MesiM;
+        txn_done[flit.core][flit.txn]  = 1'b1;
+        if (hold_ack[flit.core]) begin
+          txn_ack_owed[flit.core][flit.txn] = 1'b1;
+          txn_home[flit.core][flit.txn] = flit.home_id;
+        end else begin
+          answer(flit.core, flit.home_id, RspCompAck, 1'b0);
+          txn_ack[flit.core][flit.txn] = cycle;
+        end
+      end
+      CmpWbPull: begin
+        txn_pulled[flit.core][flit.txn] = 1'b1;
+        send_line(flit.core, flit.home_id, core_wb_data[flit.core][index]);
+      end
+      CmpWbDone: begin
+        core_wb[flit.core][index] = 1'b0;
+        core_wb_snooped[flit.core][index] = 1'b0;
+        txn_done[flit.core][flit.txn] = 1'b1;
+      end
+      default: begin
+        core_wb[flit.core][index] = 1'b0;
+        txn_error[flit.core][flit.txn] = 1'b1;
+        txn_done[flit.core][flit.txn] = 1'b1;
+      end
+    endcase
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid     <= 1'b0;
@@ -751,6 +798,10 @@ module tb_home #(
       rsp           <= '0;
       din           <= '0;
       rd_beat       <= '0;
+      cmp_ready     <= 1'b0;
+      cmp_sent      <= 1'b0;
+      cmp_sent_id   <= '0;
+      cmp_link.delete();
     end else begin
       int index;
 
@@ -782,39 +833,16 @@ module tb_home #(
         end
       end
 
-      // Completions
-      if (cmp_valid && cmp_ready) begin
-        index = line_index(txn_addr[cmp.core][cmp.txn]);
-        unique case (cmp.op)
-          CmpGrant: begin
-            check(cmp.state == MesiM, "dataless grant without state M");
-            core_state[cmp.core][index]  = MesiM;
-            txn_state[cmp.core][cmp.txn] = MesiM;
-            txn_done[cmp.core][cmp.txn]  = 1'b1;
-            if (hold_ack[cmp.core]) begin
-              txn_ack_owed[cmp.core][cmp.txn] = 1'b1;
-              txn_home[cmp.core][cmp.txn] = cmp.home_id;
-            end else begin
-              answer(cmp.core, cmp.home_id, RspCompAck, 1'b0);
-              txn_ack[cmp.core][cmp.txn] = cycle;
-            end
-          end
-          CmpWbPull: begin
-            txn_pulled[cmp.core][cmp.txn] = 1'b1;
-            send_line(cmp.core, cmp.home_id, core_wb_data[cmp.core][index]);
-          end
-          CmpWbDone: begin
-            core_wb[cmp.core][index] = 1'b0;
-            core_wb_snooped[cmp.core][index] = 1'b0;
-            txn_done[cmp.core][cmp.txn] = 1'b1;
-          end
-          default: begin
-            core_wb[cmp.core][index] = 1'b0;
-            txn_error[cmp.core][cmp.txn] = 1'b1;
-            txn_done[cmp.core][cmp.txn] = 1'b1;
-          end
-        endcase
+      // Send the head of the completion link before taking the home's flit, so that a flit waits
+      // in the queue for a cycle at least, as in the mesh port
+      cmp_sent <= 1'b0;
+      if (cmp_link.size() != 0 && !cmp_hold && $urandom_range(0, 3) != 0) begin
+        complete(cmp_link.pop_front());
       end
+      if (cmp_valid && cmp_ready) begin
+        cmp_link.push_back(cmp);
+      end
+      cmp_ready <= (cmp_link.size() < CmpLinkDepth) && ($urandom_range(0, 3) != 0);
 
       // Forwarded lines and read hits
       if (fwd_valid && fwd_ready) begin
@@ -924,6 +952,46 @@ module tb_home #(
     check(txn_done[core][txn], $sformatf("%s: core %0d txn %0d did not complete", name, core, txn));
     // Let the CompAck reach the tracker
     repeat (8) @(posedge clk);
+  endtask
+
+  // Wait until a completion sits in the held completion link
+  task automatic wait_held(input cmp_op_e op, input int core, input txn_id_t txn,
+                           input string name);
+    int start;
+    bit found;
+    start = cycle;
+    found = 1'b0;
+    while (!found && cycle - start < 2000) begin
+      @(posedge clk);
+      foreach (cmp_link[k]) begin
+        if (cmp_link[k].op == op && cmp_link[k].core == core_id_t'(core) && cmp_link[k].txn == txn)
+          found = 1'b1;
+      end
+    end
+    check(found, $sformatf("%s: %s of core %0d txn %0d never reached the link", name, op.name(),
+                           core, txn));
+  endtask
+
+  // Hold the completion link while the first request's last completion waits in it, and check
+  // that a read of the same line neither issues nor is granted, and that the line stays busy for
+  // back-invalidations, until that completion has left
+  task automatic run_held_completion(input string name, input int first_core, input txn_id_t first,
+                                     input int index, input int second_core, output txn_id_t second);
+    line_probe = line_addr(index);
+    send_request(second_core, ReqRdShared, index, 1, second);
+    repeat (100) @(posedge clk);
+    #1;
+    check(binv_line_busy, $sformatf("%s: line free for back-invalidations before the completion left",
+                                    name));
+    check(txn_issue[second_core][second] < 0 && !txn_done[second_core][second], $sformatf(
+          "%s: read of the line issued or granted before the completion left", name));
+    cmp_hold = 1'b0;
+    wait_done(first_core, first, name);
+    wait_done(second_core, second, {name, " read"});
+    check(txn_issue[second_core][second] > txn_sent[first_core][first], $sformatf(
+          "%s: read issued at cycle %0d, completion left at cycle %0d", name,
+          txn_issue[second_core][second], txn_sent[first_core][first]));
+    check(txn_state[second_core][second] == MesiE, $sformatf("%s: read grant is not E", name));
   endtask
 
   task automatic release_acks(input int core);
@@ -1742,6 +1810,7 @@ module tb_home #(
     credit_open   = 1'b0;
     credit_shut   = 1'b0;
     backlog_check = 1'b0;
+    cmp_hold      = 1'b0;
     bound_watch   = 1'b0;
     slots_watch   = 1'b0;
     errors        = 0;
@@ -1981,6 +2050,25 @@ module tb_home #(
     wait_done(4, second, "order second");
     check(txn_issue[4][second] > txn_ack[3][txn], "order: second issued before the CompAck");
     check(txn_state[4][second] == MesiM, "order: second grant is not M");
+
+    $display("[%0d] A write-back holds its line until its WB_DONE has left on the link", cycle);
+    hold_modified(1, 28, 32'h2828_0000);
+    send_request(1, ReqWriteback, 28, 1, txn);
+    while (!txn_pulled[1][txn] && cycle < WatchdogCycles) @(posedge clk);
+    cmp_hold = 1'b1;
+    wait_held(CmpWbDone, 1, txn, "held WB_DONE");
+    run_held_completion("held WB_DONE", 1, txn, 28, 2, second);
+    check(!txn_error[1][txn], "held WB_DONE: error completion");
+    check(llc_valid[28] && llc_data[28] == golden[28], "held WB_DONE: data not in the LLC");
+
+    $display("[%0d] A refused request holds its line until its ERROR has left on the link", cycle);
+    nonresident[5] = 1'b1;
+    cmp_hold = 1'b1;
+    send_request(3, ReqRdShared, 29, 5, txn);
+    wait_held(CmpError, 3, txn, "held ERROR");
+    run_held_completion("held ERROR", 3, txn, 29, 4, second);
+    check(txn_error[3][txn], "held ERROR: no error completion");
+    nonresident[5] = 1'b0;
 
     $display(
         "[%0d] A read meets the owner's write-back: answered from the buffer, write-back dropped",
