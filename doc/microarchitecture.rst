@@ -422,7 +422,11 @@ the request queue keeps later requests to the line waiting behind it.
    * - ``PhaseOutput``
      - sends its line buffer to the requester or to the write-back buffer
    * - ``PhaseComplete``
-     - sends WB_PULL, GRANT, WB_DONE or ERROR on the completion link
+     - offers WB_PULL, GRANT, WB_DONE or ERROR to the completion channel
+   * - ``PhaseSent``
+     - waits until the completion has left on the link (``cmp_sent`` with
+       its ``home_id``), because it can wait for a credit in the mesh port's
+       link queue
    * - ``PhaseAck``
      - waits for COMP_ACK
    * - ``PhaseRetire``
@@ -644,6 +648,10 @@ Other unit boundaries
    * - home
      - mesh port
      - ``cmp_valid``/``cmp_ready``/``cmp`` (``mesh_cmp_out_t``)
+   * - mesh port
+     - home
+     - ``cmp_sent``, ``cmp_sent_id`` (the completion link's valid and
+       ``home_id``, from its output flops)
    * - mesh port
      - home, binv buffer
      - ``rsp_valid``/``rsp_ready``/``rsp`` (``mesh_cmp_in_t``), split on

@@ -26,6 +26,8 @@ module rl_home
     output logic          cmp_valid_o,
     input  logic          cmp_ready_i,
     output mesh_cmp_out_t cmp_o,
+    input  logic          cmp_sent_i,
+    input  home_id_t      cmp_sent_id_i,
 
     // Completions in
     input  logic         rsp_valid_i,
@@ -121,6 +123,7 @@ module rl_home
   cmp_op_e    [    Trackers-1:0] cmp_op;
   mesi_e      [    Trackers-1:0] cmp_state;
   logic       [    Trackers-1:0] cmp_gnt;
+  logic       [    Trackers-1:0] cmp_sent;
   logic       [    Trackers-1:0] out_req;
   logic       [    Trackers-1:0] out_to_memory;
   logic       [    Trackers-1:0] out_from_memory;
@@ -144,6 +147,7 @@ module rl_home
     assign wq_done_here[t] = wq_done_valid_i && (wq_done_id_i == Id);
     assign rsp_here[t] = rsp_valid_i && (rsp_i.home_id == Id);
     assign din_here[t] = din_valid_i && (din_i.home_id == Id);
+    assign cmp_sent[t] = cmp_sent_i && (cmp_sent_id_i == Id);
     assign beat_here[t] = rd_beat_valid_i && (rd_beat_i.tracker == MaxTrackerWidth'(t));
   end
 
@@ -317,6 +321,7 @@ module rl_home
         .cmp_op_o         (cmp_op[t]),
         .cmp_state_o      (cmp_state[t]),
         .cmp_gnt_i        (cmp_gnt[t]),
+        .cmp_sent_i       (cmp_sent[t]),
         .out_req_o        (out_req[t]),
         .out_to_memory_o  (out_to_memory[t]),
         .out_from_memory_o(out_from_memory[t]),
@@ -723,6 +728,10 @@ module rl_home
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pick_valid |-> tracker_free && !tracker_active[alloc_index])
   else $error("rl_home: allocation of an active tracker %0d", alloc_index);
+
+  // Report a sent completion only for a tracker
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_sent_i |-> cmp_sent != '0)
+  else $error("rl_home: completion sent for home_id %0d, which names no tracker", cmp_sent_id_i);
 
   // Address responses and data only to active trackers
   assert property (@(posedge clk_i) disable iff (!rst_ni)

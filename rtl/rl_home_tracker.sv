@@ -64,6 +64,7 @@ module rl_home_tracker
     output cmp_op_e cmp_op_o,
     output mesi_e   cmp_state_o,
     input  logic    cmp_gnt_i,
+    input  logic    cmp_sent_i,
 
     // Line out of the line buffer, to the requester or to memory
     output logic  out_req_o,
@@ -90,6 +91,7 @@ module rl_home_tracker
     PhasePull,
     PhaseOutput,
     PhaseComplete,
+    PhaseSent,
     PhaseAck,
     PhaseRetire
   } phase_e;
@@ -483,6 +485,14 @@ module rl_home_tracker
 
         PhaseComplete: begin
           if (cmp_gnt_i) begin
+            phase <= PhaseSent;
+          end
+        end
+
+        // Wait for the completion to leave on the link. It can wait for a credit in the home's
+        // output register and the mesh port's link queue, and the line stays held until then.
+        PhaseSent: begin
+          if (cmp_sent_i) begin
             unique case (next)
               NextPull:   phase <= PhasePull;
               NextRetire: phase <= PhaseRetire;
@@ -594,6 +604,34 @@ module rl_home_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    snoop_sent |=> (snoop_todo & granted_core) == '0)
   else $error("rl_home_tracker: snooped core still waits to be snooped");
+
+  // Leave the completion wait only when the completion is on the link, which no other phase sees
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase == PhaseSent && !cmp_sent_i |=> phase == PhaseSent)
+  else $error("rl_home_tracker: completion wait left before the completion was sent");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_sent_i |-> phase == PhaseSent)
+  else $error("rl_home_tracker: completion sent for a tracker that waits for none");
+
+  // Keep the tracker active, and its line held once settled, from the grant of a completion
+  // until the completion has been sent
+  logic cmp_unsent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_unsent <= 1'b0;
+    end else if (cmp_gnt_i) begin
+      cmp_unsent <= 1'b1;
+    end else if (cmp_sent_i) begin
+      cmp_unsent <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_gnt_i |-> !cmp_unsent)
+  else $error("rl_home_tracker: second completion granted before the first was sent");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_unsent |-> active_o)
+  else $error("rl_home_tracker: tracker freed with its completion unsent");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_unsent && settled |-> holds_line_o)
+  else $error("rl_home_tracker: line released with its completion unsent");
 
   // verilator lint_on SYNCASYNCNET
 `endif

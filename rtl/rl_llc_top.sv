@@ -86,6 +86,8 @@ module rl_llc_top
   logic home_cmp_valid;
   logic home_cmp_ready;
   mesh_cmp_out_t home_cmp;
+  logic home_cmp_sent;
+  home_id_t home_cmp_sent_id;
   logic home_rsp_valid;
   logic home_rsp_ready;
   logic binv_rsp_valid;
@@ -327,6 +329,8 @@ module rl_llc_top
       .cmp_valid_i     (home_cmp_valid),
       .cmp_ready_o     (home_cmp_ready),
       .cmp_i           (home_cmp),
+      .cmp_sent_o      (home_cmp_sent),
+      .cmp_sent_id_o   (home_cmp_sent_id),
       .home_rsp_valid_o(home_rsp_valid),
       .home_rsp_ready_i(home_rsp_ready),
       .binv_rsp_valid_o(binv_rsp_valid),
@@ -358,6 +362,8 @@ module rl_llc_top
       .cmp_valid_o      (home_cmp_valid),
       .cmp_ready_i      (home_cmp_ready),
       .cmp_o            (home_cmp),
+      .cmp_sent_i       (home_cmp_sent),
+      .cmp_sent_id_i    (home_cmp_sent_id),
       .rsp_valid_i      (home_rsp_valid),
       .rsp_ready_o      (home_rsp_ready),
       .rsp_i            (rsp),

@@ -62,6 +62,8 @@ module rl_mesh_port
     input  logic          cmp_valid_i,
     output logic          cmp_ready_o,
     input  mesh_cmp_out_t cmp_i,
+    output logic          cmp_sent_o,
+    output home_id_t      cmp_sent_id_o,
 
     // Responses to the home and the back-invalidation buffer
     output logic         home_rsp_valid_o,
@@ -218,6 +220,10 @@ module rl_mesh_port
       .link_flit_o  (cmp_flit_o),
       .link_credit_i(cmp_credit_i)
   );
+
+  // Name the tracker whose completion is on the link, from the link's flops
+  assign cmp_sent_o    = cmp_valid_o;
+  assign cmp_sent_id_o = home_id_t'(cmp_flit_o.home_id);
 
   // ---------------------------------------------------------------------------
   // Inbound completion link

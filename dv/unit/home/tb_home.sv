@@ -99,6 +99,8 @@ module tb_home #(
   logic                                             commit;
   logic                                             snp_ready;
   logic                                             cmp_ready;
+  logic                                             cmp_sent;
+  home_id_t                                         cmp_sent_id;
   logic                                             fwd_ready;
   logic                                             rd_req_ready;
   logic                                             wr_ready;
@@ -139,6 +141,8 @@ module tb_home #(
       .cmp_valid_o      (cmp_valid),
       .cmp_ready_i      (cmp_ready),
       .cmp_o            (cmp),
+      .cmp_sent_i       (cmp_sent),
+      .cmp_sent_id_i    (cmp_sent_id),
       .rsp_valid_i      (rsp_valid),
       .rsp_ready_o      (rsp_ready),
       .rsp_i            (rsp),
@@ -748,8 +752,6 @@ module tb_home #(
 
   mesh_cmp_out_t cmp_link [$];
   bit            cmp_hold;
-  logic          cmp_sent;
-  home_id_t      cmp_sent_id;
   int            txn_sent [Cores] [256];
 
   // Act on a completion as it leaves on the link
@@ -988,6 +990,8 @@ module tb_home #(
     cmp_hold = 1'b0;
     wait_done(first_core, first, name);
     wait_done(second_core, second, {name, " read"});
+    $display("[%0d] %s: completion left at cycle %0d, read issued at cycle %0d", cycle, name,
+             txn_sent[first_core][first], txn_issue[second_core][second]);
     check(txn_issue[second_core][second] > txn_sent[first_core][first], $sformatf(
           "%s: read issued at cycle %0d, completion left at cycle %0d", name,
           txn_issue[second_core][second], txn_sent[first_core][first]));
