@@ -815,7 +815,8 @@ For this order, a tracker holds its line from its allocation until its
 requester's COMP_ACK has arrived and each write of the line that it started
 is done. A fill that waits for a closed block counts as such a write until
 its pass has placed or dropped the line. A write-back's tracker holds its line
-until it has sent WB_DONE or ERROR.
+until it has sent WB_DONE or ERROR. A refused request's tracker holds its line
+until it has sent ERROR.
 Because of this, the block never sends a snoop of a line to a core while a
 grant of that line to that core is on its way, and a core has at most one
 snoop of a line outstanding from any one home agent.
