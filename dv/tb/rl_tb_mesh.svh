@@ -22,6 +22,10 @@ class rl_tb_mesh;
   int unsigned out_owed[3];
   int unsigned out_take_percent[3];
   int unsigned out_credit_percent[3];
+
+  // Owed credits that the mesh stop keeps back on each outbound link. With out_keep set to
+  // out_limit - 1 the block holds at most one credit, and with out_limit it gets none back.
+  int unsigned out_keep[3];
   mesh_snp_t snp_buf[$];
   mesh_cmp_out_t cmp_buf[$];
   mesh_dat_out_t dout_buf[$];
@@ -113,6 +117,7 @@ class rl_tb_mesh;
       out_limit[link] = 8;
       out_take_percent[link] = 100;
       out_credit_percent[link] = 100;
+      out_keep[link] = 0;
     end
 
     // Give the data-out link enough credits to cover its credit loop at one beat a cycle
@@ -423,17 +428,20 @@ class rl_tb_mesh;
     snp_credit = 1'b0;
     cmp_credit = 1'b0;
     dout_credit = 1'b0;
-    if (out_owed[LinkSnp] > 0 && rng.chance(out_credit_percent[LinkSnp])) begin
+    if (out_owed[LinkSnp] > out_keep[LinkSnp] &&
+        rng.chance(out_credit_percent[LinkSnp])) begin
       snp_credit = 1'b1;
       out_owed[LinkSnp]--;
       out_held[LinkSnp]++;
     end
-    if (out_owed[LinkCmp] > 0 && rng.chance(out_credit_percent[LinkCmp])) begin
+    if (out_owed[LinkCmp] > out_keep[LinkCmp] &&
+        rng.chance(out_credit_percent[LinkCmp])) begin
       cmp_credit = 1'b1;
       out_owed[LinkCmp]--;
       out_held[LinkCmp]++;
     end
-    if (out_owed[LinkDout] > 0 && rng.chance(out_credit_percent[LinkDout])) begin
+    if (out_owed[LinkDout] > out_keep[LinkDout] &&
+        rng.chance(out_credit_percent[LinkDout])) begin
       dout_credit = 1'b1;
       out_owed[LinkDout]--;
       out_held[LinkDout]++;

@@ -193,4 +193,132 @@ always @(posedge clk_i) begin
   end
 end
 
+// Per-address order at the ports
+typedef logic [LineAddrWidth+MaxCoreWidth-1:0] order_key_t;
+
+// BACK_INV snoops still unanswered, by line and by core and home_id
+int unsigned order_binv_open[line_addr_t];
+line_addr_t order_binv_line[int unsigned];
+longint unsigned order_binv_last[line_addr_t];
+
+// Grants on their way, from the grant to its COMP_ACK, by core and line and by core and home_id
+home_id_t order_grant_home[order_key_t];
+line_addr_t order_grant_line[int unsigned];
+longint unsigned order_grant_last[line_addr_t];
+int unsigned order_grant_core[line_addr_t];
+
+// Last request pass on the observation port, by core and txn
+longint unsigned order_last_pass[int unsigned];
+int unsigned order_violations;
+
+function automatic void order_clear();
+  order_binv_open.delete();
+  order_binv_line.delete();
+  order_binv_last.delete();
+  order_grant_home.delete();
+  order_grant_line.delete();
+  order_grant_last.delete();
+  order_grant_core.delete();
+  order_last_pass.delete();
+endfunction
+
+function automatic void order_error(string msg);
+  order_violations++;
+  tb_error($sformatf("order: %s", msg));
+endfunction
+
+function automatic bit order_txn_line(int unsigned core, int unsigned txn, output line_addr_t addr);
+  if (core >= cores.size() || !cores[core].txns.exists(txn)) return 1'b0;
+  addr = cores[core].txns[txn].addr;
+  return 1'b1;
+endfunction
+
+function automatic void order_grant(int unsigned core, int unsigned txn, home_id_t home_id);
+  line_addr_t addr;
+  if (!order_txn_line(core, txn, addr)) return;
+  if (order_binv_open.exists(addr) && order_binv_open[addr] > 0)
+    order_error($sformatf("grant of %s to core %0d while %0d BACK_INV of the line are unanswered",
+                          addr_str(addr), core, order_binv_open[addr]));
+  order_grant_home[{core_id_t'(core), addr}] = home_id;
+  order_grant_line[core*256+int'(home_id)] = addr;
+  order_grant_last[addr] = tb_cycle;
+  order_grant_core[addr] = core;
+endfunction
+
+function automatic void order_snoop(mesh_snp_t flit);
+  int unsigned key;
+  if (order_grant_home.exists({flit.core, flit.addr}))
+    order_error($sformatf("%s %s to core %0d while a grant of the line to it is on its way",
+                          snp_str(flit.op), addr_str(flit.addr), flit.core));
+  if (flit.op != SnpBackInv) return;
+  key = int'(flit.core) * 256 + int'(flit.home_id);
+  if (!order_binv_open.exists(flit.addr)) order_binv_open[flit.addr] = 0;
+  order_binv_open[flit.addr]++;
+  order_binv_line[key] = flit.addr;
+  order_binv_last[flit.addr] = tb_cycle;
+endfunction
+
+function automatic void order_answer(mesh_cmp_in_t flit);
+  int unsigned key;
+  line_addr_t addr;
+  key = int'(flit.core) * 256 + int'(flit.home_id);
+  if (flit.op == RspCompAck) begin
+    if (!order_grant_line.exists(key)) return;
+    addr = order_grant_line[key];
+    order_grant_line.delete(key);
+    order_grant_home.delete({flit.core, addr});
+    return;
+  end
+  if (!order_binv_line.exists(key)) return;
+  addr = order_binv_line[key];
+  order_binv_line.delete(key);
+  order_binv_open[addr]--;
+  if (order_binv_open[addr] == 0) order_binv_open.delete(addr);
+endfunction
+
+// A WB_DONE or ERROR ends its tracker, which holds its line from the pass that decided it
+function automatic void order_completion(int unsigned core, int unsigned txn, string what);
+  line_addr_t addr;
+  longint unsigned pass;
+  int unsigned key;
+  key = core * 256 + txn;
+  if (!order_last_pass.exists(key)) return;
+  pass = order_last_pass[key];
+  order_last_pass.delete(key);
+  if (!order_txn_line(core, txn, addr)) return;
+  if (order_binv_last.exists(addr) && order_binv_last[addr] > pass)
+    order_error($sformatf("BACK_INV of %s in cycle %0d, after the pass of core %0d txn %0d in cycle %0d and before its %s",
+                          addr_str(addr), order_binv_last[addr], core, txn, pass, what));
+  if (order_grant_last.exists(addr) && order_grant_last[addr] > pass &&
+      order_grant_core[addr] != core)
+    order_error($sformatf("grant of %s to core %0d in cycle %0d, after the pass of core %0d txn %0d in cycle %0d and before its %s",
+                          addr_str(addr), order_grant_core[addr], order_grant_last[addr], core, txn,
+                          pass, what));
+endfunction
+
+function automatic void order_pass(obs_t obs);
+  if (!obs.issue_valid) return;
+  if (obs.issue_kind == PopBinvData || obs.issue_kind == PopFlushData) return;
+  order_last_pass[int'(obs.issue_core)*256+int'(obs.issue_txn)] = tb_cycle;
+endfunction
+
+// Check in the order of one cycle: passes, grants, snoops, completions, then the answers
+// that the block takes at the next edge
+always @(negedge clk_i) begin
+  if (!rst_ni) order_clear();
+  else if (env_ready && !finished) begin
+    order_pass(obs_o);
+    if (dout_valid_o && dout_flit_o.beat == 1'b0)
+      order_grant(int'(dout_flit_o.core), int'(dout_flit_o.txn), dout_flit_o.home_id);
+    if (cmp_valid_o && cmp_flit_o.op == CmpGrant)
+      order_grant(int'(cmp_flit_o.core), int'(cmp_flit_o.txn), cmp_flit_o.home_id);
+    if (snp_valid_o) order_snoop(snp_flit_o);
+    if (cmp_valid_o && cmp_flit_o.op == CmpWbDone)
+      order_completion(int'(cmp_flit_o.core), int'(cmp_flit_o.txn), "WB_DONE");
+    if (cmp_valid_o && cmp_flit_o.op == CmpError)
+      order_completion(int'(cmp_flit_o.core), int'(cmp_flit_o.txn), "ERROR");
+    if (rsp_valid_i) order_answer(rsp_flit_i);
+  end
+end
+
 `include "rl_tb_cover.svh"

@@ -2279,6 +2279,7 @@ task automatic run_test();
       if (!found) run_hold_test(test_name, found);
       if (!found) run_queue_test(test_name, found);
       if (!found) run_stream_test(test_name, found);
+      if (!found) run_fault_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

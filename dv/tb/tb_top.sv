@@ -275,6 +275,7 @@ module tb_top;
     `include "rl_tb_tests_hold.svh"
     `include "rl_tb_tests_queue.svh"
     `include "rl_tb_tests_stream.svh"
+    `include "rl_tb_tests_faults.svh"
   endclass
 
   rl_tb_suite suite;

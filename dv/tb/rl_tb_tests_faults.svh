@@ -1,0 +1,335 @@
+// Register, line-order and all-hit rate tests
+
+// Reserved bits of the command registers read as zero
+task automatic test_reg_reserved_bits();
+  longint unsigned ready;
+  logic [31:0] value;
+  logic [31:0] expected;
+  logic [31:0] result;
+  bit error;
+
+  reset_dut(16);
+  wait_ready(ready);
+
+  // Source and destination with every bit set
+  reg_write(RegCmdSrc, 32'hFFFF_FFFF, error);
+  expect_true(!error, "CMD_SRC write accepted");
+  reg_read(RegCmdSrc, value, error);
+  expected = RL_LLC_CMD_SRC_CHUNK_MASK | RL_LLC_CMD_SRC_COLUMN_MASK | RL_LLC_CMD_SRC_LCHUNK_MASK;
+  tb_info($sformatf("CMD_SRC reads 0x%08h after 0xFFFFFFFF", value));
+  expect_true(!error && value == expected, $sformatf(
+              "CMD_SRC reads 0x%08h, expected 0x%08h", value, expected));
+
+  reg_write(RegCmdDst, 32'hFFFF_FFFF, error);
+  expect_true(!error, "CMD_DST write accepted");
+  reg_read(RegCmdDst, value, error);
+  expected = RL_LLC_CMD_DST_CHUNK_MASK | RL_LLC_CMD_DST_COLUMN_MASK;
+  tb_info($sformatf("CMD_DST reads 0x%08h after 0xFFFFFFFF", value));
+  expect_true(!error && value == expected, $sformatf(
+              "CMD_DST reads 0x%08h, expected 0x%08h", value, expected));
+
+  // FLUSH_DOMAIN of domain 1, which is not resident, with every reserved bit set
+  reg_write(RegCmdCtrl, 32'hFCC0_C1F2, error);
+  expect_true(!error, "CMD_CTRL write accepted");
+  reg_read(RegCmdCtrl, value, error);
+  expected = 32'hFCC0_C1F2 & (RL_LLC_CMD_CTRL_KIND_MASK | RL_LLC_CMD_CTRL_SF_MASK |
+                              RL_LLC_CMD_CTRL_FREE_SRC_MASK | RL_LLC_CMD_CTRL_DOMAIN_MASK |
+                              RL_LLC_CMD_CTRL_NEW_OWNER_MASK | RL_LLC_CMD_CTRL_GROUP_MASK);
+  tb_info($sformatf("CMD_CTRL reads 0x%08h after 0xFCC0C1F2", value));
+  expect_true(!error && value == expected, $sformatf(
+              "CMD_CTRL reads 0x%08h, expected 0x%08h", value, expected));
+
+  // Drain the command's result
+  wait_result(result);
+  tb_info($sformatf("FLUSH_DOMAIN of domain 1 finished with status %0d", result[2:0]));
+endtask
+
+// A TBL_INDEX write refused because the table refuses its read leaves TBL_DATA alone
+task automatic test_reg_refused_index_data();
+  longint unsigned ready;
+  logic [31:0] value;
+  logic [31:0] index[$];
+  string what[$];
+  bit error;
+
+  if (BuildName != "small") fail_now("reg_refused_index_data names blocks of the small build");
+  reset_dut(16);
+  wait_ready(ready);
+
+  // TBL_DATA holds the data of a CAM write
+  table_write_ok(TblCam, 0, 0, 0, 32'h40, "CAM write of 0x40");
+  reg_read(RegTblData, value, error);
+  expect_true(!error && value == 32'h40, $sformatf("TBL_DATA reads 0x%0h after the CAM write",
+                                                   value));
+
+  // Indices past the build's slot and chunk counts
+  index.push_back(tbl_index_value(TblCam, NumSlots, 0, 0));
+  what.push_back($sformatf("CAM slot %0d", NumSlots));
+  index.push_back(tbl_index_value(TblLlcMap, NumSlots, 0, 0));
+  what.push_back($sformatf("LLC map slot %0d", NumSlots));
+  index.push_back(tbl_index_value(TblLlcMap, 0, LlcChunks, 0));
+  what.push_back($sformatf("LLC map chunk %0d", LlcChunks));
+  index.push_back(tbl_index_value(TblSfMap, 0, SfChunks, 0));
+  what.push_back($sformatf("filter map chunk %0d", SfChunks));
+  index.push_back(tbl_index_value(TblLlcOwner, 0, LlcChunks + 1, 0));
+  what.push_back($sformatf("LLC owner chunk %0d", LlcChunks + 1));
+
+  foreach (index[number]) begin
+    reg_write(RegTblIndex, index[number], error);
+    expect_true(error, $sformatf("TBL_INDEX naming %s refused", what[number]));
+    reg_read(RegTblData, value, error);
+    tb_info($sformatf("TBL_DATA reads 0x%0h after the refused index of %s", value, what[number]));
+    expect_true(!error && value == 32'h40, $sformatf(
+                "TBL_DATA reads 0x%0h after the refused index of %s, expected 0x40", value,
+                what[number]));
+  end
+endtask
+
+// Wait until a core has sent both beats of its pulled write-back
+task automatic fault_wait_pulled(int unsigned core, int unsigned pulls);
+  longint unsigned start;
+  start = tb_cycle;
+  while (cores[core].pulls == pulls || cores[core].din_q.size() > 0) begin
+    tick(1);
+    if (tb_cycle - start > 5000) fail_now($sformatf("core %0d write-back never pulled", core));
+  end
+endtask
+
+// A read of a line waits until the earlier write-back's WB_DONE has left the block, also when
+// WB_DONE waits for a completion credit
+task automatic test_wb_done_holds_line();
+  core_done_t written;
+  core_done_t read;
+  line_addr_t addr;
+  int unsigned writer;
+  int unsigned reader;
+  int unsigned pulls;
+  int writeback_uid;
+  int read_uid;
+  req_op_e op;
+
+  // Leave the block one completion credit
+  mesh.out_keep[LinkCmp] = mesh.out_limit[LinkCmp] - 1;
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+
+  for (int unsigned attempt = 0; attempt < 8; attempt++) begin
+    addr   = tb_addr(1, attempt % 2, (attempt * 5 + 1) % TbCfg.BlockSets, 20 + attempt);
+    writer = attempt % 2;
+    reader = 2 + attempt % 3;
+    op     = attempt % 2 == 0 ? ReqRdShared : ReqRdUnique;
+    tb_info($sformatf("attempt %0d: core %0d writes back %s, core %0d sends %s %0d cycles later",
+                      attempt, writer, addr_str(addr), reader, req_str(op), attempt * 3));
+
+    // Make the line modified in the writer
+    do_request(writer, ReqRdUnique, addr, written);
+    expect_true(!written.error && cores[writer].state_of(addr) == MesiM,
+                "the writer holds the line modified");
+    wait_idle(2000);
+    expect_true(mesh.out_held[LinkCmp] == 1, $sformatf(
+                "the block holds one completion credit (%0d)", mesh.out_held[LinkCmp]));
+
+    // WB_PULL takes the last credit, so WB_DONE waits
+    mesh.out_keep[LinkCmp] = mesh.out_limit[LinkCmp];
+    pulls = cores[writer].pulls;
+    request(writer, ReqWriteback, addr, writeback_uid);
+    fault_wait_pulled(writer, pulls);
+    tick(attempt * 3);
+    request(reader, op, addr, read_uid);
+    tick(400);
+    expect_true(!cores[writer].done_log.exists(writeback_uid), "WB_DONE waits for a credit");
+    expect_true(!cores[reader].done_log.exists(read_uid), $sformatf(
+                "attempt %0d: %s of %s waits while WB_DONE has not been sent", attempt,
+                req_str(op), addr_str(addr)));
+
+    // Hand credits back one at a time
+    mesh.out_keep[LinkCmp] = mesh.out_limit[LinkCmp] - 1;
+    wait_done(writer, writeback_uid, written);
+    wait_done(reader, read_uid, read);
+    expect_true(!written.error && !read.error && read.with_data,
+                "the write-back and the read complete");
+    expect_true(read.cycle > written.cycle, $sformatf(
+                "attempt %0d: data of %s to core %0d in cycle %0d, WB_DONE in cycle %0d", attempt,
+                addr_str(addr), reader, read.cycle, written.cycle));
+    empty_caches();
+  end
+  mesh.out_keep[LinkCmp] = 0;
+  wait_idle(5000);
+endtask
+
+// During FLUSH_DOMAIN, a read refused with ERROR holds its line until the ERROR has left, so
+// the flush's BACK_INV of that line comes after it. The order monitor checks every line.
+task automatic test_flush_error_before_binv();
+  line_addr_t lines[$];
+  int unsigned holders;
+  int unsigned readers;
+  int unsigned errors;
+  int unsigned waiting;
+  int unsigned sent;
+  int unsigned next;
+  int unsigned binvs;
+  longint unsigned start;
+  int uid;
+  logic [31:0] result;
+  bit error;
+
+  // Give the block no completion credit, so every ERROR waits on the link
+  mesh.out_keep[LinkCmp] = mesh.out_limit[LinkCmp];
+  start_block(1);
+  foreach (cores[core]) cores[core].domain = domain_id_t'(1);
+  holders = 4;
+  readers = NumCores - holders > 8 ? 8 : NumCores - holders;
+
+  // Holders read every line, which needs no completion flit
+  for (int unsigned index = 0; index < 64; index++)
+    lines.push_back(tb_addr(1, index / 32, index % TbCfg.BlockSets, 1 + (index / 16) % 2));
+  foreach (lines[index]) request(index % holders, ReqRdShared, lines[index], uid);
+  wait_idle(20000);
+  tb_info($sformatf("%0d lines held by cores 0 to %0d", lines.size(), holders - 1));
+
+  // Flush, and once its first BACK_INV is out, read the lines that it reaches last
+  push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
+  expect_true(!error, "FLUSH_DOMAIN pushed");
+  start = tb_cycle;
+  do begin
+    tick(1);
+    binvs = 0;
+    foreach (cores[core]) binvs += cores[core].snoops_got[SnpBackInv];
+    if (tb_cycle - start > 20000) fail_now("the flush sent no BACK_INV");
+  end while (binvs == 0);
+  tb_info($sformatf("first BACK_INV of the flush %0d cycles after the push", tb_cycle - start));
+  sent = 0;
+  next = lines.size();
+  for (int unsigned cycle = 0; cycle < 3000 && next > 0; cycle++) begin
+    int unsigned reader;
+    reader = holders + cycle % readers;
+    if (cycle % 3 == 0 && cores[reader].issue(ReqRdShared, lines[next-1]) >= 0) begin
+      next--;
+      sent++;
+    end
+    tick(1);
+  end
+  tick(2000);
+  waiting = 0;
+  foreach (cores[core]) waiting += cores[core].txns.num();
+  tb_info($sformatf("%0d reads sent during the flush, %0d wait for their completion", sent,
+                    waiting));
+
+  // Release the credits and let the flush finish
+  mesh.out_keep[LinkCmp] = 0;
+  wait_result(result);
+  expect_true(result[2:0] == CmdOk, $sformatf("FLUSH_DOMAIN status %0d", result[2:0]));
+  wait_idle(20000);
+  errors = 0;
+  foreach (cores[core]) errors += cores[core].errors_seen;
+  binvs = 0;
+  foreach (cores[core]) binvs += cores[core].snoops_got[SnpBackInv];
+  tb_info($sformatf("%0d reads refused with ERROR, %0d BACK_INV sent", errors, binvs));
+  expect_true(errors > 0, "reads of the closing domain were refused");
+  expect_true(binvs > 0, "the flush back-invalidated the held lines");
+endtask
+
+// Lines of the random all-hit windows: 64 a domain, each with one owner in its domain
+function automatic line_addr_t fault_hit_line(int unsigned domain, int unsigned index);
+  return tb_addr(domain, index / 32, index % TbCfg.BlockSets, 1 + (index / 16) % 2);
+endfunction
+
+function automatic int unsigned fault_hit_owner(int unsigned domain, int unsigned index);
+  return (domain - 1) + 4 * (index % (NumCores / 4));
+endfunction
+
+// Keep a few requests queued at the mesh stop, each for a line chosen at random
+function automatic void fault_hit_top_up();
+  int unsigned queued;
+  queued = 0;
+  foreach (cores[core]) queued += cores[core].req_q.size();
+  for (int unsigned tries = 0; tries < 16 && queued < 4; tries++) begin
+    int unsigned domain;
+    int unsigned index;
+    int unsigned owner;
+    line_addr_t addr;
+    domain = 1 + traffic_rng.below(4);
+    index  = traffic_rng.below(64);
+    owner  = fault_hit_owner(domain, index);
+    addr   = fault_hit_line(domain, index);
+    if (cores[owner].state_of(addr) == MesiM && cores[owner].can_issue(ReqWriteback, addr)) begin
+      void'(cores[owner].issue(ReqWriteback, addr));
+      queued++;
+    end else if (cores[owner].state_of(addr) == MesiI &&
+                 cores[owner].can_issue(ReqRdUnique, addr)) begin
+      void'(cores[owner].issue(ReqRdUnique, addr));
+      queued++;
+    end
+  end
+endfunction
+
+// All-hit traffic on randomly chosen lines reaches 7 lookups in 8 cycles in every window
+task automatic test_all_hit_random_windows();
+  int unsigned counts[4];
+  int unsigned reads;
+  int unsigned below;
+  int uid;
+
+  watchdog_limit = 400000;
+  mesh.out_limit[LinkDout] = SpecMaxOutCredits;
+  mesh.din_credit_delay = 0;
+  mesh.in_credit_delay = 0;
+  memory.latency = 20;
+  foreach (cores[core]) cores[core].snoop_delay_max = 0;
+  partition_chunks = 2;
+  start_block(4);
+  traffic_domains = 4;
+  foreach (cores[core]) cores[core].keep_log = 1'b0;
+
+  // Read, modify and write back every line, so that all are in the LLC
+  for (int unsigned domain = 1; domain <= 4; domain++)
+  for (int unsigned index = 0; index < 64; index++)
+  request(fault_hit_owner(domain, index), ReqRdUnique, fault_hit_line(domain, index), uid);
+  wait_idle(50000);
+  empty_caches();
+  tb_info("256 lines placed in the LLC");
+
+  // Warm up with the queue kept full
+  reads = memory.reads;
+  for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
+    fault_hit_top_up();
+    tick(1);
+  end
+
+  // Count first lookups on the observation port in four windows
+  foreach (counts[window]) begin
+    counts[window] = 0;
+    for (int unsigned cycle = 0; cycle < 4000; cycle++) begin
+      fault_hit_top_up();
+      tick(1);
+      if (obs_o.issue_valid && obs_o.issue_first) counts[window]++;
+    end
+    tb_info($sformatf("window %0d: %0d lookups in 4000 cycles", window, counts[window]));
+  end
+  expect_true(memory.reads == reads, $sformatf("no memory read after the warm-up (%0d)",
+                                               memory.reads - reads));
+  wait_idle(20000);
+
+  below = 0;
+  foreach (counts[window]) begin
+    $display("MEASURE all_hit_random_window%0d_lookups %0d 3500", window, counts[window]);
+    if (counts[window] < 3500) below++;
+  end
+  expect_true(below == 0, $sformatf(
+              "%0d of 4 windows below 3500 lookups (%0d, %0d, %0d, %0d)", below, counts[0],
+              counts[1], counts[2], counts[3]));
+  empty_caches();
+  report_hit_latency();
+endtask
+
+task automatic run_fault_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "reg_reserved_bits": test_reg_reserved_bits();
+    "reg_refused_index_data": test_reg_refused_index_data();
+    "wb_done_holds_line": test_wb_done_holds_line();
+    "flush_error_before_binv": test_flush_error_before_binv();
+    "all_hit_random_windows": test_all_hit_random_windows();
+    default: found = 1'b0;
+  endcase
+endtask
