@@ -322,6 +322,156 @@ task automatic test_all_hit_random_windows();
   report_hit_latency();
 endtask
 
+// A filter MIGRATE with release displaces the entry of a line whose RD_UNIQUE has made its
+// first pass. The RD_UNIQUE then needs a filter way in a full set (entry_busy clear) or, with
+// every shared back-invalidation entry held, a free entry (entry_busy set). The order monitor
+// rejects a grant of the line while its BACK_INV round is open and a BACK_INV to a core while
+// a grant of the line to that core awaits its COMP_ACK.
+task automatic fault_started_request(bit entry_busy, req_op_e op);
+  longint unsigned ready;
+  line_addr_t lines[$];
+  line_addr_t line;
+  line_addr_t extra[$];
+  int unsigned sharers[$];
+  int unsigned requester;
+  int unsigned fillers;
+  int unsigned holder;
+  int unsigned snoops;
+  int uid;
+  int other;
+  int extra_uid[$];
+  int unsigned extra_core[$];
+  core_done_t done;
+  bit error;
+
+  reset_dut(16);
+  wait_ready(ready);
+  mig_give(1'b0, 0, 0, 1);
+  mig_give(1'b1, 0, 0, 1);
+  mig_give(1'b1, 0, 1, 1);
+  mig_map(0, 0, 0, 0, 1);
+  table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
+  mig_set_budget(1, 4);
+  foreach (cores[core]) begin
+    cores[core].domain = domain_id_t'(1);
+    cores[core].capacity = 256;
+    cores[core].snoop_delay_max = 0;
+  end
+
+  // Cores: fillers, three sharers of the line and the requester
+  requester = NumCores - 1;
+  sharers = '{NumCores - 4, NumCores - 3, NumCores - 2};
+  fillers = NumCores - 4;
+  line = tb_addr(1, 0, 5, TbCfg.ColumnWays + 2);
+
+  // Fill column 0 with modified lines, the offset of the line from filler 0 only
+  mig_lines(1, 0, 1, TbCfg.ColumnWays, lines);
+  foreach (lines[index]) begin
+    holder = lines[index][OffsetBits-1:0] == 5 ? 0 : 1 + index % (fillers - 1);
+    request(holder, ReqRdUnique, lines[index], uid);
+  end
+  wait_idle(20000);
+
+  // Fill column 1 with clean lines, and share the line among three cores
+  lines.delete();
+  mig_lines(1, 0, 1 + TbCfg.ColumnWays, TbCfg.ColumnWays, lines);
+  foreach (lines[index]) begin
+    if (lines[index] == line) begin
+      foreach (sharers[number]) begin
+        request(sharers[number], ReqRdShared, line, uid);
+        wait_idle(2000);
+      end
+    end else request(1 + index % (fillers - 1), ReqRdShared, lines[index], uid);
+  end
+  wait_idle(20000);
+  if (op == ReqUpgrade) begin
+    request(requester, ReqRdShared, line, uid);
+    wait_idle(2000);
+  end
+  tb_info($sformatf("filter columns 0 and 1 full, %s shared by cores %0d to %0d", addr_str(line),
+                    sharers[0], requester));
+
+  // Keep the line's BACK_INV round open, and answer the request's own snoops late
+  foreach (sharers[number]) begin
+    cores[sharers[number]].hold_back_inv = 1'b1;
+    cores[sharers[number]].snoop_delay_max = 120;
+  end
+  cores[0].hold_back_inv = 1'b1;
+  if (entry_busy)
+    for (int unsigned core = 1; core < fillers; core++) cores[core].hold_back_inv = 1'b1;
+
+  // Start the request, then gather column 1 into column 0
+  snoops = cores[sharers[0]].snoops_got[SnpInv];
+  mig_issue_watch = 1'b1;
+  request(requester, op, line, uid);
+  mig_push(CmdMigrateRelease, 1'b1, 1'b1, 1, 0, 0, 0, 0, 1, 0, 0, error);
+  expect_true(!error, "filter MIGRATE with release pushed");
+  mig_wait_window(1'b1, "filter window");
+  begin
+    int unsigned key;
+    key = requester * 256 + protocol_txn(requester, uid);
+    tb_info($sformatf("%s of %s first issued in cycle %0d, filter window closed from cycle %0d",
+                      req_str(op), addr_str(line),
+                      mig_first_issue.exists(key) ? mig_first_issue[key] : 0,
+                      mesh.sf_closed_from));
+  end
+
+  // Take every shared back-invalidation entry with held rounds of other offsets
+  while (mesh.sf_closed_prev) tick(1);
+  if (entry_busy) begin
+    for (int unsigned index = 0; index < TbCfg.BinvShared; index++) begin
+      int unsigned offset;
+      offset = index % (TbCfg.BlockSets - 1);
+      if (offset >= 5) offset++;
+      extra.push_back(tb_addr(1, 0, offset, 40 + index));
+      extra_core.push_back(sharers[index%3]);
+      cores[extra_core[index]].hold_back_inv = 1'b0;
+      request(extra_core[index], ReqRdShared, extra[index], other);
+      extra_uid.push_back(other);
+      cores[extra_core[index]].hold_back_inv = 1'b1;
+    end
+  end
+
+  // Answer the victims' BACK_INV after the commit, while the line's round is still held
+  tick(1500);
+  for (int unsigned core = 0; core < fillers; core++) begin
+    cores[core].hold_back_inv = 1'b0;
+    cores[core].release_held();
+  end
+  tick(1500);
+  tb_info($sformatf("%s %s while the round is held", req_str(op),
+                    cores[requester].done_log.exists(uid) ? "done" : "still open"));
+  foreach (sharers[number]) begin
+    cores[sharers[number]].hold_back_inv = 1'b0;
+    cores[sharers[number]].snoop_delay_max = 0;
+    cores[sharers[number]].release_held();
+  end
+  tick(1000);
+  foreach (cores[core])
+    if (!cores[core].idle())
+      tb_info($sformatf("core %0d: %0d open, %0d held and %0d waiting snoops, %0d data lines",
+                        core, cores[core].txns.num(), cores[core].held_q.size(),
+                        cores[core].snoop_q.size(), cores[core].din_q.size()));
+  wait_done(requester, uid, done);
+  expect_true(!done.error && done.state == MesiM, $sformatf(
+              "%s of %s granted M (%s)", req_str(op), addr_str(line), mesi_str(done.state)));
+  mig_expect_result(CmdOk, "filter MIGRATE with release");
+  mig_issue_watch = 1'b0;
+  wait_idle(20000);
+  tb_info($sformatf("BACK_INV of %s: %0d to core %0d, %0d to the requester", addr_str(line),
+                    mig_binv_count(sharers[0], line), sharers[0],
+                    mig_binv_count(requester, line)));
+endtask
+
+task automatic test_binv_after_started_request();
+  watchdog_limit = 1000000;
+  request_limit = 20000;
+  fault_started_request(1'b0, ReqRdUnique);
+  fault_started_request(1'b0, ReqUpgrade);
+  fault_started_request(1'b1, ReqRdUnique);
+  fault_started_request(1'b1, ReqUpgrade);
+endtask
+
 task automatic run_fault_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -329,6 +479,7 @@ task automatic run_fault_test(input string name, output bit found);
     "reg_refused_index_data": test_reg_refused_index_data();
     "wb_done_holds_line": test_wb_done_holds_line();
     "flush_error_before_binv": test_flush_error_before_binv();
+    "binv_after_started_request": test_binv_after_started_request();
     "all_hit_random_windows": test_all_hit_random_windows();
     default: found = 1'b0;
   endcase
