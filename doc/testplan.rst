@@ -1599,6 +1599,67 @@ shows at most 15 writes open when the 16-entry write-back buffer is full, as
 The write queue cannot be seen at the ports, and the tests do not show that
 it was full.
 
+Register field and per-address order tests
+------------------------------------------
+
+A monitor of the top-level testbench checks per-address order at the ports in
+every test. It fails a grant (the first data beat or a dataless GRANT) of a
+line while a BACK_INV of that line has been sent and not yet answered, and a
+snoop of a line to a core between a grant of that line to that core and its
+COMP_ACK. For every WB_DONE and ERROR it also fails a BACK_INV of the line, or
+a grant of the line to another core, sent after the request's last pass on the
+observation port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``reg_reserved_bits``
+     - after the sweep, 0xFFFFFFFF written to ``CMD_SRC`` and ``CMD_DST`` and
+       0xFCC0C1F2 (FLUSH_DOMAIN of domain 1, not resident) to ``CMD_CTRL``.
+       Each must read back only its field bits, 0x007F037F, 0x0000037F and
+       0x00000102, taken from the field masks of the C header.
+   * - ``reg_refused_index_data``
+     - small build only, because the large build's fields name no slot or
+       chunk past its tables. With ``TBL_DATA`` at 0x40 after a CAM write,
+       ``TBL_INDEX`` writes of CAM slot 8, LLC map slot 8, LLC map chunk 32,
+       filter map chunk 64 and LLC owner chunk 33 must complete with PSLVERR
+       and leave ``TBL_DATA`` at 0x40.
+   * - ``wb_done_holds_line``
+     - the mesh stop keeps back completion credits so that the block holds
+       one. Core A writes back line X, the WB_PULL takes the last credit and
+       WB_DONE waits, and core B sends RD_SHARED or RD_UNIQUE of X 0 to 21
+       cycles after A's beats. B must get no data for 400 cycles, and after
+       the credits come back its data must follow A's WB_DONE. Eight lines,
+       cores and delays are tried.
+   * - ``flush_error_before_binv``
+     - the block gets no completion credit. Cores 0 to 3 hold 64 lines of
+       domain 1, and once FLUSH_DOMAIN of the domain has sent its first
+       BACK_INV, other cores read the lines that it reaches last. Their ERROR
+       completions wait for 2,000 cycles and the order monitor must see no
+       BACK_INV of a line between such a read's pass and its ERROR.
+   * - ``binv_after_started_request``
+     - domain 1 fills filter columns 0 and 1 of chunk 0, and line X in column
+       1 is shared by three cores. A RD_UNIQUE or UPGRADE of X makes its
+       first pass, its snoops are answered up to 120 cycles late, and a
+       filter MIGRATE with release gathers column 1 into column 0. The
+       sharers hold their BACK_INV answers for 3,000 cycles after the window
+       and the holders of column 0's lines for 1,500. In two of the four runs
+       every shared back-invalidation entry is also held by victims of 16
+       reads at other offsets. The order monitor checks the outcome, and the
+       request must be granted M.
+   * - ``all_hit_random_windows``
+     - four domains of 64 lines each (two logical chunks, 16 offsets, two
+       tags), each line owned by one core of its domain, read, modified and
+       written back first. The mesh stop keeps requests queued, each for a
+       random line: WRITEBACK if its core holds it modified, RD_UNIQUE if it
+       holds no copy. 31 data-out credits come back the cycle after each
+       beat, the data-in credit loop is 3 cycles, snoop answers and COMP_ACK
+       take one cycle and memory 20. After 2,000 cycles, four windows of
+       4,000 cycles must each count 3,500 first lookups on the observation
+       port, with no memory read. It runs at three seeds on each build.
+
 Coverage
 --------
 
