@@ -224,7 +224,7 @@ task automatic test_flush_error_before_binv();
   foreach (cores[core]) errors += cores[core].errors_seen;
   binvs = 0;
   foreach (cores[core]) binvs += cores[core].snoops_got[SnpBackInv];
-  tb_info($sformatf("%0d reads refused with ERROR, %0d BACK_INV sent", errors, binvs));
+  tb_info($sformatf("%0d reads refused, %0d BACK_INV sent", errors, binvs));
   expect_true(errors > 0, "reads of the closing domain were refused");
   expect_true(binvs > 0, "the flush back-invalidated the held lines");
 endtask
