@@ -235,7 +235,7 @@ there.
 |---|---|
 | Command registers keep reserved bits | `CMD_CTRL`, `CMD_SRC` and `CMD_DST` read back every bit that was written, where the register map reads reserved bits as zero (`reg_reserved_bits`, both builds). |
 | Refused index loads TBL_DATA | A `TBL_INDEX` write that the table refuses loads the refused read's answer into `TBL_DATA`, where the register map keeps the old data (`reg_refused_index_data`, small build). |
-| Line freed before WB_DONE or ERROR leaves | A tracker retires once its WB_DONE or ERROR enters the completion channel's output register, so while the flit waits for a completion credit a read of the line is granted, or the flush's BACK_INV of the line is sent, before it (`wb_done_holds_line`, `flush_error_before_binv`, both builds). No data was wrong in these runs. |
+| Line freed before WB_DONE or ERROR leaves | A tracker retires once its WB_DONE or ERROR enters the completion channel's output register, so while the flit waits for a completion credit a read of the line is granted, or the flush's BACK_INV of the line is sent, before it (`wb_done_holds_line` on both builds, `flush_error_before_binv` on the small build). No data was wrong in these runs. |
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows (`all_hit_random_windows`, both builds and every seed). |
 | Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A layout of the small `rl_home` on commit 08b51a8 (`make pnr`, one attempt) routed every net with no DRC violation and was proved equal to its RTL, but missed setup by 134.7 ps at WC (hold met, BC setup +412.7 ps). A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
 | Issue wait bound not proved | The proof jobs `issue_t4` and `issue_t5` (`make formal-issue`, outside CI) state the grant bound (T - 1) + (K + 1) and the slot bound 2 (T + K + 1) + 1 at 4 and 5 trackers with K = T - 1, and neither finished: after 40 and 35 minutes of abc pdr they were undecided, and a bounded check reached only 15 steps in 6 minutes. No invariant carries them to 48 trackers. At full size the bound rests on the derivation in the interface specification (FLUSH_DOMAIN) and on the concurrent assertions in `rl_home_issue`, which every simulation runs. See Formal proofs. |
