@@ -13,9 +13,10 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CONFIG = os.path.join(ROOT, "syn", "config.mk")
 CHECK_SCRIPT = os.path.join(ROOT, "syn", "pnr_check.tcl")
+SLACK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC",
+              "recovery_WC", "removal_WC", "recovery_BC", "removal_BC"]
 CHECK_KEYS = ["cells", "macros", "area", "signal_nets", "unrouted_nets", "drc",
-              "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
-SLACK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+              "reset_pins"] + SLACK_KEYS
 RESULT_KEYS = ["synth_cells", "equivalence", "minutes"]
 CONFIGS = {"small": "rl_pkg::RlCfgSmall", "large": "rl_pkg::RlCfgLarge"}
 
@@ -160,7 +161,7 @@ def judge(unit, build, work):
     problems += result_problems
 
     # Counts are whole numbers, and only zero passes for the faults
-    for key in ["cells", "macros", "signal_nets", "unrouted_nets", "drc"]:
+    for key in ["cells", "macros", "signal_nets", "unrouted_nets", "drc", "reset_pins"]:
         if key not in figures:
             continue
         if not figures[key].isdigit():
@@ -243,8 +244,8 @@ def main():
         say(f"{unit} ({build}): {'FAIL ' + '; '.join(row['failed']) if row['failed'] else 'pass'}")
 
     # Print one line per unit
-    columns = ["unit", "build", "synth_cells", "cells", "macros", "area", "setup_WC", "hold_WC",
-               "setup_BC", "hold_BC", "drc", "unrouted_nets", "equivalence", "minutes"]
+    columns = ["unit", "build", "synth_cells", "cells", "macros", "area"] + SLACK_KEYS + [
+        "drc", "unrouted_nets", "equivalence", "minutes"]
     table = [columns] + [[str(row.get(name, "-")) for name in columns] for row in rows]
     widths = [max(len(line[index]) for line in table) for index in range(len(columns))]
     lines = ["  ".join(f"{word:>{width}}" for word, width in zip(line, widths)) for line in table]

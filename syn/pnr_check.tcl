@@ -128,6 +128,63 @@ foreach corner $::env(CORNERS) {
   record hold_$corner [format %.1f [worst_slack -corner $corner -min]]
 }
 
+# Find the asynchronous set and clear pins, and refuse any that neither a check nor a tie cell
+# reaches. The register cells have both a set and a clear pin, and the unused one is tied off.
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
+set timed 0
+set tied 0
+set untimed 0
+foreach pin $async_pins {
+  set slack [get_property $pin slack_max]
+  if {[string is double -strict $slack] && $slack < 1e20} {
+    incr timed
+    continue
+  }
+  set drivers [lmap driver [get_pins -of_objects [get_nets -of_objects $pin]] {
+    expr {[get_property $driver direction] eq "output"
+          ? [get_property [get_cells -of_objects $driver] ref_name] : [continue]}
+  }]
+  if {[llength $drivers] == 1 && [string match TIE* [lindex $drivers 0]]} {
+    incr tied
+    continue
+  }
+  incr untimed
+  if {$untimed <= 10} {
+    puts "check: no recovery check at [get_full_name $pin]"
+  }
+}
+puts "check: $timed asynchronous pins timed, $tied tied off"
+if {$timed == 0 || $untimed > 0} {
+  puts "check: $untimed of [llength $async_pins] asynchronous pins are neither timed nor tied off"
+  exit 1
+}
+record reset_pins $timed
+
+# Take the worst recovery and removal slack at each corner, and write those paths in full
+set reset_report $::env(REPORTS_DIR)/rl_reset.rpt
+file delete $reset_report
+foreach corner $::env(CORNERS) {
+  foreach {name delay} {recovery max removal min} {
+    set ends [find_timing_paths -to $async_pins -path_delay $delay -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $ends] == 0} {
+      puts "check: no $name path at $corner"
+      exit 1
+    }
+    set worst ""
+    foreach end $ends {
+      set slack [get_property $end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    record ${name}_$corner [format %.1f $worst]
+    report_checks -corner $corner -path_delay $delay -to $async_pins \
+      -format full_clock_expanded -fields {fanout slew} -digits 1 >> $reset_report
+  }
+}
+
 set channel [open $::env(REPORTS_DIR)/rl_check.rpt w]
 puts $channel [join $results "\n"]
 close $channel

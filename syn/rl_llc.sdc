@@ -19,10 +19,9 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 # Constrain every port with separate minimum and maximum delays. They count from the clock at
 # the neighbouring units' registers, which is the ideal edge until a clock tree is built, and
 # after that the layout counts them from a register of median clock latency inside the unit.
+# The delays of rst_ni time recovery and removal at every asynchronous clear pin, because the
+# reset is released synchronously to clk_i and reaches every register on the same edge.
 set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
-
-# The reset is asserted asynchronously and released by a synchronizer outside the block
-set_false_path -from [get_ports rst_ni]
