@@ -103,6 +103,7 @@ report_worst_slack -max -digits 1 > $out_dir/slack.rpt
 report_tns -max -digits 1 >> $out_dir/slack.rpt
 report_checks -path_count 10 -format end -digits 1 > $out_dir/paths.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/timing.rpt
+report_checks -from [get_ports [need_env SYNTH_RESET]] -digits 1 > $out_dir/reset.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_check_types > $out_dir/design_rules.rpt
 report_checks -slack_max 0 -path_count 1000000 -format end -digits 1 > $out_dir/failing.rpt

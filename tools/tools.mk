@@ -74,8 +74,10 @@ $(BUILDS:%=synth-%): synth-%:
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 	@if grep -E 'SDC-002|ERROR' $(SYNTH_DIR)/$*/synth.log; then \
 	  echo "synth $*: a constraint or step failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; fi
-	@for report in results area cells slack paths timing failing groups_full estimate macros; do \
+	@for report in results area cells slack paths timing reset failing groups_full estimate macros; do \
 	  test -s $(SYNTH_DIR)/$*/$$report.rpt || { echo "synth $*: no $$report.rpt"; exit 1; }; done
+	@grep -q 'slack (' $(SYNTH_DIR)/$*/reset.rpt \
+	  || { echo "synth $*: no timed path from the reset in reset.rpt"; exit 1; }
 	@grep -E '^synth:|FLOW-04[0-2]' $(SYNTH_DIR)/$*/synth.log
 	@failed=0; \
 	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$*/synth.log \
