@@ -76,8 +76,6 @@ $(BUILDS:%=synth-%): synth-%:
 	  echo "synth $*: a constraint or step failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; fi
 	@for report in results area cells slack paths timing reset failing groups_full estimate macros; do \
 	  test -s $(SYNTH_DIR)/$*/$$report.rpt || { echo "synth $*: no $$report.rpt"; exit 1; }; done
-	@grep -q 'slack (' $(SYNTH_DIR)/$*/reset.rpt \
-	  || { echo "synth $*: no timed path from the reset in reset.rpt"; exit 1; }
 	@grep -E '^synth:|FLOW-04[0-2]' $(SYNTH_DIR)/$*/synth.log
 	@failed=0; \
 	grep -q 'FLOW-040.* is met with' $(SYNTH_DIR)/$*/synth.log \
@@ -86,6 +84,10 @@ $(BUILDS:%=synth-%): synth-%:
 	  END { if (!found) { print "synth: no worst slack in slack.rpt"; exit 1 } \
 	        if (bad) { print "synth: negative setup slack in the static report"; exit 1 } }' \
 	  $(SYNTH_DIR)/$*/slack.rpt || failed=1; \
+	awk '/^Endpoint .*, slack / { found = 1; sub(/^.*, slack /, ""); if ($$1 + 0 < 0) bad = 1 } \
+	  END { if (!found) { print "synth: no timed path from the reset in reset.rpt"; exit 1 } \
+	        if (bad) { print "synth: negative recovery slack in reset.rpt"; exit 1 } }' \
+	  $(SYNTH_DIR)/$*/reset.rpt || failed=1; \
 	exit $$failed
 
 
