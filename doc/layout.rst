@@ -103,13 +103,14 @@ Every unit gets the constraints of the whole block.
    * - input and output delay, minimum and maximum, on every port
      - 100 ps and 900 ps, from the clock at a register of median latency
        in the unit once the clock tree is built
-   * - false path
-     - from ``rst_ni``
+   * - timing exceptions
+     - none
 
 Hold has a smaller uncertainty than setup because period jitter does not
 apply to a hold check, which compares two paths on the same clock edge. Setup
 and hold are timed at the slow corner (WC, SS cells) and at the fast corner
-(BC, FF cells). The macros have a single typical corner, so their timing is
+(BC, FF cells), and so are recovery and removal of ``rst_ni`` (see `The
+reset tree`_). The macros have a single typical corner, so their timing is
 the same at both.
 
 Note that every unit takes the block's port delays at its own ports. These
@@ -153,6 +154,44 @@ latencies, for example::
 
    ports: 182 port delays count from remaining_q[8]$_DFFE_PN0P_/CLK, 220.3 ps at the slow corner (median of 465 clock pins, 109.6 ps to 225.0 ps)
 
+The reset tree
+--------------
+
+``rst_ni`` is released synchronously to ``clk_i`` (see the interface
+specification, Reset and initialization), so its release is timed like any
+other input, with the same port delays. Every register with a reset in the
+unit netlists is a ``DFFASRHQNx1``, whose slow and fast Liberty files have recovery and removal
+arcs from ``CLK`` to ``RESETN`` and ``SETN``. Recovery is checked against the
+next rising edge, as setup is, and removal against the same edge, as hold is.
+The pin that a register does not use is driven by a tie cell and has no
+check.
+
+The flow buffers the reset net as it does any net of high fan-out. Global
+placement puts a buffer on the ``rst_ni`` port, and ``repair_design`` then
+builds a tree of buffers behind it to meet the slew and load limits of the
+register pins. The repair of setup and hold after the clock tree
+(``syn/pnr_cts.tcl``) treats recovery and removal as it treats setup and
+hold. In the small tag pipeline it raised the worst recovery slack at WC from
+275.2 ps to 520.2 ps. The log of the clock-tree step (``4_1_cts.log``) gives
+the worst recovery and removal slack at each corner before and after that
+repair, in a table with two ``asynchronous`` rows (removal first, then
+recovery).
+
+Note that the input delays of ``rst_ni`` count from the reference pin once
+the clock tree is built (see `Port delays and the clock tree`_), so the reset
+leaves its port 900 ps (at the latest) and 100 ps (at the earliest) after the
+clock reaches a register of median latency. Recovery then has the rest of the
+period for the tree, less the recovery time and the setup uncertainty.
+Removal is the tighter check. It needs the earliest release to reach each
+register after that register's own clock, plus the removal time and the hold
+uncertainty, so a register whose clock comes late in the tree is the one at
+risk, and the reset tree itself pads removal.
+
+The checks of the routed design record the number of timed register pins and
+the worst recovery and removal slack at each corner, and write those four
+paths in full to ``rl_reset.rpt``. They fail if a register's set or clear pin
+is neither timed nor tied off.
+
 Running the layout
 ------------------
 
@@ -191,12 +230,13 @@ For each unit the target runs these steps in ``build/pnr/BUILD/UNIT``:
      - any step of the flow fails
    * - checks of the routed design (``syn/pnr_check.tcl``)
      - ``flow/reports/asap7/UNIT/BUILD/rl_check.rpt``, ``rl_ports.rpt``,
-       ``check.log``
+       ``rl_reset.rpt``, ``check.log``
      - a figure is missing, a port delay of ``6_final.sdc`` has no
        reference pin, a signal net of two or more pins has no wire, the
        router's DRC report is missing, holds a line that is not part of a
-       violation or lists a violation, or setup or hold slack is negative at
-       either corner
+       violation or lists a violation, a register's set or clear pin is
+       neither timed nor tied off, or setup, hold, recovery or removal slack
+       is negative at either corner
    * - equivalence of ``6_final.v`` with the unit's RTL
      - ``equiv/``, ``equiv.log``
      - the proof does not end with a pass
@@ -221,6 +261,8 @@ The table has these columns:
        macros, and their area in um2
    * - ``setup_WC``, ``hold_WC``, ``setup_BC``, ``hold_BC``
      - worst slack in ps at each corner
+   * - ``recovery_WC``, ``removal_WC``, ``recovery_BC``, ``removal_BC``
+     - worst slack in ps at the register set and clear pins at each corner
    * - ``drc``, ``unrouted_nets``
      - the router's DRC violations, and signal nets without a wire
    * - ``equivalence``
@@ -241,7 +283,7 @@ the unit fails on any of the following:
   twice,
 * a count or slack that is not a number,
 * a router DRC violation or a signal net without a wire,
-* negative setup or hold slack at either corner,
+* negative setup, hold, recovery or removal slack at either corner,
 * an equivalence result other than ``proved``.
 
 To judge the reports of earlier runs again without running anything, use::
@@ -280,15 +322,15 @@ routed wires took up to 4 ps of hold slack back at the fast corner. Setup is
 repaired with a margin of 20 ps as well (``SETUP_SLACK_MARGIN``), and the
 second hold pass below keeps that margin, because the hold buffers on input
 paths take setup slack at the slow corner. The first layout of the small data
-array ended 0.24 ps short of setup on such a path without it (see `Results`_).
-The margin was added after most units had been laid out, so the Results table
-gives the configuration that each unit ran with. It changes only how far the
-repair aims, not the constraints or the checks. The
-flow's hold repair after the clock tree stops when it has added buffers for
-20 % of the cells, which left hundreds of endpoints failing, so
+array ended 0.24 ps short of setup on such a path without it (see `The large
+tag pipeline`_). The margin changes only how far the repair aims, not the
+constraints or the checks. The flow's hold repair after the clock tree stops
+when it has added buffers for 20 % of the cells, which left hundreds of
+endpoints failing, so
 ``syn/pnr_hold.tcl`` runs it again with room for 60 %. Both passes run from
 ``syn/pnr_cts.tcl`` after the port delays have been moved onto the clock tree
-(see `Port delays and the clock tree`_).
+(see `Port delays and the clock tree`_), and both pad removal at the reset
+pins as they pad hold.
 Most hold buffers pad short paths between registers on one clock leaf at the
 fast corner.
 
@@ -331,29 +373,28 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-Every unit below was laid out with ``make pnr`` on commit 8a3680a, with the
-port delays counted from the clock tree (see `Port delays and the clock
-tree`_) and the setup margin (see `The flow settings`_). The tag pipeline,
-filter and data array ran at their layout configuration. The units ran two at
-a time, the tag pipelines, the data array, ``rl_home`` and the large
-``rl_regs`` and ``rl_migrate`` with ``PNR_CORES=3`` and the others with
-``PNR_CORES=1``, on a shared machine whose load average stood between 6 and
-32 on 8 cores, so the run times are longer than on a quiet machine. ``make pnr-report`` judged all
-17 units as passing.
+The units whose RTL does not change in this release were laid out with
+``make pnr`` on commit 1feca6b, whose RTL is that of commit 7b85306, with the
+release of ``rst_ni`` timed (see `The reset tree`_), the port delays counted
+from the clock tree (see `Port delays and the clock tree`_) and the setup
+margin (see `The flow settings`_). The tag pipeline, filter and data array
+ran at their layout configuration. The units ran two at a time with
+``PNR_CORES=3``, the tag pipelines and filters one after another, on a shared
+machine. ``make pnr-report`` judged all 10 as passing.
 
 Slack is in ps, area in um2 and run time in minutes for all steps of the
 unit. The cell counts are those of the synthesized netlist and of the routed
-design, which adds the clock tree, hold buffers and repair. Every net of
-these units is routed, the router left no DRC violation, no slack is
-negative at either corner, and each routed netlist was proved equal to the
-unit's RTL, with the macros compared at their pins.
+design, which adds the clock tree, the reset tree, hold buffers and repair.
+Every net of these units is routed, the router left no DRC violation, no
+setup, hold, recovery or removal slack is negative at either corner, and each
+routed netlist was proved equal to the unit's RTL, with the macros compared
+at their pins.
 
 .. list-table:: Unit layouts, measured by ``make pnr``
    :header-rows: 1
 
    * - Unit
      - Build
-     - Commit
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -367,21 +408,292 @@ unit's RTL, with the macros compared at their pins.
      - Minutes
    * - ``rl_profile``
      - small
-     - 8a3680a
      - 3,984
-     - 5,089
+     - 5,070
      - 14
-     - 2,042.2
-     - 881.7
-     - 52.9
-     - 1,044.7
-     - 20.8
+     - 2,041.2
+     - 764.9
+     - 60.0
+     - 1,016.1
+     - 20.1
      - 0
      - proved
-     - 2.1
+     - 1.3
+   * - ``rl_mem_if``
+     - small
+     - 18,587
+     - 24,454
+     - 12
+     - 4,483.7
+     - 621.1
+     - 46.5
+     - 879.9
+     - 20.5
+     - 0
+     - proved
+     - 2.3
+   * - ``rl_migrate``
+     - small
+     - 24,666
+     - 34,299
+     - 9
+     - 6,824.1
+     - 408.0
+     - 66.3
+     - 788.0
+     - 20.0
+     - 0
+     - proved
+     - 1.5
+   * - ``rl_data_array``
+     - small
+     - 59,734
+     - 99,005
+     - 144
+     - 113,624.9
+     - 525.7
+     - 21.6
+     - 1,271.3
+     - 19.3
+     - 0
+     - proved
+     - 3.9
+   * - ``rl_snoop_filter``
+     - small
+     - 71,077
+     - 98,361
+     - 28
+     - 18,732.2
+     - 164.7
+     - 62.6
+     - 670.8
+     - 19.2
+     - 0
+     - proved
+     - 5.0
+   * - ``rl_tag_pipe``
+     - small
+     - 180,240
+     - 254,947
+     - 196
+     - 147,410.1
+     - 440.0
+     - 20.8
+     - 820.3
+     - 16.4
+     - 0
+     - proved
+     - 9.5
+   * - ``rl_profile``
+     - large
+     - 4,509
+     - 5,561
+     - 10
+     - 3,028.9
+     - 747.1
+     - 55.6
+     - 1,023.4
+     - 21.1
+     - 0
+     - proved
+     - 0.8
+   * - ``rl_migrate``
+     - large
+     - 24,847
+     - 34,656
+     - 9
+     - 6,847.8
+     - 457.9
+     - 45.8
+     - 807.2
+     - 19.8
+     - 0
+     - proved
+     - 2.2
+   * - ``rl_snoop_filter``
+     - large
+     - 83,797
+     - 120,716
+     - 40
+     - 24,791.1
+     - 139.9
+     - 53.6
+     - 651.0
+     - 19.7
+     - 0
+     - proved
+     - 3.8
+   * - ``rl_tag_pipe``
+     - large
+     - 212,826
+     - 279,645
+     - 208
+     - 154,754.0
+     - 528.9
+     - 17.6
+     - 882.7
+     - 14.0
+     - 0
+     - proved
+     - 9.8
+
+The second table gives the release of ``rst_ni``. A register pin is a set or
+clear pin that ``rst_ni`` reaches, and the pins that are tied off are left
+out. The buffers and the reset delay are those of the worst recovery path at
+WC in ``rl_reset.rpt``, from the ``rst_ni`` port to the register pin, port
+buffer included.
+
+.. list-table:: Reset release, measured by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Register pins
+     - Buffers, WC path
+     - Reset delay, WC
+     - Recovery WC
+     - Removal WC
+     - Recovery BC
+     - Removal BC
+   * - ``rl_profile``
+     - small
+     - 449
+     - 4
+     - 324.1
+     - 1,727.8
+     - 68.9
+     - 1,887.2
+     - 77.1
+   * - ``rl_mem_if``
+     - small
+     - 1,903
+     - 6
+     - 517.8
+     - 1,530.6
+     - 125.9
+     - 1,795.8
+     - 98.2
+   * - ``rl_migrate``
+     - small
+     - 5,455
+     - 9
+     - 767.8
+     - 1,279.2
+     - 157.6
+     - 1,664.0
+     - 118.5
+   * - ``rl_data_array``
+     - small
+     - 76
+     - 3
+     - 202.3
+     - 1,811.0
+     - 92.9
+     - 1,920.7
+     - 74.5
+   * - ``rl_snoop_filter``
+     - small
+     - 1,426
+     - 12
+     - 790.2
+     - 1,210.5
+     - 151.7
+     - 1,643.7
+     - 111.9
+   * - ``rl_tag_pipe``
+     - small
+     - 4,594
+     - 37
+     - 1,445.4
+     - 580.3
+     - 236.5
+     - 1,333.4
+     - 150.1
+   * - ``rl_profile``
+     - large
+     - 551
+     - 3
+     - 213.1
+     - 1,808.3
+     - 55.6
+     - 1,918.7
+     - 68.1
+   * - ``rl_migrate``
+     - large
+     - 5,457
+     - 8
+     - 632.1
+     - 1,418.2
+     - 155.8
+     - 1,738.5
+     - 113.5
+   * - ``rl_snoop_filter``
+     - large
+     - 3,346
+     - 18
+     - 1,039.1
+     - 1,014.4
+     - 159.2
+     - 1,550.3
+     - 113.6
+   * - ``rl_tag_pipe``
+     - large
+     - 8,232
+     - 34
+     - 1,274.8
+     - 750.5
+     - 176.1
+     - 1,354.5
+     - 114.0
+
+Recovery is met with at least 580.3 ps to spare, and removal with at least
+55.6 ps. The reset tree is shallow in the smaller units, but in the tag
+pipelines the worst path runs through a chain of 34 (large) and 37 (small)
+buffers, 1.27 ns and 1.45 ns long at WC, because ``repair_design`` buffers
+the long wires of the net one after another for slew rather than building a
+balanced tree. Removal is met even at registers whose clock comes late,
+because the tree delays the earliest release. No unit's worst setup path is
+a reset path, since each setup figure at WC is below its recovery figure.
+
+The same units had been laid out on commit 8a3680a, with the same RTL and the
+reset untimed. Against those runs the worst setup slack at WC moved by
+-116.8 ps (small ``rl_profile``, whose worst path runs from the input
+``prof_interval_i`` to ``remaining_q``) to +40.5 ps (small
+``rl_data_array``), and the routed cells by -1.6 % to +5.3 %. The run times
+are shorter, because the machine was less loaded.
+
+The tag pipeline contains the filter and the data array, so these two also
+pass inside it. They were laid out alone as well, to see their own figures.
+
+Units laid out before the reset was timed
+-----------------------------------------
+
+``rl_home``, ``rl_mesh_port``, ``rl_binv_buf`` and ``rl_regs`` change in
+this release and will be laid out again on their final RTL. Their last
+layouts, below, ran with ``make pnr`` on commit 8a3680a, before the release
+of ``rst_ni`` was timed, so they have no recovery or removal figures. They
+ran two at a time, ``rl_home`` and the large ``rl_regs`` with
+``PNR_CORES=3`` and the others with ``PNR_CORES=1``, on a shared machine
+whose load average stood between 6 and 32 on 8 cores.
+
+.. list-table:: Unit layouts on commit 8a3680a, measured by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells, synthesized
+     - Cells, routed
+     - Macros
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Minutes
    * - ``rl_mesh_port``
      - small
-     - 8a3680a
      - 4,470
      - 7,133
      - 0
@@ -395,7 +707,6 @@ unit's RTL, with the macros compared at their pins.
      - 1.8
    * - ``rl_regs``
      - small
-     - 8a3680a
      - 13,044
      - 15,085
      - 0
@@ -407,37 +718,8 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 4.9
-   * - ``rl_mem_if``
-     - small
-     - 8a3680a
-     - 18,587
-     - 24,574
-     - 12
-     - 4,489.3
-     - 608.8
-     - 49.8
-     - 871.7
-     - 19.8
-     - 0
-     - proved
-     - 6.7
-   * - ``rl_migrate``
-     - small
-     - 8a3680a
-     - 24,666
-     - 33,928
-     - 9
-     - 6,796.0
-     - 399.5
-     - 58.0
-     - 780.5
-     - 19.6
-     - 0
-     - proved
-     - 8.6
    * - ``rl_binv_buf``
      - small
-     - 8a3680a
      - 35,835
      - 41,112
      - 8
@@ -449,37 +731,8 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 5.1
-   * - ``rl_data_array``
-     - small
-     - 8a3680a
-     - 59,734
-     - 94,046
-     - 144
-     - 113,194.0
-     - 485.2
-     - 18.8
-     - 1,101.0
-     - 16.8
-     - 0
-     - proved
-     - 12.5
-   * - ``rl_snoop_filter``
-     - small
-     - 8a3680a
-     - 71,077
-     - 99,956
-     - 28
-     - 18,795.3
-     - 163.5
-     - 48.5
-     - 665.4
-     - 19.5
-     - 0
-     - proved
-     - 10.9
    * - ``rl_home``
      - small
-     - 8a3680a
      - 76,769
      - 93,173
      - 16
@@ -491,37 +744,8 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 9.6
-   * - ``rl_tag_pipe``
-     - small
-     - 8a3680a
-     - 180,240
-     - 250,623
-     - 196
-     - 147,174.7
-     - 522.5
-     - 12.3
-     - 844.8
-     - 12.9
-     - 0
-     - proved
-     - 22.6
-   * - ``rl_profile``
-     - large
-     - 8a3680a
-     - 4,509
-     - 5,628
-     - 10
-     - 3,033.0
-     - 850.8
-     - 62.8
-     - 1,037.3
-     - 21.1
-     - 0
-     - proved
-     - 3.7
    * - ``rl_regs``
      - large
-     - 8a3680a
      - 18,385
      - 21,212
      - 0
@@ -533,23 +757,8 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 5.1
-   * - ``rl_migrate``
-     - large
-     - 8a3680a
-     - 24,847
-     - 34,501
-     - 9
-     - 6,838.9
-     - 428.7
-     - 49.1
-     - 789.0
-     - 20.9
-     - 0
-     - proved
-     - 3.2
    * - ``rl_binv_buf``
      - large
-     - 8a3680a
      - 53,090
      - 60,806
      - 8
@@ -561,23 +770,8 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 6.3
-   * - ``rl_snoop_filter``
-     - large
-     - 8a3680a
-     - 83,797
-     - 117,218
-     - 40
-     - 24,601.4
-     - 148.6
-     - 38.7
-     - 659.3
-     - 19.5
-     - 0
-     - proved
-     - 25.6
    * - ``rl_home``
      - large
-     - 8a3680a
      - 93,699
      - 110,832
      - 16
@@ -589,59 +783,16 @@ unit's RTL, with the macros compared at their pins.
      - 0
      - proved
      - 7.1
-   * - ``rl_tag_pipe``
-     - large
-     - 8a3680a
-     - 212,826
-     - 282,797
-     - 208
-     - 155,100.0
-     - 522.3
-     - 23.3
-     - 864.2
-     - 16.5
-     - 0
-     - proved
-     - 21.1
 
-The rows of ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
-``rl_migrate`` were an early check of the new port delays on the release RTL.
-Since then ``rl_home`` has a new issue arbiter and ``rl_mesh_port`` has lost
-the data-out gap rule for a pending second beat. The small ``rl_home`` was
-laid out once on commit 08b51a8 with ``make pnr PNR_CORES=2``: 133,613 cells
-synthesized and 168,082 routed, every net routed, no DRC violation, and the
-routed netlist proved equal to the RTL, but setup misses at WC by 134.7 ps
-(hold 44.0 ps at WC and 18.7 ps at BC, setup 412.7 ps at BC), in 23.4
-minutes on a loaded machine. The large ``rl_home`` and ``rl_mesh_port`` were
-not laid out again.
-
-The same units had been laid out on commit 99ec6e9 with the port delays
-counted from the clock at ``clk_i``. The RTL of every unit is the same on
-both commits, apart from one simulation-only assertion in ``rl_home_issue``,
-which synthesis does not read. Every unit now has fewer routed cells, because
-hold repair no longer pads the input paths against a clock that arrives
-before the tree. The units with long trees gained setup slack at WC: the
-large tag pipeline went from -85.5 ps to 522.3 ps with about 100,000 fewer
-cells, the small one from 66.9 ps to 522.5 ps and the small data array from
-34.1 ps to 485.2 ps. ``rl_profile``, ``rl_mesh_port``, ``rl_regs`` and
-``rl_migrate``, whose trees are 110 ps to 360 ps long, lost between 2 ps and
-36 ps. The worst path of ``rl_profile`` runs from an input port to a register
-whose clock comes earlier than the reference. The worst paths of the other
-three run straight from an input port to an output port, which starts at the
-late arrival of the reference pin and ends at its early arrival with no
-credit for the common clock path, so such a path loses the pin's
-early-to-late spread (28.4 ps in the small ``rl_migrate``). Earlier runs of
-``rl_profile``, ``rl_mem_if``, ``rl_binv_buf``, ``rl_snoop_filter`` and the
-small ``rl_tag_pipe`` without the setup margin, on commits d647d65, c080a99
-and 35e9bb6, had passed as well.
-
-A first run of the small ``rl_profile`` on commit 47ba30e was refused by the
-checks, because that version of ``syn/pnr_ports.tcl`` added the delays from
-the reference pin beside those from ``clk_i`` instead of replacing them, and
-182 of the 364 port delays in its ``6_final.sdc`` had no reference pin.
-
-The tag pipeline contains the filter and the data array, so these two also
-pass inside it. They were laid out alone as well, to see their own figures.
+These rows were an early check of the port delays from the clock tree on
+the release RTL. Since then ``rl_home`` has a new issue arbiter and
+``rl_mesh_port`` has lost the data-out gap rule for a pending second beat.
+The small ``rl_home`` was laid out once on commit 08b51a8 with ``make pnr
+PNR_CORES=2``: 133,613 cells synthesized and 168,082 routed, every net
+routed, no DRC violation, and the routed netlist proved equal to the RTL, but
+setup misses at WC by 134.7 ps (hold 44.0 ps at WC and 18.7 ps at BC, setup
+412.7 ps at BC), in 23.4 minutes on a loaded machine. The large ``rl_home``
+and ``rl_mesh_port`` were not laid out again.
 
 The large tag pipeline
 ----------------------
@@ -649,7 +800,8 @@ The large tag pipeline
 The large build's ``rl_tag_pipe`` at ``RlCfgLayoutLarge`` missed setup at the
 slow corner in three attempts whose port delays counted from the clock at
 ``clk_i``. The fourth, with the port delays counted from the clock tree (see
-`Port delays and the clock tree`_), meets every target.
+`Port delays and the clock tree`_), met every target, and so did the fifth,
+with the release of ``rst_ni`` timed as well.
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +836,14 @@ slow corner in three attempts whose port delays counted from the clock at
        macros in 155,100 um2; setup 522.3 ps at WC and 864.2 ps at BC, hold
        23.3 ps at WC and 16.5 ps at BC; routed netlist proved equal to the
        RTL (21.1 minutes on 3 cores, all steps)
+   * - 5 (commit 1feca6b, as 4 with the reset timed)
+     - 40 %
+     - see `Results`_
+     - every net routed, no DRC violation, 279,645 routed cells and 208
+       macros in 154,754 um2; setup 528.9 ps at WC and 882.7 ps at BC, hold
+       17.6 ps at WC and 14.0 ps at BC, recovery 750.5 ps at WC and 1,354.5
+       ps at BC, removal 176.1 ps at WC and 114.0 ps at BC; routed netlist
+       proved equal to the RTL (9.8 minutes on 3 cores, all steps)
 
 The failing paths of attempt 1 run from registers of the data array and the
 LLC level to the output ports (``unbook_o``, ``err_data_o``,
@@ -719,8 +879,8 @@ The first layout of the small ``rl_data_array`` (commit 35e9bb6, no setup
 margin) was routed with no DRC violation and proved equal, but ended 0.24 ps
 short of setup at WC on a path from ``wr_set_i`` through 8 hold buffers into
 the write queue. The second, with the setup margin (commit 99ec6e9), passed
-with 34.1 ps, and the third, with the port delays from the tree, passed with
-485.2 ps (see the table).
+with 34.1 ps, and the third, with the port delays from the tree (commit
+8a3680a), passed with 485.2 ps.
 
 What was not run
 ----------------
@@ -738,9 +898,16 @@ What was not run
   budgets from its neighbours, so a path between units is timed only by
   ``make synth``. Counting them from a register of median latency assumes
   that the neighbours' registers see about the same clock latency.
-* ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf``, ``rl_regs`` and
-  ``rl_migrate`` have not been laid out on the tree with their final RTL.
-  Their rows are an early check of the port delays from the clock tree.
-* ``make synth`` was not run again after the port-delay change, which adds
-  only comments to ``syn/rl_llc.sdc``. The synthesis of every unit in
-  ``make pnr`` read the file without a constraint warning.
+* ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf`` and ``rl_regs`` have not
+  been laid out with their final RTL or with the release of ``rst_ni``
+  timed. Their rows are an early check of the port delays from the clock
+  tree.
+* ``make synth`` of the whole block was not run with the reset timed. The
+  synthesis of every unit in ``make pnr`` on commit 1feca6b read the
+  constraints without a constraint warning, and its ``reset.rpt`` gave 1,897.8
+  ps to 2,055.8 ps of recovery slack from ``rst_ni`` at the slow corner.
+* The reset tree is the one that ``repair_design`` builds for slew and load.
+  No balanced tree was tried, so the long chains of the tag pipelines are
+  left as they are while recovery is met.
+* Each unit's reset is timed from its own ``rst_ni`` port. The reset tree of
+  the whole block, from one port to every register, is not laid out.

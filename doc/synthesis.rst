@@ -4,9 +4,9 @@ Synthesis
 Each build of the slice is synthesized flat for the ASAP7 platform at its slow
 corner (SS, 0.63 V, 100 C, RVT cells) against ``syn/rl_llc.sdc``. The
 constraints set one clock ``clk_i`` of 3.0 ns (333 MHz) with 60 ps of
-setup uncertainty and 20 ps of hold uncertainty, separate minimum and maximum delays on every port (100 ps and
-900 ps), and a false path from ``rst_ni``, which is released by a synchronizer
-outside the block. Every array of more than 4,096 bits is built from the
+setup uncertainty and 20 ps of hold uncertainty, and separate minimum and
+maximum delays on every port (100 ps and 900 ps), ``rst_ni`` included. They
+hold no timing exception. Every array of more than 4,096 bits is built from the
 platform's fakeram and fakeregfile macros, because the design is read with
 ``RL_MACROS`` defined and the RAM wrappers then instantiate the macros.
 
@@ -67,6 +67,32 @@ options give the same netlist, byte for byte, at any number of threads, so
 Any change of the RTL, even far from a path, makes the tool place the gates
 in another order, and the slack of unrelated paths can then move by tens of
 picoseconds. Compare figures only between runs of the same tree.
+
+Reset timing
+------------
+
+``rst_ni`` is released synchronously to ``clk_i`` (see the interface
+specification, Reset and initialization), so its release must meet recovery
+and removal at the clear or set pin of every register with a reset. The
+constraints give it the same input delays as every other port and no
+exception. In the unit netlists of ``make pnr`` every such register is a
+``DFFASRHQNx1``, whose slow-corner Liberty file has recovery and removal arcs
+on ``RESETN`` and ``SETN``.
+
+Synthesis times setup and recovery at the slow corner only. It does not time
+hold, so removal is not checked here, and it counts the reset net, which
+reaches every register with a reset, as buffered without building the tree.
+``reset.rpt`` gives the latest path from ``rst_ni``, and the step fails if
+that report holds no timed path or a negative slack. The layout builds the
+reset tree and checks recovery and removal at both corners (see the Layout
+guide, The reset tree).
+
+In the unit syntheses of ``make pnr`` on commit 1feca6b the recovery slack
+from ``rst_ni`` at the slow corner was 1,897.8 ps to 2,055.8 ps, in
+``rl_profile``, ``rl_mem_if``, ``rl_migrate``, ``rl_data_array``,
+``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block has
+not been run with the reset timed, so the Results below come from runs in
+which it was untimed.
 
 Results
 -------
@@ -228,8 +254,7 @@ Paths shortened in the RTL
 
 Earlier runs of both builds failed by up to 325 ps in the static report.
 The paths below were shortened in the RTL. No timing exception was added, and
-the clock stays at 3.0 ns. The only exception in ``syn/rl_llc.sdc`` is still
-the false path from ``rst_ni``.
+the clock stays at 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +411,7 @@ with ``make -k synth`` on commit 033ddf7, on four development trees and
 on commit 99ec6e9, each time with ``make netlist`` on its netlists. The
 development trees are not in the history, so only the runs of 033ddf7 and
 99ec6e9 can be repeated.
-Synthesis times setup at one corner only.
+Synthesis times setup and recovery at one corner only.
 Hold, the fast corner and the layout of the whole block were not run, and
 the netlist of the whole block was not proved equal to the RTL. The unit
 layouts and their equivalence proofs are described in the Layout guide.
