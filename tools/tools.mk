@@ -74,7 +74,7 @@ $(BUILDS:%=synth-%): synth-%:
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 	@if grep -E 'SDC-002|ERROR' $(SYNTH_DIR)/$*/synth.log; then \
 	  echo "synth $*: a constraint or step failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; fi
-	@for report in results area cells slack paths timing failing groups_full estimate macros; do \
+	@for report in results area cells slack paths timing reset failing groups_full estimate macros; do \
 	  test -s $(SYNTH_DIR)/$*/$$report.rpt || { echo "synth $*: no $$report.rpt"; exit 1; }; done
 	@grep -E '^synth:|FLOW-04[0-2]' $(SYNTH_DIR)/$*/synth.log
 	@failed=0; \
@@ -84,6 +84,10 @@ $(BUILDS:%=synth-%): synth-%:
 	  END { if (!found) { print "synth: no worst slack in slack.rpt"; exit 1 } \
 	        if (bad) { print "synth: negative setup slack in the static report"; exit 1 } }' \
 	  $(SYNTH_DIR)/$*/slack.rpt || failed=1; \
+	awk '/^Endpoint .*, slack / { found = 1; sub(/^.*, slack /, ""); if ($$1 + 0 < 0) bad = 1 } \
+	  END { if (!found) { print "synth: no timed path from the reset in reset.rpt"; exit 1 } \
+	        if (bad) { print "synth: negative recovery slack in reset.rpt"; exit 1 } }' \
+	  $(SYNTH_DIR)/$*/reset.rpt || failed=1; \
 	exit $$failed
 
 
