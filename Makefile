@@ -99,7 +99,7 @@ space := $(empty) $(empty)
 # Proofs at the proof size, FORMAL_JOBS at a time, each with a wall-clock limit in seconds.
 # Any result but a pass fails, a limit reached included.
 FORMAL_SBY   = $(sort $(filter-out $(FORMAL_ISSUE_SBY),$(wildcard dv/formal/*.sby)))
-FORMAL_ISSUE_SBY = $(sort $(wildcard dv/formal/issue_*.sby))
+FORMAL_ISSUE_SBY = dv/formal/issue_slots_t4.sby
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 600
 
@@ -107,7 +107,7 @@ formal:
 	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
 	  --limit $(FORMAL_LIMIT) $(FORMAL_SBY)
 
-# The issue arbiter's bound proofs, outside CI because they have not finished within its time
+# The issue arbiter's slot bound proofs, outside CI because they have not finished within its time
 formal-issue:
 	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
 	  --limit $(FORMAL_ISSUE_LIMIT) $(FORMAL_ISSUE_SBY)

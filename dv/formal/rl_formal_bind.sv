@@ -73,3 +73,34 @@ bind rl_repl rl_check_repl #(
     .pick_set_i    (p4_set),
     .pick_row_i    (p4_row_bypassed)
 );
+
+bind rl_home_issue rl_check_issue #(
+    .Trackers   (Trackers),
+    .UrgentAfter(UrgentAfter)
+) u_check_issue (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .issue_req_i    (issue_req_i),
+    .issue_op_i     (issue_op_i),
+    .issue_gnt_i    (issue_gnt_o),
+    .binv_op_valid_i(binv_op_valid_i),
+    .binv_op_ready_i(binv_op_ready_o),
+    .op_valid_i     (op_valid_o),
+    .op_ready_i     (op_ready_i),
+    .room_i         (room_i),
+    .op_i           (op_o),
+    .can_book_i     (can_book_i),
+    .book_i         (book_o),
+    .waiting_i      (waiting_q),
+    .older_q_i      (older_q),
+    .older_i        (older),
+    .overtaken_i    (overtaken_q),
+    .urgent_q_i     (urgent_q),
+    .urgent_i       (urgent),
+    .binv_waiting_i (binv_waiting_q),
+    .binv_older_q_i (binv_older_q),
+    .is_read_q_i    (is_read_q),
+    .books_room_q_i (books_room_q),
+    .held_valid_i   (held_valid),
+    .held_domain_i  (held_domain)
+);

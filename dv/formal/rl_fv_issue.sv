@@ -26,10 +26,6 @@ module rl_fv_issue
 
   localparam rl_cfg_t Cfg = fv_cfg();
   localparam int unsigned T = FvTrackers;
-  localparam int unsigned UrgentAfter = T - 1;
-  localparam int unsigned GrantBound = (T - 1) + (UrgentAfter + 1);
-  localparam int unsigned SlotBound = 2 * (T + UrgentAfter + 1) + 1;
-  localparam int unsigned CountWidth = $clog2(SlotBound + 2);
 
   logic     [T-1:0] issue_gnt;
   logic             binv_op_ready;
@@ -103,6 +99,20 @@ module rl_fv_issue
     end
   end
 
+  // Check that the port history matches the arbiter's own registers
+  always_comb begin
+    if (rst_ni) begin
+      assert (waiting_q == dut.waiting_q && granted_q == dut.gnt_q);
+      assert (binv_waiting_q == dut.binv_waiting_q && binv_taken_q == dut.binv_gnt_q);
+      for (int t = 0; t < T; t++) begin
+        if (waiting_q[t]) begin
+          assert (op_q[t].books_data == dut.is_read_q[t]);
+          assert (op_q[t].books_room == dut.books_room_q[t]);
+        end
+      end
+    end
+  end
+
   // Constrain the back-invalidation pass. The buffer keeps its pass until it is taken, offers none
   // in the cycle after a take, and its passes book neither data-out cycles nor room.
   always_comb begin
@@ -115,101 +125,35 @@ module rl_fv_issue
     assume (!binv_op_i.books_data && !binv_op_i.books_room);
   end
 
-  // Find the slots of each waiting pass. A pass has its resources when it books no room or room
-  // is high, and books no data-out cycles or its tracker's booking input is high. It is held in
-  // the cycle after a pass of its domain issued.
-  logic               issued_q;
-  domain_id_t         issued_domain_q;
-  logic       [T-1:0] fresh;
-  logic       [T-1:0] resourced;
-  logic       [T-1:0] held;
-  logic       [T-1:0] binv_before;
-  logic       [T-1:0] binv_before_q;
-  logic       [T-1:0] other_grant;
-  logic       [T-1:0] kept_back;
-
-  always_ff @(posedge clk_i) begin
-    issued_q        <= rst_ni && op_valid && op_ready_i;
-    issued_domain_q <= op.domain;
-    binv_before_q   <= binv_before;
-  end
-
-  assign fresh = issue_req_i & ~waiting_q;
-
-  // A back-invalidation pass is older than a tracker pass when it waited in the cycle before
-  // the tracker pass came fresh
-  always_comb begin
-    for (int t = 0; t < T; t++) begin
-      resourced[t] = (room_i || !issue_op_i[t].books_room)
-          && (!issue_op_i[t].books_data || can_book_i[t]);
-      held[t] = issued_q && (issue_op_i[t].domain == issued_domain_q);
-      if (fresh[t]) binv_before[t] = binv_waiting_q;
-      else if (!binv_waiting_q) binv_before[t] = 1'b0;
-      else binv_before[t] = binv_before_q[t];
-      other_grant[t] = ((issue_gnt & ~(T'(1) << t)) != '0) || (binv_op_ready && !binv_before[t]);
-    end
-  end
-
-  // Find the passes that wait on an older urgent pass. An urgent pass keeps back the younger
-  // passes of its own domain, and the younger bookings or room bookings when it books them, in
-  // every cycle, and an urgent booking pass that is not held blocks every younger pass while it
-  // waits for credits. While it lacks its resources those cycles count toward its own wait, and
-  // while it is held they count as held cycles of the passes that it keeps back.
-  logic [T-1:0][T-1:0] keeps;
-  logic [T-1:0][T-1:0] blocks;
-  logic [T-1:0]        held_behind;
-
-  always_comb begin
-    for (int t = 0; t < T; t++) begin
-      for (int p = 0; p < T; p++) begin
-        keeps[p][t] = p != t && dut.urgent[p] && dut.older[p][t]
-            && ((issue_op_i[p].domain == issue_op_i[t].domain)
-                || (issue_op_i[p].books_data && issue_op_i[t].books_data)
-                || (issue_op_i[p].books_room && issue_op_i[t].books_room));
-        blocks[p][t] = keeps[p][t]
-            || (p != t && dut.urgent[p] && dut.older[p][t] && issue_op_i[p].books_data && !held[p]);
-      end
-    end
-    kept_back   = '0;
-    held_behind = held;
-    for (int round = 0; round < T; round++) begin
-      for (int t = 0; t < T; t++) begin
-        for (int p = 0; p < T; p++) begin
-          if (blocks[p][t] && (!resourced[p] || kept_back[p])) kept_back[t] = 1'b1;
-          if (keeps[p][t] && held_behind[p]) held_behind[t] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Count the grants and the slots of each waiting pass, saturating
-  logic [T-1:0][CountWidth-1:0] grants;
-  logic [T-1:0][CountWidth-1:0] slots;
-
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < T; t++) begin
-      if (!rst_ni || !issue_req_i[t] || issue_gnt[t]) begin
-        grants[t] <= '0;
-        slots[t]  <= '0;
-      end else begin
-        automatic logic [CountWidth-1:0] grant_base = fresh[t] ? '0 : grants[t];
-        automatic logic [CountWidth-1:0] slot_base = fresh[t] ? '0 : slots[t];
-        grants[t] <= grant_base + CountWidth'(resourced[t] && !kept_back[t] && !held_behind[t] && other_grant[t]
-            && grant_base != '1);
-        slots[t] <= slot_base + CountWidth'(resourced[t] && !kept_back[t] && op_ready_i
-            && slot_base != '1);
-      end
-    end
-  end
-
-  // Check both bounds of every pass
-  always_comb begin
-    if (rst_ni) begin
-      for (int t = 0; t < T; t++) begin
-        assert (grants[t] <= GrantBound);
-        assert (slots[t] <= SlotBound);
-      end
-    end
-  end
+  // Check the bounds and their invariants against the arbiter's state
+  rl_check_issue #(
+      .Trackers(T)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_req_i    (issue_req_i),
+      .issue_op_i     (issue_op_i),
+      .issue_gnt_i    (issue_gnt),
+      .binv_op_valid_i(binv_op_valid_i),
+      .binv_op_ready_i(binv_op_ready),
+      .op_valid_i     (op_valid),
+      .op_ready_i     (op_ready_i),
+      .room_i         (room_i),
+      .op_i           (op),
+      .can_book_i     (can_book_i),
+      .book_i         (book),
+      .waiting_i      (dut.waiting_q),
+      .older_q_i      (dut.older_q),
+      .older_i        (dut.older),
+      .overtaken_i    (dut.overtaken_q),
+      .urgent_q_i     (dut.urgent_q),
+      .urgent_i       (dut.urgent),
+      .binv_waiting_i (dut.binv_waiting_q),
+      .binv_older_q_i (dut.binv_older_q),
+      .is_read_q_i    (dut.is_read_q),
+      .books_room_q_i (dut.books_room_q),
+      .held_valid_i   (dut.held_valid),
+      .held_domain_i  (dut.held_domain)
+  );
 
 endmodule

@@ -5,4 +5,5 @@ dv/formal/rl_check_window.sv
 dv/formal/rl_check_own.sv
 dv/formal/rl_check_moves.sv
 dv/formal/rl_check_repl.sv
+dv/formal/rl_check_issue.sv
 dv/formal/rl_formal_bind.sv
