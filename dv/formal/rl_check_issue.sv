@@ -24,18 +24,18 @@ module rl_check_issue
     input logic                    book_i,
 
     // Arbiter state
-    input logic [Trackers-1:0]                    waiting_i,
-    input logic [Trackers-1:0][     Trackers-1:0] older_q_i,
-    input logic [Trackers-1:0][     Trackers-1:0] older_i,
-    input logic [Trackers-1:0][OvertakeWidth-1:0] overtaken_i,
-    input logic [Trackers-1:0]                    urgent_q_i,
-    input logic [Trackers-1:0]                    urgent_i,
-    input logic                                   binv_waiting_i,
-    input logic [Trackers-1:0]                    binv_older_q_i,
-    input logic [Trackers-1:0]                    is_read_q_i,
-    input logic [Trackers-1:0]                    books_room_q_i,
-    input logic                                   held_valid_i,
-    input domain_id_t                             held_domain_i
+    input logic       [Trackers-1:0]                    waiting_i,
+    input logic       [Trackers-1:0][     Trackers-1:0] older_q_i,
+    input logic       [Trackers-1:0][     Trackers-1:0] older_i,
+    input logic       [Trackers-1:0][OvertakeWidth-1:0] overtaken_i,
+    input logic       [Trackers-1:0]                    urgent_q_i,
+    input logic       [Trackers-1:0]                    urgent_i,
+    input logic                                         binv_waiting_i,
+    input logic       [Trackers-1:0]                    binv_older_q_i,
+    input logic       [Trackers-1:0]                    is_read_q_i,
+    input logic       [Trackers-1:0]                    books_room_q_i,
+    input logic                                         held_valid_i,
+    input domain_id_t                                   held_domain_i
 );
 
   localparam int unsigned T = Trackers;
@@ -246,15 +246,16 @@ module rl_check_issue
         older_any[t] <= step(older_any[t], older_grant[t]);
         binv_older_any[t] <= step(binv_older_any[t], binv_older_grant[t]);
         idle_older[t] <= step(idle_older[t], idle[t] && older_last[t]);
-        idle_younger[t] <= step(idle_younger[t], idle[t] && !older_last[t] && younger_last[t]
-                                && !late[t]);
+        idle_younger[t] <= step(
+            idle_younger[t], idle[t] && !older_last[t] && younger_last[t] && !late[t]
+        );
         idle_fresh[t] <= step(idle_fresh[t], idle[t] && !older_last[t] && !younger_last[t]);
         younger_charged[t] <= step(younger_charged[t], charged[t]);
         idle_late[t] <= step(idle_late[t], late[t]);
         turns[t] <= step(turns[t], turned[t]);
       end
     end
-    older_last   <= rst_ni ? (older_grant | binv_older_grant) & waits_on : '0;
+    older_last <= rst_ni ? (older_grant | binv_older_grant) & waits_on : '0;
     younger_last <= rst_ni ? younger_grant & waits_on : '0;
     counted_last <= rst_ni ? counted & younger_grant : '0;
     resourced_last <= rst_ni ? waits_on & resourced & {T{op_ready_i}} : '0;
@@ -311,7 +312,8 @@ module rl_check_issue
       binv_ok[t] = !binv_waiting_q || binv_before_q[t] == binv_older_q_i[t];
       for (int p = 0; p < T; p++) begin
         if (binv_waiting_q && waiting[p] && waiting[t] && p != t && older_q_i[p][t]
-            && binv_older_q_i[p] && !binv_older_q_i[t]) binv_ok[t] = 1'b0;
+            && binv_older_q_i[p] && !binv_older_q_i[t])
+          binv_ok[t] = 1'b0;
       end
     end
     if (waiting != waiting_i || binv_waiting_q != binv_waiting_i || issued_q != held_valid_i
@@ -360,8 +362,8 @@ module rl_check_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) binv_ok == '1)
   else $error("rl_check_issue: back-invalidation age differs at %h", ~binv_ok);
   assert property (@(posedge clk_i) disable iff (!rst_ni) charge_ok == '1)
-  else $error("rl_check_issue: slots not matched by the grants they are charged to at %h",
-              ~charge_ok);
+  else
+    $error("rl_check_issue: slots not matched by the grants they are charged to at %h", ~charge_ok);
   // verilator lint_on SYNCASYNCNET
 `endif
 
