@@ -101,6 +101,24 @@ Proofs
      - abc pdr
      - proved unbounded
      - 14 min 43 s
+   * - ``issue_grants_t4.sby``
+     - issue arbiter grant bound and its invariants, 4 trackers
+     - ``rl_fv_issue``, ``rl_check_issue``
+     - smtbmc (yices), k-induction
+     - proved unbounded
+     - 12 s
+   * - ``issue_grants_t3.sby``
+     - issue arbiter grant bound and its invariants, 3 trackers
+     - ``rl_fv_issue``, ``rl_check_issue``
+     - smtbmc (yices), k-induction
+     - proved unbounded
+     - 4 s
+   * - ``issue_slots_t3.sby``
+     - issue arbiter slot bound, 3 trackers
+     - ``rl_fv_issue``, ``rl_check_issue``
+     - abc pdr
+     - proved unbounded, with the invariants of ``issue_grants_t3``
+     - 6 min 31 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -111,7 +129,10 @@ run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
 constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. A step is one clock cycle from reset, or from the start state in
+own figures. The three rows of the issue arbiter are from one later
+``make formal`` run with ``FORMAL_JOBS=2`` and ``FORMAL_LIMIT=1800`` at a
+load average of 3 to 7, in which all eleven jobs passed in 7 minutes 27
+seconds. A step is one clock cycle from reset, or from the start state in
 the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
@@ -874,9 +895,9 @@ concurrent assertions at the end of ``rl_regs``.
 Issue arbiter wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rl_fv_issue`` drives ``rl_home_issue`` alone with T trackers (4 in
-``issue_t4.sby``, 5 in ``issue_t5.sby``) and K = T - 1, as the product ties
-``UrgentAfter`` to the tracker count. Every input is free in every cycle,
+``rl_fv_issue`` drives ``rl_home_issue`` alone with T trackers (3 or 4) and
+K = T - 1, as the product ties ``UrgentAfter`` to the tracker count, and
+``rl_check_issue`` holds the property. Every input is free in every cycle,
 ``op_ready_i``, ``room_i`` and each bit of ``can_book_i`` included, under the
 assumptions below. Each holds in the RTL for the reason given.
 
@@ -905,7 +926,7 @@ assumptions below. Each holds in the RTL for the reason given.
      - Three domains are enough to tell a pass's own domain, a second domain
        and a third.
 
-For each waiting tracker pass the harness counts, from the cycle in which it
+For each waiting tracker pass the checker counts, from the cycle in which it
 first asks until it is granted:
 
 * the grants of other trackers and of back-invalidation passes that came
@@ -921,14 +942,107 @@ pass that is not held, blocks it, and that pass lacks its resources or waits
 itself. Those cycles count toward the urgent pass's own wait. A pass that is
 kept back by a held urgent pass counts the cycle as held.
 
-The two jobs run with ``make formal-issue``, not in ``make formal``, because
-neither has finished within the time that CI allows. Run with abc pdr on 1
-core each against the arbiter of commit ea3278e, whose pick the later timing
-change reorganizes without changing its function, ``issue_t4`` was still
-undecided after 40 minutes (about 20 frames, several passes over every
-output) and ``issue_t5`` after 35. A bounded check by smtbmc at 4 trackers
-reached only step 15 in 6 minutes. Neither bound is proved, so an undecided
-job fails ``make formal-issue`` as any other proof would. The bounds at 48
-trackers rest on the derivation in the interface specification (FLUSH_DOMAIN)
-and on the concurrent assertions at the end of ``rl_home_issue``, which every
-simulation runs.
+The reduced size leaves out the full tracker count (48) and K = 47, and
+domains above 2. The pass fields that the arbiter does not read (address,
+core, transaction and flags) are free. The harness reads the arbiter's ports
+and, through hierarchical names, its waiting, age, overtake, urgent, hold and
+registered pass-kind registers. It assumes that a grant answers the request
+of the same cycle, so a registered request stage in the arbiter needs the
+harness's history registers moved by one cycle.
+
+The bounds are carried by invariants of the arbiter's state and of the
+checker's own counters. Each is asserted, so each is proved too, and the
+checker asserts them in simulation as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - Age order
+     - The ages of the waiting passes are antisymmetric and transitive (the
+       assertions under ``FORMAL`` at the end of ``rl_home_issue``).
+   * - Port history
+     - The arbiter's waiting passes, held domain, grant and
+       back-invalidation registers and the registered kinds of its waiting
+       passes match what its ports showed in the cycle before.
+   * - Back-invalidation age
+     - While a back-invalidation pass waits, its age against each tracker
+       pass is the checker's, and it agrees with the tracker passes' order.
+   * - Overtake count
+     - Each count is at most K, a pass is urgent exactly when its count is
+       K, and a waiting urgent pass stays urgent.
+   * - Older passes
+     - The grants of older tracker passes since a pass began to wait, plus
+       the older tracker passes still waiting, are at most T - 1. At most one
+       older back-invalidation pass is granted or waiting. The older passes
+       that turned urgent, plus the older waiting passes that are not yet
+       urgent, are at most T - 1.
+   * - Younger passes
+     - The counted grants of younger passes are at most K + 1, and while the
+       pass is not urgent they are at most its overtake count plus the grant
+       of the cycle before, which the arbiter counts a cycle late.
+   * - Slot charges
+     - Every slot is charged to one event: a counted grant, a grant of an
+       older back-invalidation pass, or, for a slot without a grant (idle),
+       the grant of the cycle before or the pass's first cycle. A grant is
+       charged at most twice, a grant of a younger pass only when the arbiter
+       counted it as an overtake, and at most one slot is charged to the
+       first cycle.
+
+An idle slot can also follow a grant of a younger pass that the arbiter did
+not count as an overtake of the waiting pass. That happens when an older
+pass turns urgent in the slot and keeps the waiting pass back, held by the
+younger grant of its own domain. The checker charges these late slots to the
+turns of the older passes, of which there are at most T - 1, but the
+derivation in the interface specification (FLUSH_DOMAIN) does not count them,
+and the invariants above do not bound them within the slot bound. The slot
+bound therefore needs the model checker to find the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - T
+     - Property
+     - Engine
+     - Result
+   * - ``issue_grants_t4.sby``
+     - 4
+     - grant bound and every invariant above
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+   * - ``issue_grants_t3.sby``
+     - 3
+     - grant bound and every invariant above
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+   * - ``issue_slots_t3.sby``
+     - 3
+     - slot bound, with the invariants that ``issue_grants_t3`` proves
+       taken as assumptions
+     - abc pdr
+     - proved unbounded
+   * - ``issue_slots_t4.sby``
+     - 4
+     - slot bound, as ``issue_slots_t3``
+     - abc pdr
+     - undecided after 25 minutes, outside CI
+
+The first three jobs run in ``make formal``. Their run times are in the
+table of `Proofs`_. The slot jobs are run with the define
+``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
+asserts only the slot bound. This is sound because the grant job of the same
+size proves the invariants in every reachable state of the same harness.
+``make formal-issue`` runs ``issue_slots_t4`` with a limit of 3,600 seconds.
+A run of the same job by sby alone, on 1 core, reached frame 9 in 25 minutes
+without a result and was stopped, so the slot bound at 4 trackers is not
+proved. ``issue_slots_t3`` took 3 minutes 40 seconds alone. The same job at 5 trackers
+was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
+seconds alone, and that job is not in the project. A bounded check of the slot
+bound alone, run by sby at 2 trackers, passed 40 steps.
+
+The bounds at 48 trackers rest on the derivation in the interface
+specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
+``rl_home_issue`` and in ``rl_check_issue``, which every top-level simulation
+runs.
