@@ -106,6 +106,8 @@ module rl_home
   logic       [    Trackers-1:0] check_req;
   logic       [    Trackers-1:0] check_gnt;
   logic       [    Trackers-1:0] issue_req;
+  logic       [    Trackers-1:0] issue_fresh;
+  logic       [    Trackers-1:0] issue_fresh_row;
   pipe_op_t   [    Trackers-1:0] issue_op;
   logic       [    Trackers-1:0] issue_gnt;
   logic       [    Trackers-1:0] result_here;
@@ -299,6 +301,8 @@ module rl_home
         .check_hit_i      (binv_query_hit_i),
         .binv_freed_i     (binv_freed_i),
         .issue_req_o      (issue_req[t]),
+        .issue_fresh_o    (issue_fresh[t]),
+        .issue_fresh_row_o(issue_fresh_row[t]),
         .issue_op_o       (issue_op[t]),
         .issue_gnt_i      (issue_gnt[t]),
         .result_valid_i   (result_here[t]),
@@ -412,20 +416,22 @@ module rl_home
   rl_home_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_req_i    (issue_req),
-      .issue_op_i     (issue_op),
-      .issue_gnt_o    (issue_gnt),
-      .binv_op_valid_i(binv_op_valid_i),
-      .binv_op_i      (binv_op_i),
-      .binv_op_ready_o(binv_op_ready_o),
-      .op_valid_o     (op_valid_o),
-      .op_ready_i     (op_ready_i),
-      .room_i         (room_i),
-      .op_o           (op_o),
-      .can_book_i     ({Trackers{can_book_i}}),
-      .book_o         (book_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_req_i      (issue_req),
+      .issue_fresh_i    (issue_fresh),
+      .issue_fresh_row_i(issue_fresh_row),
+      .issue_op_i       (issue_op),
+      .issue_gnt_o      (issue_gnt),
+      .binv_op_valid_i  (binv_op_valid_i),
+      .binv_op_i        (binv_op_i),
+      .binv_op_ready_o  (binv_op_ready_o),
+      .op_valid_o       (op_valid_o),
+      .op_ready_i       (op_ready_i),
+      .room_i           (room_i),
+      .op_o             (op_o),
+      .can_book_i       ({Trackers{can_book_i}}),
+      .book_o           (book_o)
   );
 
   // ---------------------------------------------------------------------------

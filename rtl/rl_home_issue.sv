@@ -13,6 +13,8 @@ module rl_home_issue
 
     // Tracker passes
     input  logic     [Trackers-1:0] issue_req_i,
+    input  logic     [Trackers-1:0] issue_fresh_i,
+    input  logic     [Trackers-1:0] issue_fresh_row_i,
     input  pipe_op_t [Trackers-1:0] issue_op_i,
     output logic     [Trackers-1:0] issue_gnt_o,
 
@@ -68,21 +70,24 @@ module rl_home_issue
 
   // Age matrix. A pass is fresh in its first cycle of asking and is then younger than every
   // waiting pass. Passes that come fresh together are ordered by tracker index. Only the entries
-  // of two waiting passes mean anything.
+  // of two waiting passes mean anything. The fresh flags come from the trackers' registers, one
+  // copy for the columns and one for the rows, to keep the phase decode off the age matrix.
   logic [Trackers-1:0]               waiting_q;
   logic [Trackers-1:0]               fresh;
+  logic [Trackers-1:0]               fresh_row;
   logic [Trackers-1:0][Trackers-1:0] older_q;
   logic [Trackers-1:0][Trackers-1:0] older;
   logic [Trackers-1:0][Trackers-1:0] younger_than;
 
-  assign fresh = issue_req_i & ~waiting_q;
+  assign fresh = issue_fresh_i;
+  assign fresh_row = issue_fresh_row_i;
 
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       for (int j = 0; j < Trackers; j++) begin
         if (i == j) older[i][j] = 1'b0;
-        else if (fresh[j]) older[i][j] = !fresh[i] || (i < j);
-        else if (fresh[i]) older[i][j] = 1'b0;
+        else if (fresh[j]) older[i][j] = !fresh_row[i] || (i < j);
+        else if (fresh_row[i]) older[i][j] = 1'b0;
         else older[i][j] = older_q[i][j];
         younger_than[j][i] = older[i][j];
       end
@@ -448,6 +453,12 @@ module rl_home_issue
   // Waive SYNCASYNCNET because rst_ni only disables these assertions
   // verilator lint_off SYNCASYNCNET
 
+  // Take the fresh flags only as the first cycle of a request, counted from the grants
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh == (issue_req_i & ~waiting_q))
+  else $error("rl_home_issue: fresh flags differ from the requests");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_row == fresh)
+  else $error("rl_home_issue: the two copies of the fresh flags differ");
+
   // Never book in two adjacent cycles, and only with two free credits of the pass's tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)
   else $error("rl_home_issue: bookings in adjacent cycles");
@@ -584,7 +595,7 @@ module rl_home_issue
   localparam int unsigned SlotBound = 2 * (Trackers + UrgentAfter + 1) + 1;
 
   int unsigned grants_seen[Trackers];
-  int unsigned slots_seen [Trackers];
+  int unsigned slots_seen[Trackers];
 
   // Find the passes that wait on an older urgent pass. Those cycles count toward the urgent
   // pass's own wait while it lacks its resources, and as held cycles while it is held, so they

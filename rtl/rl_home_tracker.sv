@@ -26,6 +26,8 @@ module rl_home_tracker
 
     // Pipeline passes
     output logic     issue_req_o,
+    output logic     issue_fresh_o,
+    output logic     issue_fresh_row_o,
     output pipe_op_t issue_op_o,
     input  logic     issue_gnt_i,
 
@@ -185,6 +187,73 @@ module rl_home_tracker
 
   assign snoop_finished = (snoop_todo == '0) && (snoop_wait == '0) &&
       (!snoop_data || beats == 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Issue request flags
+  // ---------------------------------------------------------------------------
+
+  // Register the decode of the issue phase, so that the arbiter's request and fresh terms start
+  // at flops. Every move into PhaseIssue in the phase sequence below must be listed here, and
+  // an assertion compares the flags with the phase in every cycle. Only the stay term reads the
+  // grant.
+  logic enter_issue;
+  logic asking_next;
+
+  always_comb begin
+    unique case (phase)
+      PhaseCheck: begin
+        enter_issue = check_gnt_i && !check_hit_i && !(pass_kind == PopWriteback && !pulled);
+      end
+      PhasePass: begin
+        enter_issue = 1'b0;
+        if (result_here) begin
+          unique case (status)
+            ResClosed: enter_issue = !pass_first && (seen_commit || commit_i);
+            ResNoWay, ResNoBuffer: enter_issue = !pass_first && (seen_space || space_freed_i);
+            ResSfPending: enter_issue = 1'b1;
+            default: enter_issue = 1'b0;
+          endcase
+        end
+      end
+      PhaseSleep: begin
+        enter_issue = !pass_first && (sleep_on_commit ? commit_i : space_freed_i);
+      end
+      PhaseSnoop: begin
+        enter_issue = snoop_finished && !snoop_data;
+      end
+      PhasePull: begin
+        enter_issue = pulled;
+      end
+      PhaseOutput: begin
+        enter_issue = out_done_i && (next == NextIssue) && !(pass_kind == PopFill && poison);
+      end
+      default: begin
+        enter_issue = 1'b0;
+      end
+    endcase
+  end
+
+  // Keep a copy of the request flag for the arbiter and one for the stay term, and a copy of the
+  // fresh flag for each side of the age matrix. The keep attribute stops synthesis from joining
+  // the equal registers again.
+  localparam int unsigned AskCopies = 2;
+  localparam int unsigned FreshCopies = 2;
+
+  (* keep *)logic [  AskCopies-1:0] asking_q;
+  (* keep *)logic [FreshCopies-1:0] entered_q;
+
+  assign asking_next = enter_issue || (asking_q[0] && !issue_gnt_i);
+
+  // A granted pass leaves the issue phase, so a pass that enters it is always fresh
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asking_q  <= '0;
+      entered_q <= '0;
+    end else begin
+      asking_q  <= {AskCopies{asking_next}};
+      entered_q <= {FreshCopies{enter_issue}};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phase sequence
@@ -555,7 +624,9 @@ module rl_home_tracker
     issue_op_o.flags[PopFlagSnoopDone] = snoop_done;
     issue_op_o.flags[PopFlagExclusive] = (grant == MesiE) || (grant == MesiM);
   end
-  assign issue_req_o = (phase == PhaseIssue);
+  assign issue_req_o = asking_q[1];
+  assign issue_fresh_o = entered_q[0];
+  assign issue_fresh_row_o = entered_q[1];
 
   assign snp_req_o = snoop_offer;
   assign snp_op_o = snoop_op;
@@ -632,6 +703,21 @@ module rl_home_tracker
   else $error("rl_home_tracker: tracker freed with its completion unsent");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_unsent && settled |-> holds_line_o)
   else $error("rl_home_tracker: line released with its completion unsent");
+
+  // Keep the registered issue flags equal to the phase
+  logic in_issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_issue_q <= 1'b0;
+    else in_issue_q <= (phase == PhaseIssue) && !issue_gnt_i;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   asking_q == {AskCopies{phase == PhaseIssue}})
+  else $error("rl_home_tracker: issue request flag differs from the phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   entered_q == {FreshCopies{(phase == PhaseIssue) && !in_issue_q}})
+  else $error("rl_home_tracker: fresh flag differs from the phase");
 
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -28,6 +28,7 @@ module rl_fv_issue
   localparam int unsigned T = FvTrackers;
 
   logic     [T-1:0] issue_gnt;
+  logic     [T-1:0] fresh;
   logic             binv_op_ready;
   logic             op_valid;
   pipe_op_t         op;
@@ -36,20 +37,22 @@ module rl_fv_issue
   rl_home_issue #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_req_i    (issue_req_i),
-      .issue_op_i     (issue_op_i),
-      .issue_gnt_o    (issue_gnt),
-      .binv_op_valid_i(binv_op_valid_i),
-      .binv_op_i      (binv_op_i),
-      .binv_op_ready_o(binv_op_ready),
-      .op_valid_o     (op_valid),
-      .op_ready_i     (op_ready_i),
-      .room_i         (room_i),
-      .op_o           (op),
-      .can_book_i     (can_book_i),
-      .book_o         (book)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_req_i      (issue_req_i),
+      .issue_fresh_i    (fresh),
+      .issue_fresh_row_i(fresh),
+      .issue_op_i       (issue_op_i),
+      .issue_gnt_o      (issue_gnt),
+      .binv_op_valid_i  (binv_op_valid_i),
+      .binv_op_i        (binv_op_i),
+      .binv_op_ready_o  (binv_op_ready),
+      .op_valid_o       (op_valid),
+      .op_ready_i       (op_ready_i),
+      .room_i           (room_i),
+      .op_o             (op),
+      .can_book_i       (can_book_i),
+      .book_o           (book)
   );
 
   // Hold reset in the first cycle only
@@ -79,6 +82,9 @@ module rl_fv_issue
     op_q           <= issue_op_i;
     binv_q         <= binv_op_i;
   end
+
+  // Take the fresh flags as the trackers make them, the first cycle of each request
+  assign fresh = issue_req_i & ~waiting_q;
 
   // Constrain the tracker passes. A tracker leaves its issue phase only on a grant and then waits
   // for its pass's result, and its request and pass kind are loaded in other phases only.
