@@ -98,46 +98,45 @@ module rl_home
   // Tracker signals
   // ---------------------------------------------------------------------------
 
-  logic       [    Trackers-1:0] tracker_active;
-  logic       [    Trackers-1:0] tracker_holds_line;
-  line_addr_t [    Trackers-1:0] tracker_addr;
-  domain_id_t [    Trackers-1:0] tracker_domain;
-  logic       [    Trackers-1:0] alloc;
-  logic       [    Trackers-1:0] check_req;
-  logic       [    Trackers-1:0] check_gnt;
-  logic       [    Trackers-1:0] issue_req;
-  logic       [    Trackers-1:0] issue_fresh;
-  logic       [    Trackers-1:0] issue_fresh_row;
-  pipe_op_t   [    Trackers-1:0] issue_op;
-  logic       [    Trackers-1:0] issue_gnt;
-  logic       [    Trackers-1:0] result_here;
-  logic       [    Trackers-1:0] wq_done_here;
-  logic       [    Trackers-1:0] snp_req;
-  snp_op_e    [    Trackers-1:0] snp_op;
-  core_id_t   [    Trackers-1:0] snp_core;
-  logic       [    Trackers-1:0] snp_gnt;
-  logic       [    Trackers-1:0] rsp_here;
-  logic       [    Trackers-1:0] din_here;
-  logic       [    Trackers-1:0] beat_here;
-  logic       [    Trackers-1:0] rd_req;
-  logic       [    Trackers-1:0] rd_gnt;
-  logic       [    Trackers-1:0] cmp_req;
-  cmp_op_e    [    Trackers-1:0] cmp_op;
-  mesi_e      [    Trackers-1:0] cmp_state;
-  logic       [    Trackers-1:0] cmp_gnt;
-  logic       [    Trackers-1:0] cmp_sent;
-  logic       [    Trackers-1:0] out_req;
-  logic       [    Trackers-1:0] out_to_memory;
-  logic       [    Trackers-1:0] out_from_memory;
-  mesi_e      [    Trackers-1:0] out_state;
-  logic       [    Trackers-1:0] out_poison;
-  logic       [    Trackers-1:0] out_done;
-  logic       [    Trackers-1:0] retire_req;
-  logic       [    Trackers-1:0] retire_gnt;
+  logic       [    Trackers-1:0]                       tracker_active;
+  logic       [    Trackers-1:0]                       tracker_holds_line;
+  line_addr_t [    Trackers-1:0]                       tracker_addr;
+  domain_id_t [    Trackers-1:0]                       tracker_domain;
+  logic       [    Trackers-1:0]                       alloc;
+  logic       [    Trackers-1:0]                       check_req;
+  logic       [    Trackers-1:0]                       check_gnt;
+  logic       [    Trackers-1:0]                       issue_req;
+  logic       [    Trackers-1:0][IssueFreshCopies-1:0] issue_fresh;
+  pipe_op_t   [    Trackers-1:0]                       issue_op;
+  logic       [    Trackers-1:0]                       issue_gnt;
+  logic       [    Trackers-1:0]                       result_here;
+  logic       [    Trackers-1:0]                       wq_done_here;
+  logic       [    Trackers-1:0]                       snp_req;
+  snp_op_e    [    Trackers-1:0]                       snp_op;
+  core_id_t   [    Trackers-1:0]                       snp_core;
+  logic       [    Trackers-1:0]                       snp_gnt;
+  logic       [    Trackers-1:0]                       rsp_here;
+  logic       [    Trackers-1:0]                       din_here;
+  logic       [    Trackers-1:0]                       beat_here;
+  logic       [    Trackers-1:0]                       rd_req;
+  logic       [    Trackers-1:0]                       rd_gnt;
+  logic       [    Trackers-1:0]                       cmp_req;
+  cmp_op_e    [    Trackers-1:0]                       cmp_op;
+  mesi_e      [    Trackers-1:0]                       cmp_state;
+  logic       [    Trackers-1:0]                       cmp_gnt;
+  logic       [    Trackers-1:0]                       cmp_sent;
+  logic       [    Trackers-1:0]                       out_req;
+  logic       [    Trackers-1:0]                       out_to_memory;
+  logic       [    Trackers-1:0]                       out_from_memory;
+  mesi_e      [    Trackers-1:0]                       out_state;
+  logic       [    Trackers-1:0]                       out_poison;
+  logic       [    Trackers-1:0]                       out_done;
+  logic       [    Trackers-1:0]                       retire_req;
+  logic       [    Trackers-1:0]                       retire_gnt;
 
-  logic                          space_freed;
-  logic                          retire_valid;
-  logic       [TrackerWidth-1:0] retire_index;
+  logic                                                space_freed;
+  logic                                                retire_valid;
+  logic       [TrackerWidth-1:0]                       retire_index;
 
   // A retiring tracker frees its line for a refused filter victim
   assign space_freed = wq_done_valid_i || wbb_freed_i || binv_freed_i || retire_valid;
@@ -302,7 +301,6 @@ module rl_home
         .binv_freed_i     (binv_freed_i),
         .issue_req_o      (issue_req[t]),
         .issue_fresh_o    (issue_fresh[t]),
-        .issue_fresh_row_o(issue_fresh_row[t]),
         .issue_op_o       (issue_op[t]),
         .issue_gnt_i      (issue_gnt[t]),
         .result_valid_i   (result_here[t]),
@@ -416,22 +414,21 @@ module rl_home
   rl_home_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .issue_req_i      (issue_req),
-      .issue_fresh_i    (issue_fresh),
-      .issue_fresh_row_i(issue_fresh_row),
-      .issue_op_i       (issue_op),
-      .issue_gnt_o      (issue_gnt),
-      .binv_op_valid_i  (binv_op_valid_i),
-      .binv_op_i        (binv_op_i),
-      .binv_op_ready_o  (binv_op_ready_o),
-      .op_valid_o       (op_valid_o),
-      .op_ready_i       (op_ready_i),
-      .room_i           (room_i),
-      .op_o             (op_o),
-      .can_book_i       ({Trackers{can_book_i}}),
-      .book_o           (book_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_req_i    (issue_req),
+      .issue_fresh_i  (issue_fresh),
+      .issue_op_i     (issue_op),
+      .issue_gnt_o    (issue_gnt),
+      .binv_op_valid_i(binv_op_valid_i),
+      .binv_op_i      (binv_op_i),
+      .binv_op_ready_o(binv_op_ready_o),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i),
+      .room_i         (room_i),
+      .op_o           (op_o),
+      .can_book_i     ({Trackers{can_book_i}}),
+      .book_o         (book_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -12,11 +12,10 @@ module rl_home_issue
     input logic rst_ni,
 
     // Tracker passes
-    input  logic     [Trackers-1:0] issue_req_i,
-    input  logic     [Trackers-1:0] issue_fresh_i,
-    input  logic     [Trackers-1:0] issue_fresh_row_i,
-    input  pipe_op_t [Trackers-1:0] issue_op_i,
-    output logic     [Trackers-1:0] issue_gnt_o,
+    input  logic     [Trackers-1:0]                       issue_req_i,
+    input  logic     [Trackers-1:0][IssueFreshCopies-1:0] issue_fresh_i,
+    input  pipe_op_t [Trackers-1:0]                       issue_op_i,
+    output logic     [Trackers-1:0]                       issue_gnt_o,
 
     // Back-invalidation passes
     input  logic     binv_op_valid_i,
@@ -70,24 +69,34 @@ module rl_home_issue
 
   // Age matrix. A pass is fresh in its first cycle of asking and is then younger than every
   // waiting pass. Passes that come fresh together are ordered by tracker index. Only the entries
-  // of two waiting passes mean anything. The fresh flags come from the trackers' registers, one
-  // copy for the columns and one for the rows, to keep the phase decode off the age matrix.
+  // of two waiting passes mean anything. The fresh flags come from the trackers' registers, to
+  // keep the phase decode off the age matrix. Copies 0 and 1 feed the columns of the upper and
+  // lower half of the rows, and copies 2 and 3 the rows of each half of the columns.
+  localparam int unsigned Half = Trackers / 2;
+
   logic [Trackers-1:0]               waiting_q;
   logic [Trackers-1:0]               fresh;
-  logic [Trackers-1:0]               fresh_row;
   logic [Trackers-1:0][Trackers-1:0] older_q;
   logic [Trackers-1:0][Trackers-1:0] older;
   logic [Trackers-1:0][Trackers-1:0] younger_than;
 
-  assign fresh = issue_fresh_i;
-  assign fresh_row = issue_fresh_row_i;
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      fresh[t] = issue_fresh_i[t][0];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       for (int j = 0; j < Trackers; j++) begin
+        logic [1:0] column_copy;
+        logic [1:0] row_copy;
+        column_copy = (i < Half) ? 2'd0 : 2'd1;
+        row_copy = (j < Half) ? 2'd2 : 2'd3;
         if (i == j) older[i][j] = 1'b0;
-        else if (fresh[j]) older[i][j] = !fresh_row[i] || (i < j);
-        else if (fresh_row[i]) older[i][j] = 1'b0;
+        else if (issue_fresh_i[j][column_copy])
+          older[i][j] = !issue_fresh_i[i][row_copy] || (i < j);
+        else if (issue_fresh_i[i][row_copy]) older[i][j] = 1'b0;
         else older[i][j] = older_q[i][j];
         younger_than[j][i] = older[i][j];
       end
@@ -246,7 +255,8 @@ module rl_home_issue
   logic [Trackers-1:0] kept_waiting;
   logic                binv_kept;
 
-  assign urgent = urgent_q & issue_req_i & ~fresh;
+  // A pass that is asking and not fresh is a waiting one, so the urgent terms come from registers
+  assign urgent = urgent_q & waiting_q;
 
   // Gather the older urgent passes by relation first, so that a pass's own kind enters last
   always_comb begin
@@ -456,8 +466,15 @@ module rl_home_issue
   // Take the fresh flags only as the first cycle of a request, counted from the grants
   assert property (@(posedge clk_i) disable iff (!rst_ni) fresh == (issue_req_i & ~waiting_q))
   else $error("rl_home_issue: fresh flags differ from the requests");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_row == fresh)
-  else $error("rl_home_issue: the two copies of the fresh flags differ");
+  for (genvar t = 0; t < Trackers; t++) begin : gen_fresh_copies
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     issue_fresh_i[t] == {IssueFreshCopies{fresh[t]}})
+    else $error("rl_home_issue: copies of the fresh flag of tracker %0d differ", t);
+  end
+
+  // Keep asking while waiting, as the urgent terms assume
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q & ~issue_req_i) == '0)
+  else $error("rl_home_issue: a waiting pass stopped asking before its grant");
 
   // Never book in two adjacent cycles, and only with two free credits of the pass's tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)

@@ -25,11 +25,10 @@ module rl_home_tracker
     input  logic binv_freed_i,
 
     // Pipeline passes
-    output logic     issue_req_o,
-    output logic     issue_fresh_o,
-    output logic     issue_fresh_row_o,
-    output pipe_op_t issue_op_o,
-    input  logic     issue_gnt_i,
+    output logic                            issue_req_o,
+    output logic     [IssueFreshCopies-1:0] issue_fresh_o,
+    output pipe_op_t                        issue_op_o,
+    input  logic                            issue_gnt_i,
 
     // Only the status, grant, data actions and filter sharers of a result are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -233,11 +232,11 @@ module rl_home_tracker
     endcase
   end
 
-  // Keep a copy of the request flag for the arbiter and one for the stay term, and a copy of the
-  // fresh flag for each side of the age matrix. The keep attribute stops synthesis from joining
-  // the equal registers again.
+  // Keep a copy of the request flag for the arbiter and one for the stay term, and four copies
+  // of the fresh flag, which the arbiter spreads over the age matrix. The keep attribute stops
+  // synthesis from joining the equal registers again.
   localparam int unsigned AskCopies = 2;
-  localparam int unsigned FreshCopies = 2;
+  localparam int unsigned FreshCopies = IssueFreshCopies;
 
   (* keep *)logic [  AskCopies-1:0] asking_q;
   (* keep *)logic [FreshCopies-1:0] entered_q;
@@ -625,8 +624,7 @@ module rl_home_tracker
     issue_op_o.flags[PopFlagExclusive] = (grant == MesiE) || (grant == MesiM);
   end
   assign issue_req_o = asking_q[1];
-  assign issue_fresh_o = entered_q[0];
-  assign issue_fresh_row_o = entered_q[1];
+  assign issue_fresh_o = entered_q;
 
   assign snp_req_o = snoop_offer;
   assign snp_op_o = snoop_op;

@@ -140,6 +140,7 @@ package rl_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int unsigned PaWidth = 48;
+  localparam int unsigned IssueFreshCopies = 4;
   localparam int unsigned LineOffsetWidth = 6;
   localparam int unsigned LineAddrWidth = PaWidth - LineOffsetWidth;
   localparam int unsigned LineWidth = 512;

@@ -29,6 +29,7 @@ module rl_fv_issue
 
   logic     [T-1:0] issue_gnt;
   logic     [T-1:0] fresh;
+  logic     [T-1:0][IssueFreshCopies-1:0] fresh_copies;
   logic             binv_op_ready;
   logic             op_valid;
   pipe_op_t         op;
@@ -40,8 +41,7 @@ module rl_fv_issue
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .issue_req_i      (issue_req_i),
-      .issue_fresh_i    (fresh),
-      .issue_fresh_row_i(fresh),
+      .issue_fresh_i    (fresh_copies),
       .issue_op_i       (issue_op_i),
       .issue_gnt_o      (issue_gnt),
       .binv_op_valid_i  (binv_op_valid_i),
@@ -85,6 +85,13 @@ module rl_fv_issue
 
   // Take the fresh flags as the trackers make them, the first cycle of each request
   assign fresh = issue_req_i & ~waiting_q;
+
+  // Drive every copy of the fresh flags from the same decode, as the trackers do
+  always_comb begin
+    for (int t = 0; t < T; t++) begin
+      fresh_copies[t] = {IssueFreshCopies{fresh[t]}};
+    end
+  end
 
   // Constrain the tracker passes. A tracker leaves its issue phase only on a grant and then waits
   // for its pass's result, and its request and pass kind are loaded in other phases only.
