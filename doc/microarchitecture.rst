@@ -272,6 +272,34 @@ buffer's pass has one age bit against each tracker pass, set in the same way
 from its first valid cycle. A pass is allowed when it asks, has its
 resources, is not held and is not kept back by an urgent pass (below).
 
+Each tracker registers its request and fresh flags from its next phase, so
+the arbiter's terms start at flops rather than at a decode of the phase. The
+flags hold the same values as the decode in every cycle, and a pass is still
+granted in its first cycle of asking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Copies
+     - Set when
+     - Read by
+   * - ``asking_q``
+     - 2
+     - the phase is the issue phase
+     - the arbiter's ``issue_req_i``, and the tracker's own hold term
+   * - ``entered_q``
+     - 4 (``IssueFreshCopies``)
+     - the phase entered the issue phase in this cycle
+     - the arbiter's ``issue_fresh_i``, one copy for each half of the age
+       matrix's rows and columns
+
+Only the term that keeps the request high reads the grant. Synthesis is told
+to keep the copies, which it would otherwise join. Assertions compare both
+flags with the phase in the tracker, and the fresh copies with
+``issue_req_i`` and the arbiter's own waiting flags. The urgent terms use the
+arbiter's waiting flags, which equal a request that is not fresh.
+
 A registered preference orders the allowed passes of each kind. When every
 waiting pass of the other kind was of one domain in the cycle before, a pass
 of another domain is preferred, because the next cycle can then take only

@@ -97,10 +97,11 @@ which it was untimed.
 Results
 -------
 
-With the new issue arbiter (commit 08b51a8) both builds miss the clock in the
-static report and meet it in the layout estimate. Each build was synthesized
-once with ``make synth SYNTH_THREADS=3`` (the small build with 2 threads) on
-a loaded machine.
+With the trackers' registered issue flags (commit 9aed64e) both builds meet
+the clock in both figures. The small build was synthesized with ``make
+synth-small SYNTH_THREADS=3`` and then the large build with ``make synth-large
+SYNTH_THREADS=3``, once each, on a loaded machine. Each took about five
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -114,33 +115,35 @@ a loaded machine.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 390,937
-     - 59,616
-     - 311,770
+     - 389,505
+     - 59,896
+     - 311,800
      - 521
-     - 57
-     - -223.7
-     - 245
+     - 1
+     - 193.8
+     - 0
    * - large
-     - 501,612
-     - 75,790
-     - 1,044,540
+     - 500,315
+     - 76,085
+     - 1,044,499
      - 841
-     - 42
-     - -294.7
-     - 395
+     - 11
+     - 140.5
+     - 0
 
-Every failing path starts at a tracker's phase register, runs through the
-arbiter's search for the oldest allowed pass and its grant, and ends at the
-trackers' phase registers, the arbiter's ``held_domain``, ``last_read`` and
-``binv_after_read`` registers or the tag pipeline's P1 register. A tracker's
-pass can be granted in the cycle in which it first asks, so its request
-feeds the whole search, and the static report leaves nets of 28 to 64 loads
-unbuffered on these paths. Synthesis of ``rl_home`` alone met the clock on
-the large build (+95.5 ps) once the arbiter took its keep-back terms from
-registers. A registered request stage would take the request off the path,
-but it moves every pass's issue by a cycle, so it is a change of the
-pipeline that needs its own review.
+The latest path of the layout estimate runs from a tracker's request register
+through the domain compare of the issue hold to the arbiter's ``held_domain``
+(small) and to the tag pipeline's P1 register (large). The small build's
+margin of 1 ps leaves no room for a change on that path.
+
+Before the flags were registered, every failing path started at a tracker's
+phase register and ran through the arbiter's search and grant. The decode of
+the issue phase and the fresh term drove nets of 36 to 99 loads before the
+search began. On commit 08b51a8 the static report gave -223.7 ps (small) and
+-294.7 ps (large), with 57 ps and 42 ps in the layout estimate. With one copy
+of the fresh flag for each side of the age matrix and the urgent terms still
+on the request (commit df6fb75), the small build gave -36.0 ps in the static
+report and 3 ps in the layout estimate, and the large build 67.5 ps and 7 ps.
 
 The figures below are those of the release arbiter.
 
@@ -348,10 +351,9 @@ the clock stays at 3.0 ns.
 Remaining paths
 ---------------
 
-No endpoint fails. On commit 99ec6e9 the latest paths of the static report
-run from the migration engine's sweep flag to the window's fill row on the
-small build, and from the request queue to the request credits and the
-trackers' pass kind on the large build.
+No endpoint fails. On commit 9aed64e the latest paths of the static report
+end in the memory interface's read queue, and none passes through the issue
+arbiter.
 
 .. list-table::
    :header-rows: 1
@@ -360,23 +362,21 @@ trackers' pass kind on the large build.
      - Start and end
      - Slack (ps)
    * - small
-     - ``rl_migrate`` ``window_sweep_q`` to ``rl_migrate_window``
-       ``dst_fill_row_q``
-     - 158.3
-   * - small
-     - a tracker's ``phase`` to the request queue's ``wait_valid``
-     - 166.2
+     - the home engine's ``hold_valid`` to the memory interface's read queue
+       ``count``
+     - 193.8
    * - large
-     - the request queue's ``entries`` to the request credits' ``owed``
-     - 81.4
+     - ``rl_migrate_evict`` ``out_pointer_q`` to the memory interface's read
+       queue ``count``
+     - 140.5
    * - large
-     - the request queue's ``entries`` to a tracker's ``pass_kind``
-     - 154.3
+     - the tag pipeline's P5 action to ``rl_xlate`` ``owner_q``
+     - 171.2
 
-By the layout estimate the latest path of the small build runs from the data
-array's P7 code word to its write queue (35 ps to spare), and that of the
-large build from the back-invalidation buffer's ``serve_onehot_q`` to its
-``to_send_q`` (106 ps).
+By the layout estimate the latest path of the small build runs from a
+tracker's ``request`` through the issue hold's domain compare to the
+arbiter's ``held_domain`` (1 ps to spare), and that of the large build from a
+tracker's ``request`` to the tag pipeline's ``p1_op`` (11 ps).
 
 The hold costs throughput. A domain alone issues at most one pass every other
 cycle, and after a domain's read the next cycle can take only a write-back,
