@@ -595,9 +595,12 @@ module rl_home_tracker
 
   assign active_o = (phase != PhaseIdle);
   // Hold back-invalidations of the line once a pass has taken its filter state, except while
-  // asleep for a free entry or way. Before that, the tracker checks the buffer itself. An idle
-  // tracker keeps its last line and settled bit, so it must not hold that line.
-  assign holds_line_o = active_o && settled && !(phase == PhaseSleep && !sleep_on_commit);
+  // asleep for a free entry or way. Before that, the tracker checks the buffer itself. A pass in
+  // flight holds the line too, because an entry made behind it (a flush's) must not snoop before
+  // that pass's grant or ERROR. An idle tracker keeps its last line and settled bit, so it must
+  // not hold that line.
+  assign holds_line_o = active_o && (settled || phase == PhasePass) &&
+      !(phase == PhaseSleep && !sleep_on_commit);
   assign addr_o = request.addr;
   assign domain_o = request.domain;
 
