@@ -40,6 +40,10 @@ UNITS = [
 # Packages and the top-level wrappers are not units
 NOT_UNITS = ["rl_*pkg", "rl_llc_*"]
 
+# Files drawn on their own after the main draw, with their rows per class. They are left out of
+# the main draw's pool and counts, so that its thirty rows stay as they were drawn.
+OWN_DRAWS = {"rl_home_issue": 2}
+
 CONTROL_WORDS = set("""valid ready en enable state phase step next count counter cnt credit credits
     pointer ptr push pop req request gnt grant ack stall busy full empty done start fire load advance
     accept issue retire alloc free pending turn allowed idle active wait hold lock open close closed
@@ -103,8 +107,8 @@ def candidates(path, enums):
         if not raw.startswith(text.rstrip()):
             continue
 
-        # Leave out assertions, preprocessor lines and module headers
-        if re.match(r"`ifn?def\s+SYNTHESIS\b", stripped) or (skip_depth and stripped.startswith("`if")):
+        # Leave out assertions, formal-only code, preprocessor lines and module headers
+        if re.match(r"`ifn?def\s+SYNTHESIS\b|`ifdef\s+FORMAL\b", stripped) or (skip_depth and stripped.startswith("`if")):
             skip_depth += 1
         if skip_depth:
             skip_depth -= stripped.startswith("`endif")
@@ -226,6 +230,32 @@ def shuffled(items, seed):
     return result.stdout.split()
 
 
+def own_file(path):
+    name = os.path.basename(path)[:-3]
+    return name if name in OWN_DRAWS else None
+
+
+# Walk the shuffled list until each class is full, capping every unit
+def pick(pool, live, per_class, unit_cap, seed, next_id):
+    need = {kind: per_class - sum(row["class"] == kind for row in live) for kind in ("control", "data")}
+    per_unit = {}
+    for row in live:
+        per_unit[row["unit"]] = per_unit.get(row["unit"], 0) + 1
+    added = []
+    for key in shuffled(sorted(pool), seed):
+        unit, path, number, kind, operator, line, new, test = pool[key]
+        if need[kind] <= 0 or per_unit.get(unit, 0) >= unit_cap:
+            continue
+        need[kind] -= 1
+        per_unit[unit] = per_unit.get(unit, 0) + 1
+        added.append([f"m{next_id:02d}", unit, path, str(number), kind, operator, line, new, test, ""])
+        print(f"draw: m{next_id:02d} {path}:{number} {kind} {operator}")
+        next_id += 1
+    if any(need[kind] > 0 for kind in need):
+        sys.exit(f"draw: too few candidates left, still short of {need}")
+    return added
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"))
@@ -264,24 +294,17 @@ def main():
         print(f"draw: {name}.sv {count} candidate lines")
     print(f"draw: {len(pool)} candidates, {sum(v[3] == 'control' for v in pool.values())} control")
 
-    # Walk the shuffled list until each class is full, capping every unit
-    need = {kind: args.per_class - sum(row["class"] == kind for row in live) for kind in ("control", "data")}
-    per_unit = {}
-    for row in live:
-        per_unit[row["unit"]] = per_unit.get(row["unit"], 0) + 1
+    # Draw the main rows, then each file of its own
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = []
-    for key in shuffled(sorted(pool), args.seed):
-        unit, path, number, kind, operator, line, new, test = pool[key]
-        if need[kind] <= 0 or per_unit.get(unit, 0) >= args.unit_cap:
-            continue
-        need[kind] -= 1
-        per_unit[unit] = per_unit.get(unit, 0) + 1
-        added.append([f"m{next_id:02d}", unit, path, str(number), kind, operator, line, new, test, ""])
-        print(f"draw: m{next_id:02d} {path}:{number} {kind} {operator}")
-        next_id += 1
-    if any(need[kind] > 0 for kind in need):
-        sys.exit(f"draw: too few candidates left, still short of {need}")
+    main_pool = {k: v for k, v in pool.items() if k.split(":")[0] not in OWN_DRAWS}
+    main_live = [row for row in live if own_file(row["file"]) is None]
+    added += pick(main_pool, main_live, args.per_class, args.unit_cap, args.seed, next_id)
+    for name, per_class in OWN_DRAWS.items():
+        file_pool = {k: v for k, v in pool.items() if k.split(":")[0] == name}
+        file_live = [row for row in live if own_file(row["file"]) == name]
+        print(f"draw: {name}.sv drawn on its own, {per_class} rows per class")
+        added += pick(file_pool, file_live, per_class, args.unit_cap, args.seed, next_id + len(added))
 
     # Append the new rows
     if not added:
