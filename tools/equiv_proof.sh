@@ -8,7 +8,7 @@ wall=${PROOF_WALL:-1200}
 cd "$work"
 
 # Read the proof settings
-top="" parameters="" packages="" clock="" reset=""
+top="" parameters="" packages="" clock="" reset="" wrapper=""
 while IFS= read -r line; do
   line=${line%%#*}
   [[ $line == *=* ]] || continue
@@ -20,6 +20,7 @@ while IFS= read -r line; do
     packages) packages=$value ;;
     clock) clock=$value ;;
     reset) reset=$value ;;
+    wrapper) wrapper=$value ;;
     *) echo "equiv_proof: unknown setting '$key' in proof.cfg"; exit 1 ;;
   esac
 done < proof.cfg
@@ -38,6 +39,17 @@ package_files=()
 for file in $packages; do
   package_files+=("in/$file")
 done
+
+# Give each side its own copy of the wrapper, whose PREFIX_ names become gold_ or gate_
+gold_files=(in/gold.sv)
+gate_files=(in/gate.sv)
+if [[ -n $wrapper ]]; then
+  [[ -f $wrapper ]] || { echo "equiv_proof: wrapper $wrapper is missing"; exit 1; }
+  sed 's/PREFIX_/gold_/g' "$wrapper" > in/gold_wrapper.sv
+  sed 's/PREFIX_/gate_/g' "$wrapper" > in/gate_wrapper.sv
+  gold_files+=(in/gold_wrapper.sv)
+  gate_files+=(in/gate_wrapper.sv)
+fi
 parameter_flags=()
 for parameter in $parameters; do
   parameter_flags+=(-G "$parameter")
@@ -50,18 +62,20 @@ for lib in $EQUIV_LIBS; do
 done
 export TMPDIR=/tmp
 
-# Synthesize the changed copy, which proves its netlist against the copy as read
+# Synthesize the changed copy, which proves its netlist against the copy as read. The longer
+# self-check (--check) is used because the default one may only simulate some steps and still
+# print PROOF-001, so only "self-check: proved" is accepted.
 echo "equiv_proof: synthesizing the changed $top"
 gatesyn --top "gate_$top" "${parameter_flags[@]}" "${lib_flags[@]}" --reset "${reset%%=*}" \
-  --stages in/stages -o in/gate_net.v "${package_files[@]}" in/gate.sv > synth.log 2>&1 \
+  --check --stages in/stages -o in/gate_net.v "${package_files[@]}" "${gate_files[@]}" > synth.log 2>&1 \
   || { tail -n 20 synth.log; exit 1; }
-grep -q 'PROOF-001.*proved' synth.log \
+grep -q 'PROOF-001.*self-check: proved' synth.log \
   || { echo "equiv_proof: synthesis did not prove its netlist, see $work/synth.log"; exit 1; }
 
 # Write the original as the reference
 echo "equiv_proof: writing the reference of the original $top"
 gatesyn ref --top "gold_$top" "${parameter_flags[@]}" -o in/gold_ref.v "${package_files[@]}" \
-  in/gold.sv > ref.log 2>&1 || { tail -n 20 ref.log; exit 1; }
+  "${gold_files[@]}" > ref.log 2>&1 || { tail -n 20 ref.log; exit 1; }
 
 # Compare both from reset, with registers free to differ
 cat > job.yaml <<EOF
