@@ -119,8 +119,9 @@ def baseline(test, args, cache):
 def run_proof(folder, row, args):
     work = os.path.join(folder, "proof")
     shutil.copytree(os.path.join(HERE, "proofs", row["test"].split("/")[1]), work)
+    # Offer the unchanged sources beside it, of which proof.cfg lists the packages and submodules
     for name in os.listdir(os.path.join(args.source, "rtl")):
-        if name.endswith("pkg.sv"):
+        if name.endswith(".sv") and name != os.path.basename(row["file"]):
             shutil.copy(os.path.join(args.source, "rtl", name), work)
     for prefix, tree in (("gold", args.source), ("gate", folder)):
         with open(os.path.join(tree, row["file"])) as handle:
