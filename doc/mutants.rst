@@ -2,8 +2,9 @@ Mutation check
 ==============
 
 The mutation check measures whether the tests notice a wrong line of RTL.
-Thirty one-line faults are drawn from the units, each is applied to a copy of
-the sources, and the test named for it is run against that copy. A fault is
+Thirty one-line faults are drawn from the units and four more from the issue
+arbiter. Each is applied to a copy of the sources, and the test named for it
+is run against that copy. A fault is
 killed when the test fails and survives when it passes. The faults in the
 table are deliberate test bugs. They are applied only to copies under
 ``build/mut/``, never to the files in ``rtl/``.
@@ -59,7 +60,8 @@ wrappers).
 A candidate line is an ``if`` condition or a single assignment. Comments,
 declarations, port lists, instance connections, ``for`` headers, generate
 conditions, preprocessor lines and everything between ```ifndef SYNTHESIS``
-and its ```endif`` (the assertions) are left out. The reset condition
+and its ```endif`` (the assertions) are left out, and so is a ```ifdef FORMAL``
+block, which holds assertions for the proofs only. The reset condition
 ``if (!rst_ni)`` is left out because every test kills it. A line must also
 be unique in its file, so that it can still be found by its text after it
 has moved.
@@ -75,6 +77,14 @@ and taken in that order until there are 15 control and 15 data rows. No unit
 gets more than six rows, a fifth of the thirty. Rerunning the draw on the same
 table adds nothing. When a row is retired (status ``no-build`` or
 ``line-gone``), the next draw adds one row of the same class in its place.
+
+The issue arbiter (``rl_home_issue.sv``) is drawn on its own, after the main
+draw, because it arrived when the thirty rows were already full. Its lines are
+left out of the main pool and its rows out of the main counts. The same
+shuffle, with the same seed, is applied to its candidate lines alone, and the
+first two control and two data lines are taken. A retired row of the arbiter
+is replaced from the arbiter's lines. The files drawn this way and their rows
+per class are listed in ``OWN_DRAWS`` of ``draw.py``.
 
 The test of a row is the unit test that instantiates the unit, where one
 exists. The RAM wrappers use the macro test, because it runs both the
@@ -161,9 +171,12 @@ does not pass there, its rows are reported as ``baseline-fail``, because a
 failure could not be told apart from the fault. Rows run in parallel,
 ``--jobs`` at a time (``make mutants`` passes ``JOBS``, the number of cores).
 
-A proof row runs no test. The script copies the changed file and the original
-into a work folder beside the proof folder's ``proof.cfg``, which names the
-module, its parameters, its packages, its clock and its reset. The modules of
+A proof row runs no test. The script copies the changed file, the original
+and the unchanged RTL files into a work folder beside the proof folder's
+``proof.cfg``, which names the module, its parameters, the packages and
+submodules to read, its clock and its reset. A proof folder can also hold a
+wrapper around the module, which ties inputs that the design always drives
+equal. The modules of
 the original get the prefix ``gold_`` and those of the copy ``gate_``. The
 script then runs the equivalence command of the make include in ``tools/``
 (``EQUIV_CMD``) on that folder. It synthesizes the copy and proves the netlist
@@ -695,12 +708,87 @@ two sets are equal by an assertion of the filter, so the log still never reads
 the default of ``fix_way``. That assertion is checked in simulation only, and
 no proof covers it.
 
+Issue arbiter
+~~~~~~~~~~~~~
+
+The rows of the first arbiter went with ``rl_home_arbiter.sv``'s encode loop
+(m16), and the arbiter that replaced it, ``rl_home_issue.sv``, had no row.
+``dv/mutants/draw.py`` on the table of thirty live rows added nothing, because
+both classes were full. The arbiter was then drawn on its own as described in
+Drawing the lines, which gave m37 to m40. The table was committed before any of
+them was run, and only m37's test was changed then, to the held-domain test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 18 34 14 16
+
+   * - Row
+     - Class
+     - Operator
+     - Line
+     - Test
+     - Result
+   * - m37
+     - data
+     - ``invert-value``
+     - ``held_domain <= op_o.domain``
+     - ``unit/home_turn``
+     - killed
+   * - m38
+     - control
+     - ``negate-condition``
+     - ``if (i == j) older[i][j] = 1'b0``
+     - ``unit/home``
+     - killed
+   * - m39
+     - data
+     - ``shift-bound``
+     - ``column_copy = (i < Half) ? ...``
+     - ``proof/m39``
+     - equivalent
+   * - m40
+     - control
+     - ``flip-constant``
+     - ``binv_gnt_q <= 1'b0`` (reset)
+     - ``proof/m40``
+     - equivalent
+
+m37 holds the wrong domain, and the arbiter's assertion on two passes of one
+domain in adjacent cycles fires. m38 breaks the age matrix, and the grant
+check against the arbiter's reference fires. m39 and m40 survived
+``unit/home`` and are proved equivalent instead.
+
+m39 feeds row ``Half`` of the age matrix from copy 0 of a tracker's fresh flag
+instead of copy 1. The four copies are equal registers of the tracker, loaded
+from one term, so no test can tell the two apart. The module alone takes the
+copies as free inputs, on which the fault does differ. Its proof therefore
+encloses the arbiter in ``dv/mutants/proofs/m39/wrapper.sv``, which drives the
+four copies of each tracker from one input.
+
+m40 resets ``binv_gnt_q`` to one. The register is read only by the overtake
+count, and in the first cycle after reset every other term of that count
+(``counted_q``, the hold and ``booked_last``) is zero, so nothing sees it. The
+register is overwritten by the next clock.
+
+Both proofs run at the proof size (``RlCfgProof``, four trackers), in about
+10 s each. As a check that they can fail, the m39 proof without the wrapper,
+and the m40 proof of a copy that resets ``booked_last`` to one, each ended in
+NOT-EQUIVALENT. An earlier run of the m39 proof at the builds' size (48
+trackers) also passed, with the synthesis self-check proved in full. At that size the m40 proof was still searching after
+5 minutes and was stopped.
+
+The synthesis step of the proofs now uses the longer self-check, because the
+default one reported some steps of the arbiter's copies as only simulated. m19
+still proves with it.
+
 Current result
 ~~~~~~~~~~~~~~
 
-The table holds thirty live rows and six retired ones (m06, m12, m13, m14,
-m16 and m25), and every row belongs to a CI unit. ``make mutants`` with
-``JOBS=2`` kills 28 live rows, proves m19 equivalent, shows m35 as waived and
-skips the retired rows, in 1 min 28 s of wall-clock time. m35 is the only
-row in ``dv/mutants/waivers.txt``, so one more survivor may be waived with its
-reason.
+The table holds 40 rows: 34 live ones and six retired as ``line-gone`` (m06,
+m12, m13, m14, m16 and m25). Every row belongs to a CI unit. ``make mutants``
+with ``JOBS=3`` ends with ``PASS: every CI row was killed or waived``. It kills
+30 live rows, proves m19, m39 and m40 equivalent, shows m35 as waived and
+skips the retired rows, in 6 min 12 s of wall-clock time on a shared machine.
+Each kill is a failed check or assertion, or the cycle watchdog of m34's test,
+as the test logs show. m35 is the only row in ``dv/mutants/waivers.txt``, so
+one more survivor may be waived with its reason.
