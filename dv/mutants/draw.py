@@ -108,7 +108,8 @@ def candidates(path, enums):
             continue
 
         # Leave out assertions, formal-only code, preprocessor lines and module headers
-        if re.match(r"`ifn?def\s+SYNTHESIS\b|`ifdef\s+FORMAL\b", stripped) or (skip_depth and stripped.startswith("`if")):
+        opens_skip = re.match(r"`ifn?def\s+SYNTHESIS\b|`ifdef\s+FORMAL\b", stripped)
+        if opens_skip or (skip_depth and stripped.startswith("`if")):
             skip_depth += 1
         if skip_depth:
             skip_depth -= stripped.startswith("`endif")
