@@ -770,16 +770,19 @@ count, and in the first cycle after reset every other term of that count
 (``counted_q``, the hold and ``booked_last``) is zero, so nothing sees it. The
 register is overwritten by the next clock.
 
-Both proofs run at the proof size (``RlCfgProof``, four trackers), in about
-10 s each. As a check that they can fail, the m39 proof without the wrapper,
+The m39 proof runs at the builds' size (48 trackers) in about 1.5 minutes. The
+m40 proof runs at the proof size (``RlCfgProof``, four trackers) in about
+10 s. At 48 trackers the synthesis self-check of m40's copy leaves 2 of its
+1,529 word steps only simulated, so the hook refuses that proof. The reason
+for m40's equivalence does not depend on the number of trackers. As a check
+that the proofs can fail, the m39 proof at four trackers without the wrapper,
 and the m40 proof of a copy that resets ``booked_last`` to one, each ended in
-NOT-EQUIVALENT. An earlier run of the m39 proof at the builds' size (48
-trackers) also passed, with the synthesis self-check proved in full. At that size the m40 proof was still searching after
-5 minutes and was stopped.
+NOT-EQUIVALENT.
 
-The synthesis step of the proofs now uses the longer self-check, because the
-default one reported some steps of the arbiter's copies as only simulated. m19
-still proves with it.
+The synthesis step of the proofs uses the longer self-check (see
+``tools/README.rst``), because the default one reported some steps of the
+arbiter's copies as only simulated while still naming the steps it proved,
+and the old pattern took that as a proof. m19 proves with the longer check.
 
 Current result
 ~~~~~~~~~~~~~~
@@ -788,7 +791,7 @@ The table holds 40 rows: 34 live ones and six retired as ``line-gone`` (m06,
 m12, m13, m14, m16 and m25). Every row belongs to a CI unit. ``make mutants``
 with ``JOBS=3`` ends with ``PASS: every CI row was killed or waived``. It kills
 30 live rows, proves m19, m39 and m40 equivalent, shows m35 as waived and
-skips the retired rows, in 6 min 12 s of wall-clock time on a shared machine.
+skips the retired rows, in 8 min 34 s of wall-clock time on a shared machine.
 Each kill is a failed check or assertion, or the cycle watchdog of m34's test,
 as the test logs show. m35 is the only row in ``dv/mutants/waivers.txt``, so
 one more survivor may be waived with its reason.

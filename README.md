@@ -219,7 +219,7 @@ says.
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by all 17 units of both builds on the release RTL (commit 8a3680a), with the port delays counted from a register of median clock latency in each unit after the clock tree. The large `rl_tag_pipe` meets setup with 522.3 ps at WC. `rl_home` and `rl_mesh_port` have changed since. The small `rl_home` was laid out once on commit 08b51a8 and misses setup by 134.7 ps at WC (known issue), and the others are not laid out again. The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, on commit 34a994d | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, on commit e6575e3 | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
@@ -240,7 +240,7 @@ there.
 | Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A layout of the small `rl_home` on commit 08b51a8 (`make pnr`, one attempt) routed every net with no DRC violation and was proved equal to its RTL, but missed setup by 134.7 ps at WC (hold met, BC setup +412.7 ps). A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
-| Arbiter mutants proved at a reduced size | The four rows drawn from `rl_home_issue` on their own (m37 to m40) are two kills and two proofs of equivalence. The proofs of m39 and m40 run at four trackers, not at the builds' 48. At 48 trackers m39 was proved once and the m40 proof was stopped undecided after 5 minutes. m39 is equivalent only because the trackers drive the four copies of a fresh flag equal, which its proof assumes through a wrapper. See Mutation check, section Issue arbiter. |
+| Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
 | Unit layouts of the changed units | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). All 17 unit layouts passed on the release RTL (commit 8a3680a), but `rl_home` (new arbiter) and `rl_mesh_port` (the data-out gap rule) have changed since. Of these only the small `rl_home` was laid out again (commit 08b51a8), and it misses setup at WC (see Clock in the static report). See Layout, section Port delays and the clock tree. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
