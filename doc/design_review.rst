@@ -876,8 +876,8 @@ of its case.
        the held pass overtake it, and after K of them they are kept back
        (row R1).
      - ``unit/home_turn``, ``hold_turn_kept``, ``flush_request_storm``. The
-       bound assertions in ``rl_home_issue``, and ``issue_t4`` and
-       ``issue_t5``.
+       bound assertions in ``rl_home_issue``, and ``issue_grants_t3``, ``issue_grants_t4``,
+       ``issue_slots_t3`` and ``issue_slots_t4``.
    * - A2
      - Stopping the pointer at a held pass behind the grant brought the
        passes beyond it round again, so a tracker was granted twice within
@@ -1111,8 +1111,10 @@ before the RTL, by working cases through the prototype and running its proof
 harness, with a cover trace at 3 trackers and K = 2 and a proof of the grant
 bound at 4 trackers and K = 3 (proved by pdr in under 2 minutes). Rows R1 to
 R6 are its findings, and the fixes below are the design that is built. The
-proof jobs ``issue_t4`` and ``issue_t5`` are in the project, and their
-results are not yet in, so the bounds are not described as proved. The
+grant bound is now proved unbounded at 3 and 4 trackers and the slot bound
+at 3 trackers (``issue_grants_t3``, ``issue_grants_t4``, ``issue_slots_t3``),
+and the slot bound at 4 trackers (``issue_slots_t4``) is undecided (Formal
+proofs guide). The
 top-level tests that the rows name (``hold_turn_kept``, ``all_hit_mix``,
 ``all_hit_mix_din_loop``, ``all_hit_mix_two_domains``,
 ``flush_request_storm``, ``reservation_hold`` and ``miss_under_hit_stream``)
@@ -1149,7 +1151,7 @@ and no synthesis of the arbiter is reported here.
        not kept back by an older urgent pass, held slots included. The cycle
        terms are derived by hand from the slot bound. The harness proves no
        bound in cycles.
-     - ``issue_t4``, ``issue_t5``. The bound assertions in
+     - the issue proof jobs (``issue_grants_*``, ``issue_slots_*``). The bound assertions in
        ``rl_home_issue``. ``hold_turn_kept``, ``flush_request_storm``.
    * - R2
      - With a data-out credit flag for each tracker, a younger read of
@@ -1164,7 +1166,7 @@ and no synthesis of the arbiter is reported here.
        At most 47 + 48 = 95 lines are forwarded in the wait, and the
        booking term is 229 + 95 x 10 = 1,179 cycles. ``rl_home`` still
        drives one credit flag for every tracker.
-     - ``issue_t4``, ``issue_t5`` (each tracker's credit input free).
+     - the issue proof jobs (``issue_grants_*``, ``issue_slots_*``) (each tracker's credit input free).
        ``hold_turn_kept`` (booking wait), ``reservation_hold``,
        ``miss_under_hit_stream``.
    * - R3
@@ -1193,7 +1195,7 @@ and no synthesis of the arbiter is reported here.
        k-induction invariants that would make the argument independent of
        the tracker count were not written. At 48 trackers the bound rests on
        the derivation and the simulation assertions.
-     - ``issue_t4``, ``issue_t5`` (not yet finished). The bound assertions
+     - the issue proof jobs (``issue_grants_*``, ``issue_slots_*``) (not yet finished). The bound assertions
        in ``rl_home_issue`` in every test.
    * - R5
      - An urgent pass that was held blocked every younger pass, so the held
@@ -1203,7 +1205,7 @@ and no synthesis of the arbiter is reported here.
      - While an urgent pass is held, younger passes of other domains that
        take none of its resources may issue. None of them can hold it or
        take what it needs in the next cycle.
-     - ``issue_t4``, ``issue_t5``. The grant reference assertion in
+     - the issue proof jobs (``issue_grants_*``, ``issue_slots_*``). The grant reference assertion in
        ``rl_home_issue``. ``all_hit_mix``.
    * - R6
      - ``hold_turn_kept`` failed its floors of the kept turn,

@@ -665,12 +665,140 @@ are shorter, because the machine was less loaded.
 The tag pipeline contains the filter and the data array, so these two also
 pass inside it. They were laid out alone as well, to see their own figures.
 
+Units changed in this release
+-----------------------------
+
+``rl_mesh_port``, ``rl_regs``, ``rl_binv_buf`` and ``rl_home`` were laid out
+with the same flow and settings as the units above. ``rl_mesh_port`` and
+``rl_regs`` ran on commit 90fa3c1 and ``rl_binv_buf`` and ``rl_home`` on
+commit 565417d. The RTL of each of these units is that of this tree. Every
+net is routed, the router left no DRC violation, and each routed netlist was
+proved equal to its RTL. Every figure passes except the setup slack of the
+small ``rl_home`` at WC, which misses by 114.0 ps on a path from a tracker's
+``request`` register through the issue arbiter to the output ``op_o``, whose
+900 ps output delay leaves the unit about 2.1 ns. The unit's own synthesis
+had estimated 32 ps to spare. Its earlier layout on commit 08b51a8, with the
+arbiter's fresh term still decoded from the phase, missed by 134.7 ps.
+``make pnr-report`` fails on the small ``rl_home`` for this reason alone.
+
+.. list-table:: Units changed in this release, measured by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells, synthesized
+     - Cells, routed
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Recovery WC
+     - Removal WC
+     - Recovery BC
+     - Removal BC
+     - Minutes
+   * - ``rl_mesh_port``
+     - small
+     - 4,461
+     - 7,133
+     - 930.2
+     - 62.6
+     - 1,036.8
+     - 19.7
+     - 1,797.2
+     - 125.8
+     - 1,919.1
+     - 98.8
+     - 1.7
+   * - ``rl_regs``
+     - small
+     - 12,577
+     - 14,758
+     - 989.6
+     - 62.0
+     - 1,064.8
+     - 20.0
+     - 1,414.1
+     - 147.9
+     - 1,740.6
+     - 115.8
+     - 2.3
+   * - ``rl_regs``
+     - large
+     - 17,522
+     - 20,292
+     - 1,032.7
+     - 53.1
+     - 1,083.2
+     - 20.0
+     - 1,275.7
+     - 141.7
+     - 1,662.9
+     - 109.0
+     - 2.7
+   * - ``rl_binv_buf``
+     - small
+     - 35,835
+     - 40,390
+     - 368.0
+     - 42.2
+     - 764.4
+     - 19.8
+     - 1,655.3
+     - 93.4
+     - 1,851.8
+     - 91.5
+     - 4.6
+   * - ``rl_binv_buf``
+     - large
+     - 53,090
+     - 61,000
+     - 436.9
+     - 63.4
+     - 795.6
+     - 19.7
+     - 964.8
+     - 203.0
+     - 1,514.1
+     - 144.3
+     - 7.3
+   * - ``rl_home``
+     - small
+     - 134,768
+     - 170,458
+     - -114.0
+     - 38.9
+     - 461.0
+     - 19.4
+     - 623.3
+     - 412.3
+     - 1,350.4
+     - 213.3
+     - 29.5
+   * - ``rl_home``
+     - large
+     - 150,458
+     - 181,909
+     - 34.9
+     - 29.9
+     - 550.2
+     - 19.8
+     - 640.0
+     - 201.9
+     - 1,343.8
+     - 146.8
+     - 41.8
+
+The number of timed reset pins was 1,021 (``rl_mesh_port``), 2,212 and 3,272
+(``rl_regs``, small and large), 2,119 and 5,959 (``rl_binv_buf``) and 12,771
+and 13,595 (``rl_home``).
+
 Units laid out before the reset was timed
 -----------------------------------------
 
-``rl_home``, ``rl_mesh_port``, ``rl_binv_buf`` and ``rl_regs`` change in
-this release and will be laid out again on their final RTL. Their last
-layouts, below, ran with ``make pnr`` on commit 8a3680a, before the release
+``rl_home``, ``rl_mesh_port``, ``rl_binv_buf`` and ``rl_regs`` were laid out
+before their changes in this release, as below. The table above replaces
+these figures. Those layouts ran with ``make pnr`` on commit 8a3680a, before the release
 of ``rst_ni`` was timed, so they have no recovery or removal figures. They
 ran two at a time, ``rl_home`` and the large ``rl_regs`` with
 ``PNR_CORES=3`` and the others with ``PNR_CORES=1``, on a shared machine

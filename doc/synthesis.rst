@@ -90,18 +90,18 @@ guide, The reset tree).
 In the unit syntheses of ``make pnr`` on commit 1feca6b the recovery slack
 from ``rst_ni`` at the slow corner was 1,897.8 ps to 2,055.8 ps, in
 ``rl_profile``, ``rl_mem_if``, ``rl_migrate``, ``rl_data_array``,
-``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block has
-not been run with the reset timed, so the Results below come from runs in
-which it was untimed.
+``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block on the
+final tree timed it too (see Results).
 
 Results
 -------
 
-With the trackers' registered issue flags (commit 9aed64e) both builds meet
-the clock in both figures. The small build was synthesized with ``make
-synth-small SYNTH_THREADS=3`` and then the large build with ``make synth-large
-SYNTH_THREADS=3``, once each, on a loaded machine. Each took about five
-minutes.
+The final tree (commit 565417d, whose RTL is that of this tree) was
+synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
+synth-large SYNTH_THREADS=3``, once each, with the reset's release timed, on a
+loaded machine. The large build meets the clock in both figures. The small
+build meets it in the layout estimate but misses it by 33.4 ps in the static
+report, on two endpoints, so ``make synth`` fails on the small build.
 
 .. list-table::
    :header-rows: 1
@@ -115,26 +115,35 @@ minutes.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 389,505
-     - 59,896
-     - 311,800
+     - 391,750
+     - 59,968
+     - 312,038
      - 521
-     - 1
-     - 193.8
-     - 0
+     - 56
+     - -33.4
+     - 2
    * - large
-     - 500,315
-     - 76,085
-     - 1,044,499
+     - 501,604
+     - 76,038
+     - 1,044,694
      - 841
      - 11
-     - 140.5
+     - 162.4
      - 0
 
-The latest path of the layout estimate runs from a tracker's request register
-through the domain compare of the issue hold to the arbiter's ``held_domain``
-(small) and to the tag pipeline's P1 register (large). The small build's
-margin of 1 ps leaves no room for a change on that path.
+The small build's two failing endpoints are bits 2 and 3 of one tracker's
+``phase``. The path starts at the arbiter's ``urgent_q``, whose first gate drives
+82 loads, and runs through the oldest-pass search and the
+grant into the tracker's next phase. The latest path of the layout estimate
+runs from a tracker's ``request`` to the tag pipeline's ``p1_op`` (small) and
+to the arbiter's ``last_read`` (large). The reset's latest path ends at a set
+pin in the home engine's output arbiter with 1,820.4 ps to spare on both
+builds.
+
+On commit 9aed64e, before the completion-sent wait of the trackers and with
+the reset untimed, both builds met the clock in both figures: 389,505 cells,
+1 ps in the layout estimate and 193.8 ps in the static report (small), and
+500,315 cells, 11 ps and 140.5 ps (large).
 
 Before the flags were registered, every failing path started at a tracker's
 phase register and ran through the arbiter's search and grant. The decode of
@@ -351,9 +360,9 @@ the clock stays at 3.0 ns.
 Remaining paths
 ---------------
 
-No endpoint fails. On commit 9aed64e the latest paths of the static report
-end in the memory interface's read queue, and none passes through the issue
-arbiter.
+On the final tree two endpoints of the small build fail (see Results). On
+commit 9aed64e no endpoint failed, and the latest paths of the static report
+ended in the memory interface's read queue, none through the issue arbiter.
 
 .. list-table::
    :header-rows: 1

@@ -9,25 +9,24 @@ fixed number of cycles. The partitioning follows "ElaCache: Fine-Grain
 Dynamic Partitioning of LLCs and Coherence Directories in Multiprocessors"
 (sections 4.2, 4.5 and 5).
 
-This tree is release 1.0 with a new issue arbiter in the home engine. It
-contains the RTL of the large and small builds with every unit and feature of
-the architecture, the testbench with its reference model and hypervisor
-driver, the formal proofs, the protocol models, the synthesis constraints and
-the unit layout scripts. The arbiter grants each kind of tracker pass oldest
-first and bounds every pass's wait with no exception, and both builds now
-reach 7 lookups per 8 cycles. Its bound is derived and checked by assertions
-in every simulation, but its proofs have not finished, and both builds miss
-the 3.0 ns clock in the static report of `make synth` on paths through it,
-while the layout estimate meets it. Every unit was laid out at 3.0 ns with its routed netlist proved
-equal to the RTL on the release RTL, the large tag pipeline included; the
-home engine and the mesh port have changed since. The known issues list these
-and the other unmet targets and limits of the design, with their best
-figures. None of them is a data
-corruption or a hang. A line or sharer list whose entry has an uncorrectable
-error can be lost when its block is released or flushed, which is the
-error's own loss and is logged, and each wait that the known issues name
-ends once the domain or the cores that it waits for act as the interface
-specification requires.
+This tree is release 1.0 with a new issue arbiter in the home engine and
+the fixes that followed it. It contains the RTL of the large and small builds
+with every unit and feature of the architecture, the testbench with its
+reference model and hypervisor driver, the formal proofs, the protocol models,
+the synthesis constraints and the unit layout scripts. The arbiter grants each
+kind of tracker pass oldest first and bounds every pass's wait with no
+exception. Its grant bound is proved at a reduced size and checked by
+assertions in every simulation. A tracker now holds its line until its
+completion has left on the link, the command registers keep only their
+fields, and the release of the reset is timed in synthesis and in every unit
+layout. The large build meets the 3.0 ns clock in `make synth`, and the small
+build misses it by 33.4 ps in the static report. The known issues list this
+and the other unmet targets, open faults and limits of the design, with their
+best figures. No test has shown a data corruption or a hang. A line or sharer
+list whose entry has an uncorrectable error can be lost when its block is
+released or flushed, which is the error's own loss and is logged, and each
+wait that the known issues name ends once the domain or the cores that it
+waits for act as the interface specification requires.
 
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
@@ -174,7 +173,8 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make pnr` lays out the units listed in `syn/pnr_units.txt` (and
 `make pnr-report` judges the reports that it left) and `make model` runs the
 protocol models (it installs `rumur`). `make formal-issue` runs the issue
-arbiter's bound proofs, which have not finished within CI's time. The commands
+arbiter's slot-bound proof at 4 trackers, which has not finished within CI's
+time. The commands
 of the team's tools are in `tools/`.
 
 ## Measured results
@@ -214,9 +214,9 @@ says.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns | no negative slack | not met in the static report: small -223.7 ps and large -294.7 ps, with +57 ps and +42 ps in the layout estimate (known issue) | `make synth` |
+| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | large met: 162.4 ps in the static report, 11 ps in the layout estimate. Small not met: -33.4 ps in the static report on 2 endpoints, 56 ps in the layout estimate (known issue). Both on commit 565417d, whose RTL is that of this tree | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks passed on both builds on commit 99ec6e9, not run on this tree | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | met by all 17 units of both builds on the release RTL (commit 8a3680a), with the port delays counted from a register of median clock latency in each unit after the clock tree. The large `rl_tag_pipe` meets setup with 522.3 ps at WC. `rl_home` and `rl_mesh_port` have changed since. The small `rl_home` was laid out once on commit 08b51a8 and misses setup by 134.7 ps at WC (known issue), and the others are not laid out again. The tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by 16 of the 17 units of both builds on the RTL of this tree, every routed netlist proved equal. The small `rl_home` routes with no DRC violation and is proved equal, but misses setup by 114.0 ps at WC (known issue). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, on commit e6575e3 | `make mutants` |
@@ -228,20 +228,20 @@ says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The tests named in the first four rows below are listed
+of time, still fails CI. The tests named in the first two rows below are listed
 there.
 
 | Issue | Reason |
 |---|---|
-| Command registers keep reserved bits | `CMD_CTRL`, `CMD_SRC` and `CMD_DST` read back every bit that was written, where the register map reads reserved bits as zero (`reg_reserved_bits`, both builds). |
-| Refused index loads TBL_DATA | A `TBL_INDEX` write that the table refuses loads the refused read's answer into `TBL_DATA`, where the register map keeps the old data (`reg_refused_index_data`, small build). |
-| Line freed before WB_DONE or ERROR leaves | A tracker retires once its WB_DONE or ERROR enters the completion channel's output register, so while the flit waits for a completion credit a read of the line is granted, or the flush's BACK_INV of the line is sent, before it (`wb_done_holds_line` on both builds, `flush_error_before_binv` on the small build). No data was wrong in these runs. |
-| All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows (`all_hit_random_windows`, both builds and every seed). |
-| Clock in the static report | `make synth` gives a worst setup slack of -223.7 ps (small, 245 failing endpoints) and -294.7 ps (large, 395) in the static report, while the layout estimate meets 3.0 ns with 57 ps and 42 ps to spare (commit 08b51a8). The failing paths run from a tracker's phase register through the issue arbiter's oldest-pass search and grant back into the trackers' phase registers and into `held_domain`, `last_read` and the tag pipeline's P1 register, with high-fanout nets of 28 to 64 loads on the way. Synthesis of `rl_home` alone met 3.0 ns on the large build (+95.5 ps) after the arbiter's keep-back terms were taken from registers, and missed by 288 ps before. A layout of the small `rl_home` on commit 08b51a8 (`make pnr`, one attempt) routed every net with no DRC violation and was proved equal to its RTL, but missed setup by 134.7 ps at WC (hold met, BC setup +412.7 ps). A pass is granted in the cycle in which its tracker first asks, so a registered request stage is the likely fix, and it changes the pipeline's issue timing, so it needs a design review first. See Synthesis. |
+| BACK_INV ahead of a refused request's ERROR | A request whose check of the back-invalidation buffer passed just before a FLUSH_DOMAIN made an entry of its line still issues its first pass, so the entry's BACK_INV can leave before the request's ERROR, which the interface specification (Per-address order) forbids. No grant is involved, and no data was wrong. The port monitor of the testbench reports it in `flush_request_storm` (large), `flush_under_traffic` (small) and, on some timings, `flush_error_before_binv`, which are listed as known failures. The mend is not built. |
+| All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Every idle slot follows a booking, and the passes then ready are reads or passes of the domain just issued. Prints show the request queue holding write-backs of every domain, but a write-back spends its check, WB_PULL and both data beats before it asks for a pass, and one request leaves the queue a cycle. No fix is built. |
+| Filter migration's BACK_INV overtakes a started request | A tracker that has made its first pass stops holding its line while it sleeps for a filter way or a free back-invalidation entry, and its later passes do not check the buffer, so after a filter MIGRATE with release displaced its line's entry, the entry's BACK_INV can go out while the request is still in progress. The interface specification (Per-address order) forbids it. No top-level test reproduces it (`binv_after_started_request` passes, because its request finishes before the window closes), and no fix is built. |
+| Clock of the small build | `make synth` on the final tree meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
+| Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
-| Unit layouts of the changed units | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). All 17 unit layouts passed on the release RTL (commit 8a3680a), but `rl_home` (new arbiter) and `rl_mesh_port` (the data-out gap rule) have changed since. Of these only the small `rl_home` was laid out again (commit 08b51a8), and it misses setup at WC (see Clock in the static report). See Layout, section Port delays and the clock tree. |
+| Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers (up to 37 in a tag pipeline). The small `rl_home` misses setup by 114.0 ps at WC on a path from a tracker's `request` through the issue arbiter to its output `op_o` (its layout on commit 08b51a8 missed by 134.7 ps). See Layout. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
