@@ -1685,7 +1685,11 @@ reference model must accept both.
        WRITEBACK turned back this way keeps the data that it pulled and is
        not pulled again. A pass turned back by an owner write is
        issued again when the owner write reopens the block. Data and states
-       are as if the request had arrived after the commit.
+       are as if the request had arrived after the commit, except for a
+       request that sent its snoops before the close. It keeps their outcome
+       and is granted after the commit. The BACK_INV round of its line's
+       displaced entry follows its completion and goes to the cores that the
+       entry listed at the close, the requester included.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration
