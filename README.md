@@ -180,15 +180,16 @@ of the team's tools are in `tools/`.
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on both
-builds unless the row says otherwise. The `make test`, `make coverage`,
-`make formal` and `make mutants` figures come from `.ci/run` on a clean clone
-of commit 0811846 with an empty home folder, which passed in 1,212 s with
-497 checks and none failed. Later commits change only the documents. The
-synthesis figures come from commit 08b51a8, whose RTL is that of this tree
-apart from a simulation-only assertion. The layout row comes from commit
-8a3680a, whose RTL is that of the release. The netlist, macro-model and
-protocol-model rows come from earlier commits of the release, as each row
-says.
+builds unless the row says otherwise. The `make test` figures of the rows for
+`all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
+`hold_turn_kept` and `reservation_hold` come from `.ci/run` on a clean clone
+of commit 0337d26, whose RTL is that of this tree. The other `make test` and
+the `make coverage` figures come from `.ci/run` on commit 0811846, before the
+trackers' completion wait and registered issue flags, and were not read
+again from the later run. The `make formal` and `make mutants` figures come
+from this tree. The synthesis and layout rows name their commits. The
+netlist, macro-model and protocol-model rows come from earlier commits of the
+release, as each row says.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
@@ -197,18 +198,18 @@ says.
 | Filter migration hold time, same cases | one constant, zero spread | 528 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 on both builds (3,500 lookups in 4,000 cycles) | `make test` (`all_hit_mix`) |
 | Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.400 small | `make test` (`all_hit_mix`) |
-| All-hit lookups per cycle with two domains, same mix | reported, no target | 0.875 large, 0.847 small | `make test` (`all_hit_mix_two_domains`) |
+| All-hit lookups per cycle with two domains, same mix | reported, no target | 0.869 large, 0.850 small | `make test` (`all_hit_mix_two_domains`) |
 | All-hit lookups per cycle from one domain alone | at most 0.5 (issue hold), at least the test plan's floor of 0.5 | 0.500 | `make test` (`hold_single_domain`) |
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 on both builds | `make test` (`miss_rate`) |
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
-| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,810 of 14,160 cycles large, 4,195 of 11,972 small | `make test` (`flush_request_storm`) |
-| Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 62 passes large and 63 small, write-backs 38 and 24 cycles, reads 89 and 86, and the flush 4,765 of 12,568 cycles large, 4,145 of 11,490 small | `make test` (`hold_turn_kept`) |
+| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,840 of 14,160 cycles large, 4,140 of 11,972 small | `make test` (`flush_request_storm`) |
+| Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 63 passes on both builds, write-backs 35 and 26 cycles, reads 87 and 86, and the flush 4,750 of 12,568 cycles large, 4,125 of 11,490 small | `make test` (`hold_turn_kept`) |
 | A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 28 of 71 fills (large) and 48 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
 | Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (13,752 port events of B and 3,884 timing events of A large, 9,896 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
 | A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given until the first CompAck, over 400 cycles later, and the raised domain's read went first, 11 cycles after it | `make test` (`reservation_change_latency`) |
-| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,199) | longest 19 and 45 large, 19 and 50 small | `make test` (`reservation_hold`) |
+| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,199) | longest 21 and 45 large, 20 and 50 small | `make test` (`reservation_hold`) |
 | Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,182 and 1,337 read and write-back pairs, 3,199 and 4,131 pairs of two logical chunks and 362 and 375 pairs of two domains (large and small) | `make test` (`same_set_*`) |
 | Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event; map writes past the count refused after 8 to 15 wait states (a table access) | refused in every case on the small build (8 owner writes after 2 wait states, 8 map writes after 8 to 15, both ends reached), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
