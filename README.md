@@ -182,8 +182,8 @@ of the team's tools are in `tools/`.
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test` figures of the rows for
 `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
-`hold_turn_kept` and `reservation_hold` come from `.ci/run` on a clean clone
-of commit 0337d26, whose RTL is that of this tree. The other `make test` and
+`hold_turn_kept` and `reservation_hold` come from the Verilator runs of
+`.ci/run` on a clean clone of commit 0337d26, whose RTL is that of this tree. The other `make test` and
 the `make coverage` figures come from `.ci/run` on commit 0811846, before the
 trackers' completion wait and registered issue flags, and were not read
 again from the later run. The `make formal` and `make mutants` figures come
