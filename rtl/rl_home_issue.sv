@@ -74,6 +74,11 @@ module rl_home_issue
   // lower half of the rows, and copies 2 and 3 the rows of each half of the columns.
   localparam int unsigned Half = Trackers / 2;
 
+  // Stop the build if the copy count changes, because the copy choice below names four copies
+  if (IssueFreshCopies != 4) begin : gen_copy_count_check
+    $error("rl_home_issue: the age matrix takes exactly four fresh copies");
+  end
+
   logic [Trackers-1:0]               waiting_q;
   logic [Trackers-1:0]               fresh;
   logic [Trackers-1:0][Trackers-1:0] older_q;
