@@ -99,7 +99,12 @@ module rl_check_issue
   // passes of its own domain, and the younger bookings or room bookings when it books them, in
   // every cycle, and an urgent booking pass that is not held blocks every younger pass while it
   // waits for credits. While it lacks its resources those cycles count toward its own wait, and
-  // while it is held they count as held cycles of the passes that it keeps back.
+  // while it is held they count as held cycles of the passes that it keeps back. Row t of each
+  // relation lists the passes p that act on pass t, so that each step works on whole rows.
+  logic [T-1:0]        books_data;
+  logic [T-1:0]        books_room;
+  logic [T-1:0][T-1:0] older_than;
+  logic [T-1:0][T-1:0] same_domain;
   logic [T-1:0][T-1:0] keeps;
   logic [T-1:0][T-1:0] blocks;
   logic [T-1:0]        kept_back;
@@ -107,22 +112,28 @@ module rl_check_issue
 
   always_comb begin
     for (int t = 0; t < T; t++) begin
+      books_data[t] = issue_op_i[t].books_data;
+      books_room[t] = issue_op_i[t].books_room;
+    end
+    for (int t = 0; t < T; t++) begin
       for (int p = 0; p < T; p++) begin
-        keeps[p][t] = p != t && urgent_i[p] && older_i[p][t]
-            && ((issue_op_i[p].domain == issue_op_i[t].domain)
-                || (issue_op_i[p].books_data && issue_op_i[t].books_data)
-                || (issue_op_i[p].books_room && issue_op_i[t].books_room));
-        blocks[p][t] = keeps[p][t]
-            || (p != t && urgent_i[p] && older_i[p][t] && issue_op_i[p].books_data && !held[p]);
+        older_than[t][p]  = p != t && older_i[p][t];
+        same_domain[t][p] = issue_op_i[p].domain == issue_op_i[t].domain;
       end
+    end
+    for (int t = 0; t < T; t++) begin
+      keeps[t] = urgent_i & older_than[t]
+          & (same_domain[t] | (books_data[t] ? books_data : '0)
+             | (books_room[t] ? books_room : '0));
+      blocks[t] = keeps[t] | (urgent_i & older_than[t] & books_data & ~held);
     end
     kept_back   = '0;
     held_behind = held;
-    for (int round = 0; round < T; round++) begin
-      for (int t = 0; t < T; t++) begin
-        for (int p = 0; p < T; p++) begin
-          if (blocks[p][t] && (!resourced[p] || kept_back[p])) kept_back[t] = 1'b1;
-          if (keeps[p][t] && held_behind[p]) held_behind[t] = 1'b1;
+    if (urgent_i != '0) begin
+      for (int round = 0; round < T; round++) begin
+        for (int t = 0; t < T; t++) begin
+          if ((blocks[t] & (~resourced | kept_back)) != '0) kept_back[t] = 1'b1;
+          if ((keeps[t] & held_behind) != '0) held_behind[t] = 1'b1;
         end
       end
     end
@@ -141,13 +152,10 @@ module rl_check_issue
       waits_on[t] = issue_req_i[t] && !issue_gnt_i[t];
       slot[t] = waits_on[t] && resourced[t] && !kept_back[t] && op_ready_i;
       counted[t] = slot[t] && !held_behind[t];
-      older_grant[t] = 1'b0;
       binv_older_grant[t] = binv_op_ready_i && binv_before[t];
-      younger_grant[t] = binv_op_ready_i && !binv_before[t];
-      for (int s = 0; s < T; s++) begin
-        if (s != t && issue_gnt_i[s] && older_i[s][t]) older_grant[t] = 1'b1;
-        if (s != t && issue_gnt_i[s] && older_i[t][s]) younger_grant[t] = 1'b1;
-      end
+      older_grant[t] = (issue_gnt_i & older_than[t]) != '0;
+      younger_grant[t] = (binv_op_ready_i && !binv_before[t])
+          || ((issue_gnt_i & older_i[t] & ~(T'(1) << t)) != '0);
     end
   end
 
@@ -168,8 +176,12 @@ module rl_check_issue
   logic [T-1:0] charged;
   logic [T-1:0] late;
   logic [T-1:0] turned;
+  logic [T-1:0][T-1:0] older_q_than;
 
   always_comb begin
+    for (int t = 0; t < T; t++) begin
+      for (int p = 0; p < T; p++) older_q_than[t][p] = p != t && older_q_i[p][t];
+    end
     for (int t = 0; t < T; t++) begin
       idle[t] = slot[t] && (held_behind[t] || !(older_grant[t] || younger_grant[t]
                                                 || binv_older_grant[t]));
@@ -178,11 +190,7 @@ module rl_check_issue
           || (idle[t] && !older_last[t] && overtakes[t] && !urgent_last[t]));
       late[t] = !fresh[t] && idle[t] && !older_last[t] && younger_last[t] && !counted_last[t]
           && (!overtakes[t] || urgent_last[t]);
-      turned[t] = 1'b0;
-      for (int p = 0; p < T; p++) begin
-        if (p != t && waiting_i[p] && older_q_i[p][t] && urgent_q_i[p] && !urgent_last[p])
-          turned[t] = 1'b1;
-      end
+      turned[t] = (waiting_i & older_q_than[t] & urgent_q_i & ~urgent_last) != '0;
     end
   end
 
@@ -280,8 +288,8 @@ module rl_check_issue
       automatic int unsigned calm = 0;
       automatic int unsigned older_events = int'(older_any[t]) + int'(binv_older_any[t]);
       for (int s = 0; s < T; s++) begin
-        if (s != t && waiting_i[s] && older_q_i[s][t]) ahead++;
-        if (s != t && waiting_i[s] && older_q_i[s][t] && !urgent_last[s]) calm++;
+        if (waiting_i[s] && older_q_than[t][s]) ahead++;
+        if (waiting_i[s] && older_q_than[t][s] && !urgent_last[s]) calm++;
       end
       grant_ok[t] = grants[t] <= GrantBound;
       slot_ok[t] = slots[t] <= SlotBound;
