@@ -77,6 +77,7 @@ class rl_tb_core;
   int unsigned wb_capacity;
   int unsigned snoop_delay_max;
   bit hold_back_inv;
+  bit hold_snoops;
   int unsigned keep_percent;
   bit store_on_unique;
   bit ack_after_error;
@@ -114,6 +115,7 @@ class rl_tb_core;
     wb_capacity = 4;
     snoop_delay_max = 3;
     hold_back_inv = 1'b0;
+    hold_snoops = 1'b0;
     keep_percent = 100;
     store_on_unique = 1'b1;
     ack_after_error = 1'b0;
@@ -404,12 +406,22 @@ class rl_tb_core;
     model.note_snoop_to(id, flit.op, flit.addr);
     snoops_got[flit.op]++;
     if (flit.op == SnpBackInv && holds(flit.addr) != MesiI) count_event(sf_lost, flit.addr);
-    if (flit.op == SnpBackInv && hold_back_inv) held_q.push_back(flit);
+    if (flit.op == SnpBackInv ? hold_back_inv : hold_snoops) held_q.push_back(flit);
     else snoop_q.push_back('{snoop: flit, due: tb_cycle + 64'(rng.below(snoop_delay_max + 1))});
   endfunction
 
   function void release_held();
     while (held_q.size() > 0) snoop_q.push_back('{snoop: held_q.pop_front(), due: tb_cycle});
+  endfunction
+
+  // Answer the held SNP_SHARED and SNP_INV snoops and keep holding BACK_INV
+  function void release_snoops();
+    mesh_snp_t kept[$];
+    foreach (held_q[index]) begin
+      if (held_q[index].op == SnpBackInv) kept.push_back(held_q[index]);
+      else snoop_q.push_back('{snoop: held_q[index], due: tb_cycle});
+    end
+    held_q = kept;
   endfunction
 
   function void answer(mesh_snp_t flit);
