@@ -220,6 +220,7 @@ function automatic void order_clear();
   order_grant_last.delete();
   order_grant_core.delete();
   order_last_pass.delete();
+  order_watch = 1'b0;
 endfunction
 
 function automatic void order_error(string msg);
@@ -302,6 +303,98 @@ function automatic void order_pass(obs_t obs);
   order_last_pass[int'(obs.issue_core)*256+int'(obs.issue_txn)] = tb_cycle;
 endfunction
 
+// One request watched from its first pass until the test ends the watch. A BACK_INV of its
+// line fails at once if it comes before the COMP_ACK, and a pass of the request that follows
+// such a BACK_INV fails too, because the tracker was then still active.
+bit order_watch;
+int unsigned order_watch_core;
+int unsigned order_watch_txn;
+line_addr_t order_watch_line;
+longint unsigned order_watch_passes[$];
+pipe_kind_e order_watch_kinds[$];
+bit order_watch_firsts[$];
+longint unsigned order_watch_snoops[$];
+longint unsigned order_watch_binvs[$];
+int unsigned order_watch_binv_cores[$];
+longint unsigned order_watch_grant;
+home_id_t order_watch_home;
+longint unsigned order_watch_ack;
+bit order_watch_late;
+
+function automatic void order_watch_start(int unsigned core, int unsigned txn, line_addr_t addr);
+  order_watch = 1'b1;
+  order_watch_core = core;
+  order_watch_txn = txn;
+  order_watch_line = addr;
+  order_watch_passes.delete();
+  order_watch_kinds.delete();
+  order_watch_firsts.delete();
+  order_watch_snoops.delete();
+  order_watch_binvs.delete();
+  order_watch_binv_cores.delete();
+  order_watch_grant = 0;
+  order_watch_home = '0;
+  order_watch_ack = 0;
+  order_watch_late = 1'b0;
+endfunction
+
+function automatic bit order_watch_match(core_id_t core, txn_id_t txn);
+  return int'(core) == order_watch_core && int'(txn) == order_watch_txn;
+endfunction
+
+function automatic void order_watch_step();
+  if (!order_watch) return;
+
+  // Passes of the request
+  if (obs_o.issue_valid && order_watch_match(obs_o.issue_core, obs_o.issue_txn) &&
+      obs_o.issue_kind != PopBinvData && obs_o.issue_kind != PopFlushData) begin
+    if (order_watch_binvs.size() > 0 && !order_watch_late) begin
+      order_watch_late = 1'b1;
+      order_error($sformatf(
+                  "BACK_INV of %s to core %0d in cycle %0d, after the first pass of core %0d txn %0d in cycle %0d and before its pass in cycle %0d",
+                  addr_str(order_watch_line), order_watch_binv_cores[0], order_watch_binvs[0],
+                  order_watch_core, order_watch_txn, order_watch_passes[0], tb_cycle));
+    end
+    order_watch_passes.push_back(tb_cycle);
+    order_watch_kinds.push_back(obs_o.issue_kind);
+    order_watch_firsts.push_back(obs_o.issue_first);
+  end
+
+  // Its grant
+  if (order_watch_grant == 0) begin
+    if (dout_valid_o && dout_flit_o.beat == 1'b0 &&
+        order_watch_match(dout_flit_o.core, dout_flit_o.txn)) begin
+      order_watch_grant = tb_cycle;
+      order_watch_home  = dout_flit_o.home_id;
+    end
+    if (cmp_valid_o && cmp_flit_o.op == CmpGrant &&
+        order_watch_match(cmp_flit_o.core, cmp_flit_o.txn)) begin
+      order_watch_grant = tb_cycle;
+      order_watch_home  = cmp_flit_o.home_id;
+    end
+  end
+
+  // Snoops of the line after the first pass
+  if (snp_valid_o && snp_flit_o.addr == order_watch_line && order_watch_passes.size() > 0) begin
+    if (snp_flit_o.op != SnpBackInv) order_watch_snoops.push_back(tb_cycle);
+    else begin
+      order_watch_binvs.push_back(tb_cycle);
+      order_watch_binv_cores.push_back(int'(snp_flit_o.core));
+      if (order_watch_ack == 0)
+        order_error($sformatf(
+                    "BACK_INV of %s to core %0d in cycle %0d, after the first pass of core %0d txn %0d in cycle %0d and before its COMP_ACK",
+                    addr_str(order_watch_line), snp_flit_o.core, tb_cycle, order_watch_core,
+                    order_watch_txn, order_watch_passes[0]));
+    end
+  end
+
+  // The COMP_ACK, which the block takes at the next edge
+  if (order_watch_ack == 0 && rsp_valid_i && rsp_flit_i.op == RspCompAck &&
+      order_watch_grant != 0 && int'(rsp_flit_i.core) == order_watch_core &&
+      rsp_flit_i.home_id == order_watch_home)
+    order_watch_ack = tb_cycle;
+endfunction
+
 // Check in the order of one cycle: passes, grants, snoops, completions, then the answers
 // that the block takes at the next edge
 always @(negedge clk_i) begin
@@ -318,6 +411,7 @@ always @(negedge clk_i) begin
     if (cmp_valid_o && cmp_flit_o.op == CmpError)
       order_completion(int'(cmp_flit_o.core), int'(cmp_flit_o.txn), "ERROR");
     if (rsp_valid_i) order_answer(rsp_flit_i);
+    order_watch_step();
   end
 end
 
