@@ -6,6 +6,7 @@ task automatic test_reg_reserved_bits();
   logic [31:0] value;
   logic [31:0] expected;
   logic [31:0] result;
+  bit missed;
   bit error;
 
   reset_dut(16);
@@ -322,41 +323,76 @@ task automatic test_all_hit_random_windows();
   report_hit_latency();
 endtask
 
-// A filter MIGRATE with release displaces the entry of a line whose RD_UNIQUE has made its
-// first pass. The RD_UNIQUE then needs a filter way in a full set (entry_busy clear) or, with
-// every shared back-invalidation entry held, a free entry (entry_busy set). The order monitor
-// rejects a grant of the line while its BACK_INV round is open and a BACK_INV to a core while
-// a grant of the line to that core awaits its COMP_ACK.
-task automatic fault_started_request(bit entry_busy, req_op_e op);
+// Wait until some cores hold a number of snoops back
+task automatic fault_wait_held(int unsigned holders[$], int unsigned count, string what);
+  longint unsigned start;
+  int unsigned held;
+  start = tb_cycle;
+  forever begin
+    held = 0;
+    foreach (holders[index]) held += cores[holders[index]].held_q.size();
+    if (held >= count) break;
+    if (tb_cycle - start > 5000)
+      fail_now($sformatf("scenario: %s, %0d of %0d snoops held", what, held, count));
+    tick(1);
+  end
+  tb_info($sformatf("%s, %0d snoops held", what, held));
+endtask
+
+// A filter MIGRATE with release displaces the entry of a line whose RD_UNIQUE or UPGRADE has
+// made its first pass. After the commit the request needs a filter way in a full set whose
+// every line has an active tracker (entry_busy clear), or a victim while every shared
+// back-invalidation entry is held (entry_busy set), so it is turned back and sleeps. With
+// llc_miss set the line is first pushed out of the LLC by lines of logical chunk 1, which
+// shares the LLC chunk but not the filter chunk. The line's BACK_INV round must wait until the
+// request has finished.
+task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op);
   longint unsigned ready;
+  longint unsigned commit;
+  longint unsigned released;
+  longint unsigned last;
   line_addr_t lines[$];
   line_addr_t line;
-  line_addr_t extra[$];
   int unsigned sharers[$];
+  int unsigned blockers[$];
+  int unsigned extra_cores[$];
+  int extra_uids[$];
   int unsigned requester;
   int unsigned fillers;
   int unsigned holder;
-  int unsigned snoops;
+  int unsigned txn;
+  int unsigned early_snoops;
+  int unsigned turned_back;
   int uid;
   int other;
-  int extra_uid[$];
-  int unsigned extra_core[$];
   core_done_t done;
+  string passes;
+  string binvs;
+  string sleep;
+  bit missed;
   bit error;
 
   reset_dut(16);
   wait_ready(ready);
+  mig_binv_seen.delete();
   mig_give(1'b0, 0, 0, 1);
   mig_give(1'b1, 0, 0, 1);
   mig_give(1'b1, 0, 1, 1);
   mig_map(0, 0, 0, 0, 1);
+  if (llc_miss) begin
+    mig_give(1'b1, 1, 0, 1);
+    mig_map(0, 1, 0, 1, 1);
+  end
   table_write_ok(TblCam, 0, 0, 0, cam_value(1'b1, 1), "CAM of domain 1");
   mig_set_budget(1, 4);
   foreach (cores[core]) begin
     cores[core].domain = domain_id_t'(1);
     cores[core].capacity = 256;
     cores[core].snoop_delay_max = 0;
+    cores[core].hold_back_inv = 1'b0;
+    cores[core].hold_snoops = 1'b0;
   end
+  sleep = {entry_busy ? "entry sleep" : "way sleep", llc_miss ? ", LLC miss" : ""};
 
   // Cores: fillers, three sharers of the line and the requester
   requester = NumCores - 1;
@@ -388,63 +424,79 @@ task automatic fault_started_request(bit entry_busy, req_op_e op);
     request(requester, ReqRdShared, line, uid);
     wait_idle(2000);
   end
-  tb_info($sformatf("filter columns 0 and 1 full, %s shared by cores %0d to %0d", addr_str(line),
-                    sharers[0], requester));
 
-  // Keep the line's BACK_INV round open, and answer the request's own snoops late
-  foreach (sharers[number]) begin
-    cores[sharers[number]].hold_back_inv = 1'b1;
-    cores[sharers[number]].snoop_delay_max = 120;
+  // Place four lines of logical chunk 1 in the line's LLC set, one at a time
+  if (llc_miss) begin
+    for (int unsigned tag = 60; tag < 60 + TbCfg.ColumnWays; tag++) begin
+      request(1, ReqRdShared, tb_addr(1, 1, 5, tag), other);
+      wait_idle(2000);
+    end
   end
-  cores[0].hold_back_inv = 1'b1;
-  if (entry_busy)
-    for (int unsigned core = 1; core < fillers; core++) cores[core].hold_back_inv = 1'b1;
+  tb_info($sformatf("%s, %s: filter columns 0 and 1 full, %s shared by cores %0d to %0d",
+                    req_str(op), sleep, addr_str(line), sharers[0],
+                    op == ReqUpgrade ? requester : sharers[2]));
 
-  // Start the request, then gather column 1 into column 0
-  snoops = cores[sharers[0]].snoops_got[SnpInv];
-  mig_issue_watch = 1'b1;
-  request(requester, op, line, uid);
-  mig_push(CmdMigrateRelease, 1'b1, 1'b1, 1, 0, 0, 0, 0, 1, 0, 0, error);
-  expect_true(!error, "filter MIGRATE with release pushed");
-  mig_wait_window(1'b1, "filter window");
-  begin
-    int unsigned key;
-    key = requester * 256 + protocol_txn(requester, uid);
-    tb_info($sformatf("%s of %s first issued in cycle %0d, filter window closed from cycle %0d",
-                      req_str(op), addr_str(line),
-                      mig_first_issue.exists(key) ? mig_first_issue[key] : 0,
-                      mesh.sf_closed_from));
-  end
+  // Hold every BACK_INV, the fillers' until the release and the others' 1,500 cycles longer
+  for (int unsigned core = 0; core < NumCores; core++) cores[core].hold_back_inv = 1'b1;
 
-  // Take every shared back-invalidation entry with held rounds of other offsets
-  while (mesh.sf_closed_prev) tick(1);
   if (entry_busy) begin
+    // Take every shared back-invalidation entry with the victims of reads at other offsets
     for (int unsigned index = 0; index < TbCfg.BinvShared; index++) begin
       int unsigned offset;
       offset = index % (TbCfg.BlockSets - 1);
       if (offset >= 5) offset++;
-      extra.push_back(tb_addr(1, 0, offset, 40 + index));
-      extra_core.push_back(sharers[index%3]);
-      cores[extra_core[index]].hold_back_inv = 1'b0;
-      request(extra_core[index], ReqRdShared, extra[index], other);
-      extra_uid.push_back(other);
-      cores[extra_core[index]].hold_back_inv = 1'b1;
+      request(sharers[index%3], ReqRdShared, tb_addr(1, 0, offset, 40 + index), other);
+      extra_uids.push_back(other);
+      extra_cores.push_back(sharers[index%3]);
     end
+    mig_wait_all(extra_cores, extra_uids, 5000);
+    for (int unsigned core = 0; core < NumCores; core++) blockers.push_back(core);
+    fault_wait_held(blockers, TbCfg.BinvShared, "every shared back-invalidation entry taken");
+  end else begin
+    // Give the column 0 lines of the line's offset active trackers: reads that wait for core 0
+    cores[0].hold_snoops = 1'b1;
+    for (int unsigned tag = 1; tag <= TbCfg.ColumnWays; tag++)
+      request(1 + (tag - 1) % (fillers - 1), ReqRdShared, tb_addr(1, 0, 5, tag), other);
+    blockers.push_back(0);
+    fault_wait_held(blockers, TbCfg.ColumnWays, "column 0 of the line's set held by reads");
   end
 
-  // Answer the victims' BACK_INV after the commit, while the line's round is still held
+  // Start the request with its snoops held, then gather column 1 into column 0
+  foreach (sharers[number]) cores[sharers[number]].hold_snoops = 1'b1;
+  mig_issue_watch = 1'b1;
+  request(requester, op, line, uid);
+  txn = protocol_txn(requester, uid);
+  order_watch_start(requester, txn, line);
+  mig_push(CmdMigrateRelease, 1'b1, 1'b1, 1, 0, 0, 0, 0, 1, 0, 0, error);
+  expect_true(!error, "filter MIGRATE with release pushed");
+  mig_wait_window(1'b1, "filter window");
+  commit = mig_commit_slot(1'b1);
+  foreach (sharers[number]) begin
+    cores[sharers[number]].hold_snoops = 1'b0;
+    cores[sharers[number]].release_snoops();
+  end
+  tb_info($sformatf("%s of %s first issued in cycle %0d, filter window closed from cycle %0d",
+                    req_str(op), addr_str(line),
+                    mig_first_issue.exists(requester * 256 + txn) ?
+                        mig_first_issue[requester * 256 + txn] : 0, mesh.sf_closed_from));
+
+  // Free the ways or entries well after the commit, while the line's round is still held
+  while (mesh.sf_closed_prev) tick(1);
   tick(1500);
+  released = tb_cycle;
   for (int unsigned core = 0; core < fillers; core++) begin
     cores[core].hold_back_inv = 1'b0;
+    cores[core].hold_snoops = 1'b0;
     cores[core].release_held();
   end
+  tb_info($sformatf("%s released, %s %s", entry_busy ? "entries" : "ways", req_str(op),
+                    cores[requester].done_log.exists(uid) ? "done" : "still open"));
   tick(1500);
   tb_info($sformatf("%s %s while the round is held", req_str(op),
                     cores[requester].done_log.exists(uid) ? "done" : "still open"));
-  foreach (sharers[number]) begin
-    cores[sharers[number]].hold_back_inv = 1'b0;
-    cores[sharers[number]].snoop_delay_max = 0;
-    cores[sharers[number]].release_held();
+  foreach (cores[core]) begin
+    cores[core].hold_back_inv = 1'b0;
+    cores[core].release_held();
   end
   tick(1000);
   foreach (cores[core])
@@ -458,18 +510,71 @@ task automatic fault_started_request(bit entry_busy, req_op_e op);
   mig_expect_result(CmdOk, "filter MIGRATE with release");
   mig_issue_watch = 1'b0;
   wait_idle(20000);
-  tb_info($sformatf("BACK_INV of %s: %0d to core %0d, %0d to the requester", addr_str(line),
-                    mig_binv_count(sharers[0], line), sharers[0],
-                    mig_binv_count(requester, line)));
+
+  // Passes of the request as the observation port showed them
+  passes = "";
+  foreach (order_watch_passes[index]) begin
+    passes = {passes, $sformatf(" %0d (%s", order_watch_passes[index],
+                                order_watch_kinds[index].name())};
+    if (order_watch_firsts[index]) passes = {passes, ", first"};
+    passes = {passes, ")"};
+  end
+  binvs = "";
+  foreach (order_watch_binvs[index])
+    binvs = {binvs, $sformatf(" %0d (core %0d)", order_watch_binvs[index],
+                              order_watch_binv_cores[index])};
+  tb_info($sformatf("passes of core %0d txn %0d in cycles%s", requester, txn, passes));
+  tb_info($sformatf("commit slot %0d, release %0d, grant %0d, COMP_ACK %0d", commit, released,
+                    order_watch_grant, order_watch_ack));
+  tb_info($sformatf("BACK_INV of %s in cycles%s", addr_str(line), binvs));
+
+  // Fail unless the request snooped before the close, and after the commit was turned back
+  // until the release. A pass that the request issues again with the same kind was turned back.
+  turned_back = 0;
+  last = order_watch_passes.size() > 0 ? order_watch_passes[$] : 0;
+  foreach (order_watch_passes[index]) begin
+    bit again;
+    again = 1'b0;
+    for (int later = index + 1; later < order_watch_passes.size(); later++)
+      if (order_watch_kinds[later] == order_watch_kinds[index]) again = 1'b1;
+    if (order_watch_passes[index] > commit + 1 && again) turned_back++;
+  end
+  early_snoops = 0;
+  foreach (order_watch_snoops[index])
+    if (order_watch_snoops[index] < mesh.sf_closed_from) early_snoops++;
+  missed = model.last_mem_read.exists(line) && order_watch_passes.size() > 0 &&
+      model.last_mem_read[line] > order_watch_passes[0];
+  if (order_watch_passes.size() == 0 || !order_watch_firsts[0] ||
+      order_watch_passes[0] >= mesh.sf_closed_from)
+    tb_error($sformatf("scenario: %s, %s: no first pass before the close", req_str(op), sleep));
+  if (early_snoops == 0)
+    tb_error($sformatf("scenario: %s, %s: no snoop of the line before the close", req_str(op),
+                       sleep));
+  if (order_watch_grant == 0 || order_watch_ack == 0)
+    tb_error($sformatf("scenario: %s, %s: no grant or COMP_ACK", req_str(op), sleep));
+  if (turned_back == 0)
+    tb_error($sformatf("scenario: %s, %s: no pass after the commit was turned back", req_str(op),
+                       sleep));
+  if (missed != llc_miss)
+    tb_error($sformatf("scenario: %s, %s: the line was %s memory after the first pass",
+                       req_str(op), sleep, missed ? "read from" : "not read from"));
+  if (last <= released)
+    tb_error($sformatf("scenario: %s, %s: last pass in cycle %0d, before the release in cycle %0d",
+                       req_str(op), sleep, last, released));
+  tb_info($sformatf("%s, %s: %0d passes turned back after the commit, last pass %0d cycles after the release",
+                    req_str(op), sleep, turned_back, last - released));
+  order_watch = 1'b0;
 endtask
 
 task automatic test_binv_after_started_request();
   watchdog_limit = 1000000;
   request_limit = 20000;
-  fault_started_request(1'b0, ReqRdUnique);
-  fault_started_request(1'b0, ReqUpgrade);
-  fault_started_request(1'b1, ReqRdUnique);
-  fault_started_request(1'b1, ReqUpgrade);
+  fault_started_request(1'b0, 1'b0, ReqRdUnique);
+  fault_started_request(1'b0, 1'b0, ReqUpgrade);
+  fault_started_request(1'b0, 1'b1, ReqRdUnique);
+  fault_started_request(1'b1, 1'b0, ReqRdUnique);
+  fault_started_request(1'b1, 1'b0, ReqUpgrade);
+  fault_started_request(1'b1, 1'b1, ReqRdUnique);
 endtask
 
 task automatic run_fault_test(input string name, output bit found);
