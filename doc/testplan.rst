@@ -1645,13 +1645,23 @@ observation port.
    * - ``binv_after_started_request``
      - domain 1 fills filter columns 0 and 1 of chunk 0, and line X in column
        1 is shared by three cores. A RD_UNIQUE or UPGRADE of X makes its
-       first pass, its snoops are answered up to 120 cycles late, and a
-       filter MIGRATE with release gathers column 1 into column 0. The
-       sharers hold their BACK_INV answers for 3,000 cycles after the window
-       and the holders of column 0's lines for 1,500. In two of the four runs
-       every shared back-invalidation entry is also held by victims of 16
-       reads at other offsets. The order monitor checks the outcome, and the
-       request must be granted M.
+       first pass and snoops the sharers, which answer once a filter MIGRATE
+       with release, gathering column 1 into column 0, has closed the blocks.
+       After the commit the request needs a filter way for X. In the way
+       sleep cases the four column 0 lines of X's set have active trackers
+       (reads whose snoops core 0 holds back), and in the entry sleep cases
+       every shared back-invalidation entry is held by the victims of 16
+       reads made before the window. The ways or entries are freed 1,500
+       cycles after the window, and the sharers hold their BACK_INV answers
+       1,500 cycles longer. Each sleep is run with a RD_UNIQUE and an UPGRADE
+       that find X in the LLC, and with a RD_UNIQUE after four lines of
+       logical chunk 1 (which shares the LLC chunk but not the filter chunk)
+       have pushed X out of the LLC. The test fails unless the request
+       snooped before the close, made a pass after the commit that it issued
+       again, made its last pass after the release, and read X from memory
+       exactly in the LLC miss cases. Besides the monitor, it fails a BACK_INV
+       of X between the request's first pass and its COMP_ACK, and one that a
+       later pass of the request follows. The request must be granted M.
    * - ``all_hit_random_windows``
      - four domains of 64 lines each (two logical chunks, 16 offsets, two
        tags), each line owned by one core of its domain, read, modified and

@@ -229,14 +229,14 @@ release, as each row says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The tests named in the first two rows below are listed
+of time, still fails CI. The tests named in the first three rows below are listed
 there.
 
 | Issue | Reason |
 |---|---|
 | BACK_INV ahead of a refused request's ERROR | A request whose check of the back-invalidation buffer passed just before a FLUSH_DOMAIN made an entry of its line still issues its first pass, so the entry's BACK_INV can leave before the request's ERROR, which the interface specification (Per-address order) forbids. No grant is involved, and no data was wrong. The port monitor of the testbench reports it in `flush_request_storm` (large), `flush_under_traffic` (small) and, on some timings, `flush_error_before_binv`, which are listed as known failures. The mend is not built. |
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Every idle slot follows a booking, and the passes then ready are reads or passes of the domain just issued. Prints show the request queue holding write-backs of every domain, but a write-back spends its check, WB_PULL and both data beats before it asks for a pass, and one request leaves the queue a cycle. No fix is built. |
-| Filter migration's BACK_INV overtakes a started request | A tracker that has made its first pass stops holding its line while it sleeps for a filter way or a free back-invalidation entry, and its later passes do not check the buffer, so after a filter MIGRATE with release displaced its line's entry, the entry's BACK_INV can go out while the request is still in progress. The interface specification (Per-address order) forbids it. No top-level test reproduces it (`binv_after_started_request` passes, because its request finishes before the window closes), and no fix is built. |
+| Filter migration's BACK_INV overtakes a started request | A tracker that has made its first pass stops holding its line while it sleeps for a filter way or a free back-invalidation entry, and its later passes do not check the buffer, so after a filter MIGRATE with release displaced its line's entry, the entry's BACK_INV can go out while the request is still in progress. The interface specification (Per-address order) forbids it. `binv_after_started_request` reproduces it on both builds and is listed as a known failure. After an LLC hit or an UPGRADE the BACK_INV round leaves after the COMP_ACK, before the filter update pass that ends the sleep. After an LLC miss it leaves before the grant, and the grant then goes out while the round is unanswered. No fix is built. |
 | Clock of the small build | `make synth` on the final tree meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
