@@ -338,7 +338,7 @@ module rl_home
   // ---------------------------------------------------------------------------
 
   // A back-invalidation waits only for trackers that hold their line. A tracker that waits for
-  // that entry itself, or sleeps for a free entry, would otherwise deadlock with it.
+  // that entry itself would otherwise deadlock with it.
   always_comb begin
     binv_line_busy_o = 1'b0;
     for (int t = 0; t < Trackers; t++) begin

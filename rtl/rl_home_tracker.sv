@@ -526,10 +526,10 @@ module rl_home_tracker
   // ---------------------------------------------------------------------------
 
   assign active_o = (phase != PhaseIdle);
-  // Hold back-invalidations of the line once a pass has taken its filter state, except while
-  // asleep for a free entry or way. Before that, the tracker checks the buffer itself. An idle
-  // tracker keeps its last line and settled bit, so it must not hold that line.
-  assign holds_line_o = active_o && settled && !(phase == PhaseSleep && !sleep_on_commit);
+  // Hold back-invalidations of the line from the first settled pass until retirement, sleeps
+  // included. Before that, the tracker checks the buffer itself. An idle tracker keeps its last
+  // line and settled bit, so it must not hold that line.
+  assign holds_line_o = active_o && settled;
   assign addr_o = request.addr;
   assign domain_o = request.domain;
 
