@@ -117,6 +117,7 @@ module rl_pipe_decode
   logic     upgrade_as_sharer;
   logic     closed;
   logic     no_translation;
+  logic     sf_lost;
 
   assign requester = sharers_t'(1) << op_i.core[CoreBits-1:0];
   assign sf_others = lookup_i.sf_hit ? (lookup_i.sf_hit_sharers & ~requester) : '0;
@@ -132,6 +133,7 @@ module rl_pipe_decode
   assign upgrade_as_sharer = (op_i.kind == PopUpgrade) && sf_sharer;
   assign closed = lookup_i.llc_closed || lookup_i.sf_closed;
   assign no_translation = lookup_i.err_no_slot || lookup_i.err_map;
+  assign sf_lost = lookup_i.sf_marked && !lookup_i.sf_hit;
 
   // Error of a core request, in order of precedence
   res_status_e request_error;
@@ -258,7 +260,7 @@ module rl_pipe_decode
             action.status = shared_request ? ResMiss : ResDone;
           end else if (closed) begin
             action.status = ResClosed;
-          end else if (!lookup_i.sf_unowned && !sf_can_place(lookup_i)) begin
+          end else if (!lookup_i.sf_unowned && !sf_lost && !sf_can_place(lookup_i)) begin
             action.status = sf_full_status(lookup_i);
           end else if (!shared_request) begin
             // RD_UNIQUE or UPGRADE: the requester now holds the line in M
@@ -272,9 +274,11 @@ module rl_pipe_decode
             action.status = ResDone;
           end
 
-          // Record the new holders
+          // Record the new holders. The data has already gone to the requester, so a miss at a
+          // filter-marked offset finishes without an entry rather than wait for a way that an
+          // uncorrectable entry may hold until a command invalidates it.
           if ((action.status == ResDone || action.status == ResMiss) &&
-              !no_translation && !lookup_i.sf_unowned) begin
+              !no_translation && !lookup_i.sf_unowned && !sf_lost) begin
             if (shared_request) begin
               action = sf_write(action, lookup_i, 1'b0,
                                 (lookup_i.sf_hit ? lookup_i.sf_hit_sharers : '0) | requester);
@@ -292,6 +296,9 @@ module rl_pipe_decode
             action.status = ResDone;
           end else if (lookup_i.sf_closed) begin
             action.status = ResClosed;
+          end else if (sf_lost) begin
+            // Drop the update for the same reason as the snooped data above
+            action.status = ResDone;
           end else if (!sf_can_place(lookup_i)) begin
             action.status = sf_full_status(lookup_i);
           end else if (granted_exclusive) begin
