@@ -89,6 +89,7 @@ module rl_binv_buf
   typedef struct packed {
     cores_t     to_send;
     line_addr_t addr;
+    logic       behind;
   } serve_fields_t;
 
   typedef struct packed {
@@ -123,6 +124,7 @@ module rl_binv_buf
   logic                            dirty_q      [Entries];
   logic       [BeatCountWidth-1:0] beats_q      [Entries];
   logic                            commit_seen_q[Entries];
+  entries_t                        behind_q;
 
   entries_t                        is_free;
   entries_t                        wants_snoop;
@@ -207,12 +209,31 @@ module rl_binv_buf
   assign serve_vector = serve_selected.to_send;
   assign serve_addr = serve_selected.addr;
 
+  // Find another busy entry of a line, and whether one of them has started its round
+  entries_t push_same_line;
+  entries_t mig_push_same_line;
+  entries_t serve_same_line;
+  logic     serve_behind;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      push_same_line[entry] = !is_free[entry] && (addr_q[entry] == push_i.addr);
+      mig_push_same_line[entry] = !is_free[entry] && (addr_q[entry] == mig_push_i.addr);
+      serve_same_line[entry] = !is_free[entry] && !behind_q[entry] &&
+          !serve_onehot_q[entry] && (addr_q[entry] == serve_addr);
+    end
+  end
+
+  // A second entry of a line waits until the first is free, so that no core has two BACK_INV
+  // of the line outstanding. It takes its turn after its first send.
+  assign serve_behind = serve_selected.behind && (serve_same_line != '0);
+
   // Serve one entry until its last snoop is out, then take the next one in turn
   assign tracker_query_addr_o = serve_addr;
 
   // Hold the snoops of a line while a tracker of it is active, because a BACK_INV could
   // overtake that tracker's grant on another link. The entry yields to the next one meanwhile.
-  assign serve_blocked = serve_valid_q && tracker_query_hit_i;
+  assign serve_blocked = serve_valid_q && (tracker_query_hit_i || serve_behind);
   assign send_now = serve_valid_q && !serve_blocked && (serve_vector != '0) &&
       (!snp_valid_q || snp_ready_i);
   assign serve_pick = pick_round_robin(wants_snoop, serve_last_q);
@@ -475,7 +496,23 @@ module rl_binv_buf
       end
     end
 
-    assign serve_fields[entry] = '{to_send: to_send_q[entry], addr: addr_q[entry]};
+    assign serve_fields[entry] = '{
+            to_send: to_send_q[entry],
+            addr: addr_q[entry],
+            behind: behind_q[entry]
+        };
+
+    // Queue behind a busy entry of the same line, including a migration push of this cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        behind_q[entry] <= 1'b0;
+      end else if (push_here) begin
+        behind_q[entry] <= IsShared ? ((push_same_line != '0) ||
+            (mig_push_valid_i && mig_push_i.addr == push_i.addr)) : (mig_push_same_line != '0);
+      end else if (send_now && serve_onehot_q[entry]) begin
+        behind_q[entry] <= 1'b0;
+      end
+    end
     assign line_fields[entry] = '{addr: addr_q[entry], domain: domain_q[entry]};
 
     // Snoops to send and answers to collect
@@ -651,6 +688,40 @@ module rl_binv_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lbuf_read |-> 32'(lbuf_rd_id_i[IndexWidth-1:0]) < Entries)
   else $error("rl_binv_buf: line read beyond the last entry");
+
+  // Never hold a line under a tracker once the entry has sent its first BACK_INV
+  entries_t sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (is_free[entry]) begin
+          sent_q[entry] <= 1'b0;
+        end else if (send_now && serve_onehot_q[entry]) begin
+          sent_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      serve_valid_q && tracker_query_hit_i |-> !sent_q[serve_index_q])
+  else $error("rl_binv_buf: entry %0d sent BACK_INV while a tracker holds its line", serve_index_q);
+
+  // Send no BACK_INV of a line while another entry of it has sent one
+  entries_t sent_same_line;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      sent_same_line[entry] = sent_q[entry] && !serve_onehot_q[entry] &&
+          (addr_q[entry] == serve_addr);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_now |-> sent_same_line == '0)
+  else $error("rl_binv_buf: entry %0d sends while another entry of its line is open", serve_index_q);
 
   // Keep the entry state consistent
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_check
