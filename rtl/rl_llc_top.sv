@@ -645,6 +645,26 @@ module rl_llc_top
   // No operation enters the pipeline before every sweep is done
   a_no_issue_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid && op_ready |-> init_done);
+
+  // Push no filter victim whose line had an active tracker when the victim was picked at P4
+  logic       [Cfg.NumTrackers-1:0] p4_tracker_active;
+  line_addr_t [Cfg.NumTrackers-1:0] p4_tracker_addr;
+  logic       [Cfg.NumTrackers-1:0] push_tracker_line;
+
+  always_ff @(posedge clk_i) begin
+    p4_tracker_active <= tracker_active;
+    p4_tracker_addr   <= tracker_addr;
+  end
+
+  always_comb begin
+    for (int t = 0; t < Cfg.NumTrackers; t++) begin
+      push_tracker_line[t] = p4_tracker_active[t] && (p4_tracker_addr[t] == binv_push.addr);
+    end
+  end
+
+  a_push_not_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    binv_push_valid |-> push_tracker_line == '0);
 `endif
 
 endmodule
