@@ -219,6 +219,7 @@ module tb_home #(
   bit       sf_pressure;
   bit       llc_pressure;
   bit       binv_avail;
+  bit       sf_no_way;
 
   mesi_e    core_state     [  Cores] [Lines];
   line_t    core_data      [  Cores] [Lines];
@@ -373,7 +374,9 @@ module tb_home #(
 
       PopSnoopData: begin
         if (lookup.llc_closed || lookup.sf_closed) action.status = ResClosed;
-        else if (!filter_room) action.status = filter_full;
+        else if (lookup.sf_marked && !lookup.sf_hit) begin
+          if (pass.req == ReqRdShared) action = write_llc(action, lookup, 1'b1);
+        end else if (!filter_room) action.status = filter_full;
         else if (pass.req == ReqRdShared) begin
           action       = write_llc(action, lookup, 1'b1);
           action       = write_filter(action, lookup, 1'b0, listed | me);
@@ -386,6 +389,7 @@ module tb_home #(
 
       PopSfUpdate: begin
         if (lookup.sf_closed) action.status = ResClosed;
+        else if (lookup.sf_marked && !lookup.sf_hit) action.status = ResDone;
         else if (!filter_room) action.status = filter_full;
         else if (pass.flags[PopFlagExclusive]) action = write_filter(action, lookup, 1'b1, me);
         else action = write_filter(action, lookup, 1'b0, listed | me);
@@ -422,7 +426,7 @@ module tb_home #(
     lookup.sf_hit = sf_valid[index];
     lookup.sf_hit_excl = sf_excl[index];
     lookup.sf_hit_sharers = sf_sharers[index];
-    lookup.sf_victim_ok = 1'b1;
+    lookup.sf_victim_ok = !sf_no_way;
     lookup.sf_victim_valid = sf_pressure;
     lookup.sf_victim_addr = line_addr(63);
     lookup.sf_victim_sharers = sf_pressure ? sharers_t'(1) : '0;
@@ -507,7 +511,10 @@ module tb_home #(
     pipe_action_t expected;
     expected = result.action;
     decode_compares++;
-    if (decoded.status != expected.status || decoded.grant != expected.grant ||
+    // A replay carries no grant, so its grant field is not compared
+    if (decoded.status != expected.status ||
+        (decoded.grant != expected.grant &&
+         !(expected.status inside {ResClosed, ResNoWay, ResNoBuffer})) ||
         decoded.data_read_core != expected.data_read_core || decoded.sf_we != expected.sf_we ||
         (expected.sf_we && (decoded.sf_new_valid != expected.sf_new_valid ||
                             decoded.sf_new_excl != expected.sf_new_excl ||
@@ -996,6 +1003,81 @@ module tb_home #(
           "%s: read issued at cycle %0d, completion left at cycle %0d", name,
           txn_issue[second_core][second], txn_sent[first_core][first]));
     check(txn_state[second_core][second] == MesiE, $sformatf("%s: read grant is not E", name));
+  endtask
+
+  // Start a request whose first pass snoops the other sharer, then remove the line's filter entry
+  // as a migration window displaces it. The later pass finds no way, or no free entry for its
+  // victim, and sleeps. The line must stay busy for back-invalidations from the snoop until the
+  // request is granted, and the request must finish once room is freed.
+  task automatic run_later_sleep(input string name, input int core, input req_op_e request_op,
+                                 input int index, input bit no_way);
+    txn_id_t txn;
+    int      other;
+    int      snooped;
+    int      free_cycles;
+    int      passes;
+
+    other = (core + 1) % Cores;
+    sf_valid[index] = 1'b1;
+    sf_excl[index] = 1'b0;
+    sf_sharers[index] = (sharers_t'(1) << core) | (sharers_t'(1) << other);
+    core_state[core][index] = MesiS;
+    core_state[other][index] = MesiS;
+    llc_valid[index] = 1'b0;
+    line_probe = line_addr(index);
+    snooped = snoops_to[other];
+    send_request(core, request_op, index, 1, txn);
+    while (snoops_to[other] == snooped && cycle < WatchdogCycles) @(posedge clk);
+    check(snoops_to[other] == snooped + 1, $sformatf("%s: other sharer not snooped", name));
+
+    // Remove the entry and leave no room for it
+    sf_valid[index] = 1'b0;
+    sf_sharers[index] = '0;
+    if (no_way) begin
+      sf_no_way = 1'b1;
+    end else begin
+      sf_pressure = 1'b1;
+      binv_avail  = 1'b0;
+    end
+
+    // Count the cycles in which the line is free while the request sleeps
+    free_cycles = 0;
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      if (!binv_line_busy) free_cycles++;
+    end
+    passes = issues_of_kind[request_op == ReqUpgrade ? PopUpgrade : PopRead];
+    repeat (40) begin
+      @(posedge clk);
+      #1;
+      if (!binv_line_busy) free_cycles++;
+    end
+    check(!txn_done[core][txn], $sformatf("%s: request finished without a filter way", name));
+    check(issues_of_kind[request_op == ReqUpgrade ? PopUpgrade : PopRead] == passes,
+          $sformatf("%s: later pass polled while asleep", name));
+
+    // Free room and wake the tracker
+    sf_no_way   = 1'b0;
+    sf_pressure = 1'b0;
+    binv_avail  = 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b1;
+    @(posedge clk);
+    binv_freed <= 1'b0;
+    while (!txn_done[core][txn] && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      #1;
+      if (!binv_line_busy) free_cycles++;
+    end
+    $display("[%0d] %s: granted %s, line free for %0d cycles while started", cycle, name,
+             txn_state[core][txn].name(), free_cycles);
+    check(free_cycles == 0, $sformatf("%s: line free for back-invalidations for %0d cycles", name,
+                                      free_cycles));
+    wait_done(core, txn, name);
+    check(txn_data[core][txn] && txn_state[core][txn] == MesiM, $sformatf(
+          "%s: no data with grant M", name));
+    expect_filter(index, 1, 1, sharers_t'(1) << core, name);
   endtask
 
   task automatic release_acks(input int core);
@@ -1810,6 +1892,7 @@ module tb_home #(
     llc_pressure  = 1'b0;
     last_wq_done  = -1;
     binv_avail    = 1'b1;
+    sf_no_way     = 1'b0;
     hold_issue    = 1'b0;
     credit_open   = 1'b0;
     credit_shut   = 1'b0;
@@ -1985,8 +2068,8 @@ module tb_home #(
     check(issued >= 1, "filter pending: no filter update pass");
     line_probe = line_addr(3);
     #1;
-    check(!binv_line_busy && probe_held,
-          "line query: a tracker asleep for a free entry must not hold back-invalidations");
+    check(binv_line_busy && probe_held,
+          "line query: a tracker asleep for a free entry must hold back-invalidations");
     expect_filter(3, 0, 0, '0, "filter pending before a free entry");
     binv_avail = 1'b1;
     @(posedge clk);
@@ -1996,6 +2079,12 @@ module tb_home #(
     repeat (20) @(posedge clk);
     expect_filter(3, 1, 1, 8'b0000_0001, "filter pending after a free entry");
     sf_pressure = 1'b0;
+
+    $display("[%0d] Started requests hold their line while a later pass sleeps for room", cycle);
+    run_later_sleep("rd_unique way sleep", 4, ReqRdUnique, 17, 1'b1);
+    run_later_sleep("rd_unique entry sleep", 5, ReqRdUnique, 18, 1'b0);
+    run_later_sleep("upgrade way sleep", 6, ReqUpgrade, 19, 1'b1);
+    run_later_sleep("upgrade entry sleep", 2, ReqUpgrade, 25, 1'b0);
 
     $display("[%0d] Requests of a domain without a resident slot: ERROR", cycle);
     nonresident[5] = 1'b1;
