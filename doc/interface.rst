@@ -828,9 +828,13 @@ A tracker has made its first pass when a pass of its request has left the
 tag pipeline without being turned back (by a closed block, or for want of a
 way or a buffer). A back-invalidation entry whose line has an active tracker
 that has made its first pass sends its BACK_INV snoops only after that tracker
-has finished, so a BACK_INV never overtakes a grant of the same line. A
-tracker that has not made its first pass waits behind the entry instead,
-because waiting for it would deadlock. A WRITEBACK waits behind an active entry of
+has finished. This holds also while a later pass of the tracker waits for a
+filter way or a free back-invalidation entry, so the request's later passes
+and its grant go before the BACK_INV snoops, and a BACK_INV never overtakes a
+grant of the same line. A tracker that has not made its first pass waits
+behind the entry instead, because waiting for it would deadlock. An entry made
+while another entry of its line is active sends its BACK_INV snoops only after
+that entry is free. A WRITEBACK waits behind an active entry of
 its line before its WB_PULL is sent. Once pulled, it does not hold back a
 BACK_INV until its one pass has been made, so the core can get BACK_INV while
 its pulled write-back is outstanding.
@@ -1495,7 +1499,12 @@ sharers, so memory may be stale for that line. A WRITEBACK from the owner is
 accepted at an LLC-marked offset, because the core holds the newest data. It is
 written in place on an LLC hit and to memory, without allocating, on a miss.
 Dirty data that answers a SNP_SHARED is handled in the same way when the mark
-is set after the read's first pass. A WRITEBACK that misses in the filter at a
+is set after the read's first pass. A read whose data has already been sent
+when its filter entry is written (after dirty data from a snooped owner, or
+after an LLC hit that found no filter way) and that then misses in the filter
+at a filter-marked offset completes without a filter entry. The requester's
+copy is then not listed, as with a lost entry. The read does not wait for a
+way, because only a command can invalidate an uncorrectable entry. A WRITEBACK that misses in the filter at a
 filter-marked offset has its pulled data dropped and completes with ERROR,
 because the block cannot tell whether the core still owns the line, and the
 loss is logged with the line address.
@@ -1685,7 +1694,12 @@ reference model must accept both.
        WRITEBACK turned back this way keeps the data that it pulled and is
        not pulled again. A pass turned back by an owner write is
        issued again when the owner write reopens the block. Data and states
-       are as if the request had arrived after the commit.
+       are as if the request had arrived after the commit, except that a
+       request that sent its snoops before the close keeps their outcome and
+       is granted after the commit. If the window displaces the filter entry
+       of that request's line, the entry's BACK_INV snoops follow the
+       request's completion and go to the cores that the entry listed at the
+       close, the requester included.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration

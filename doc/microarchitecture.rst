@@ -451,6 +451,36 @@ entry whose line has an active tracker, and the lookup is turned back with
 back-invalidation push of its own line. The home gives the pipeline every
 tracker's ``tracker_active`` bit and line (``tracker_addr``).
 
+A read or upgrade keeps holding its line until it retires, also while a later
+pass sleeps for a filter way (``ResNoWay``) or a free shared entry
+(``ResNoBuffer``). Its later passes replay to ``PhaseIssue`` and do not check
+the buffer, because no entry of the line can have sent a BACK_INV while the
+tracker holds it. The sleep cannot wait on an entry that waits for the
+tracker:
+
+* The victim rule above keeps every shared entry away from a line with a
+  holding tracker. A shared entry needs only core answers, at most one
+  ``PopBinvData`` pass and one memory write, so one frees and
+  ``binv_freed`` wakes the tracker.
+* A way sleep needs a filter miss. The refused victims' lines have active
+  trackers that finish on their own, and each retirement raises
+  ``space_freed``.
+* A later pass that misses at a filter-marked offset finishes without an
+  entry instead of sleeping (``PopSnoopData`` and ``PopSfUpdate``, as a read's
+  first pass does). Every owned way can hold an uncorrectable entry that only
+  a command invalidates, and the command start waits for ``reserve_free``,
+  which a reserve entry of the tracker's line would hold low.
+* Only the reserve entries that a migration window displaced can wait for a
+  holding tracker. They delay the next command, never the tracker.
+
+The buffer also keeps two entries of one line apart. A push whose line
+already has a busy entry is marked ``behind_q``, and while it is served it
+yields whenever another busy entry of the line is not marked. The mark is
+cleared at the entry's first BACK_INV, so the next entry of the line waits for
+it in turn. The older entry never waits for a tracker that sleeps for room,
+so the wait ends. The compare runs on the served entry's line beside the
+tracker query and stays off the filter's P4 victim pick.
+
 At P4 the filter compares every way of its lookup row with the line of every
 active tracker. A line has one tracker at most. The lookup row already holds
 every write that the lookup needs (the writes of the passes two and three
