@@ -1239,3 +1239,82 @@ and no synthesis of the arbiter is reported here.
        allows one grant of each tracker that was waiting before the pass.
      - ``unit/home_turn``, ``unit/home_slots`` (one grant of each waiting
        tracker, and the total)
+
+BACK_INV order behind a sleeping tracker
+----------------------------------------
+
+A started read or upgrade whose later pass slept for a filter way or a free
+shared entry released its line, so the BACK_INV round of a filter entry that
+a migration window had displaced could overtake its grant. The change keeps
+the line held until the tracker retires (row O0). A review of the written
+proposal, made by reading the RTL before it was built, found rows O1 to O3,
+and the fixes below are the design that is built. ``unit/home`` ran on the
+small build in the simulator and in Verilator. The top-level tests
+``binv_after_started_request``, ``smoke_mix``, ``all_hit_mix``,
+``flush_request_storm``, ``mig_window_saturated``, ``window_hold``,
+``sf_busy_victims``, ``sf_set_burst`` and ``random_multi`` ran on both builds
+in both simulators. ``flush_request_storm`` fails on the large build with the
+same BACK_INV-before-ERROR order message on the tree before the change, and
+every other run passed. ``all_hit_mix`` measured 3,500 lookups in 4,000
+cycles on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O0
+     - An RD_UNIQUE or UPGRADE snoops the other sharers, a filter MIGRATE
+       with release displaces its line's entry into a reserve entry, and the
+       later pass after the commit finds no filter way or no free shared
+       entry. While it sleeps, the reserve entry sends its BACK_INV, and the
+       request is then granted with the round open.
+     - protocol rule broken at the snoop link
+     - ``holds_line_o`` is ``active_o && settled``, sleeps included. The
+       victim rule keeps shared entries off held lines, so no sleep waits
+       for an entry that waits for the tracker.
+     - ``unit/home`` (RD_UNIQUE and UPGRADE, each asleep for a way and for an
+       entry, line busy in every cycle from the snoop to the grant). The
+       cases fail with the old ``holds_line_o``. No top-level test
+       reproduces the timing yet.
+   * - O1
+     - Every owned filter way of the set holds an uncorrectable entry. A
+       later ``PopSnoopData`` or ``PopSfUpdate`` pass that misses finds no
+       eligible way and sleeps while holding its line, so the line's reserve
+       entry never frees, ``reserve_free`` stays low and the MIGRATE that
+       would invalidate the ways never starts.
+     - hang of the command queue
+     - Both passes finish without a filter entry on a miss at a
+       filter-marked offset, as a read's first pass completes with ERROR
+       there. Snooped dirty data of an RD_SHARED is still placed.
+     - ``unit/home`` reference decode of every pass. No directed test with
+       injected errors was written.
+   * - O2
+     - The proposed assertion that a shared push never names an active
+       tracker's line fires when a tracker of the victim's line is allocated
+       in the cycle of the pick. The proposed buffer assertion compared
+       ``to_send_q`` with ``pending_q``, which holds again after the answers,
+       and it read entry 0 when nothing was served.
+     - false failure, missed fault
+     - The push is compared with the trackers active at P4, when the victim
+       was picked (``rl_llc_top``). The buffer assertion is gated by
+       ``serve_valid_q`` and uses a flag set at the entry's first send.
+     - every top-level run above. No directed case for the same-cycle
+       allocation was written.
+   * - O3
+     - After the grant the reserve entry sends its BACK_INV round, and a
+       filter miss to the same set picks the line's new way as its victim.
+       A second shared entry then sends BACK_INV to a core that has not
+       answered the first.
+     - protocol rule broken at the snoop link
+     - A push that finds a busy entry of its line is marked behind and, when
+       served, yields while an unmarked busy entry of the line exists. The
+       mark clears at its first send. The compare is on the served line in
+       the buffer, off the filter's P4 victim pick. An assertion checks that
+       no entry sends while another entry of its line has sent.
+     - the buffer assertion in every top-level run above, and the order
+       monitor of the top-level testbench. No directed test was written.
