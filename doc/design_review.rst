@@ -1260,6 +1260,26 @@ same BACK_INV-before-ERROR order message on the tree before the change, and
 every other run passed. ``all_hit_mix`` measured 3,500 lookups in 4,000
 cycles on both builds.
 
+The change was then merged with the hold of a pass in flight and the wait for
+a sent completion, so the line is held while a pass is in flight and from the
+first settled pass until the tracker retires. On the merged tree, ``make
+lint``, ``make elab``, the unit testbenches of the changed modules
+(``unit/home``, ``unit/home_resv``, ``unit/home_slots``, ``unit/home_turn``,
+``unit/tag_pipe`` and ``unit/lookup_ni``) ran in both simulators. The
+top-level tests ``flush_deferred_filter_update``, ``flush_request_storm``,
+``flush_under_traffic``, ``flush_error_before_binv``,
+``mig_window_saturated``, ``binv_after_started_request``,
+``wb_done_holds_line`` and ``smoke_mix`` ran on both builds in both
+simulators. All of them passed except ``flush_request_storm`` on the large
+build and ``flush_under_traffic`` on the small build. In these two, the
+buffer assertion of row O2 fires first on the flush race of the known issues
+(a request whose check passed before a flush entry of its line was made), and
+the order monitor then reports the late BACK_INV. In Verilator the assertion
+stops the run, so the rest of those two tests is not checked there. ``make
+model`` found no error in its seven models, whose text the change leaves
+alone, and caught its four mutants. Synthesis, layout, ``make mutants`` and
+``make formal`` were not run on the merged tree.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 12 30 20
@@ -1276,9 +1296,10 @@ cycles on both builds.
        entry. While it sleeps, the reserve entry sends its BACK_INV, and the
        request is then granted with the round open.
      - protocol rule broken at the snoop link
-     - ``holds_line_o`` is ``active_o && settled``, sleeps included. The
-       victim rule keeps shared entries off held lines, so no sleep waits
-       for an entry that waits for the tracker.
+     - ``holds_line_o`` is ``active_o && settled``, sleeps included, and
+       after the merge also high while a pass is in flight. The victim rule
+       keeps shared entries off held lines, so no sleep waits for an entry
+       that waits for the tracker.
      - ``unit/home`` (RD_UNIQUE and UPGRADE, each asleep for a way and for an
        entry, line busy in every cycle from the snoop to the grant). The
        cases fail with the old ``holds_line_o``. No top-level test

@@ -671,7 +671,9 @@ Units changed in this release
 ``rl_mesh_port``, ``rl_regs``, ``rl_binv_buf`` and ``rl_home`` were laid out
 with the same flow and settings as the units above. ``rl_mesh_port`` and
 ``rl_regs`` ran on commit 90fa3c1 and ``rl_binv_buf`` and ``rl_home`` on
-commit 565417d. The RTL of each of these units is that of this tree. Every
+commit 565417d. The RTL of ``rl_mesh_port`` and ``rl_regs`` is that of this
+tree. ``rl_binv_buf`` and ``rl_home`` changed later, when a started
+tracker's line was held through its sleeps, and were not laid out again. Every
 net is routed, the router left no DRC violation, and each routed netlist was
 proved equal to its RTL. Every figure passes except the setup slack of the
 small ``rl_home`` at WC, which misses by 114.0 ps on a path from a tracker's

@@ -96,7 +96,8 @@ final tree timed it too (see Results).
 Results
 -------
 
-The final tree (commit 565417d, whose RTL is that of this tree) was
+The tree of commit 565417d, before a started tracker's line was held through
+its sleeps (not synthesized since), was
 synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
 synth-large SYNTH_THREADS=3``, once each, with the reset's release timed, on a
 loaded machine. The large build meets the clock in both figures. The small
