@@ -2280,6 +2280,7 @@ task automatic run_test();
       if (!found) run_queue_test(test_name, found);
       if (!found) run_stream_test(test_name, found);
       if (!found) run_fault_test(test_name, found);
+      if (!found) run_recheck_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase
