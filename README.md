@@ -23,7 +23,7 @@ fields, and the release of the reset is timed in synthesis and in every unit
 layout. The large build meets the 3.0 ns clock in `make synth`, and the small
 build misses it by 33.4 ps in the static report. The known issues list this
 and the other unmet targets, open faults and limits of the design, with their
-best figures. No test has shown a data corruption or a hang. A line or sharer
+best figures. No test has shown a hang. Two tests show a coherence error and lost write-back data when a first pass issues after an entry of its line was made (see the known issues). A line or sharer
 list whose entry has an uncorrectable error can be lost when its block is
 released or flushed, which is the error's own loss and is logged, and each
 wait that the known issues name ends once the domain or the cores that it
@@ -236,6 +236,7 @@ there.
 
 | Issue | Reason |
 |---|---|
+| First pass after an entry of its line | A request whose check passed before a back-invalidation entry of its line was made issues its first pass without being turned back, unless a closed block turns it back. A read or upgrade whose first pass waits for data-out credits across a filter MIGRATE that displaces the line's entry is granted E or M while another core still holds the line, and the BACK_INV follows. A pulled WRITEBACK whose beats arrive after a FLUSH_DOMAIN or a filter MIGRATE has made the entry drops its data as stale and sends WB_DONE, so the core answers the BACK_INV with NO_COPY and memory keeps the old value. The interface specification (Read-hit latency, Per-address order) and rule 3 of the protocol models forbid both. `recheck_read_across_commit` and `recheck_flush_writeback` show it on both builds, in both simulators, and are listed as known failures. The mend is not merged. |
 | BACK_INV ahead of a refused request's ERROR | A request whose check of the back-invalidation buffer passed just before a FLUSH_DOMAIN made an entry of its line still issues its first pass, so the entry's BACK_INV can leave before the request's ERROR, which the interface specification (Per-address order) forbids. No grant is involved, and no data was wrong. The port monitor of the testbench reports it in `flush_request_storm` (large), `flush_under_traffic` (small) and, on some timings, `flush_error_before_binv`, which are listed as known failures. In the first two, the back-invalidation buffer's assertion that no entry that has sent is held under a tracker fires first, and in Verilator it stops the run. The mend is not built. |
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Every idle slot follows a booking, and the passes then ready are reads or passes of the domain just issued. Prints show the request queue holding write-backs of every domain, but a write-back spends its check, WB_PULL and both data beats before it asks for a pass, and one request leaves the queue a cycle. No fix is built. |
 | Clock of the small build | `make synth` on the final tree meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
