@@ -1662,6 +1662,40 @@ observation port.
        exactly in the LLC miss cases. Besides the monitor, it fails a BACK_INV
        of X between the request's first pass and its COMP_ACK, and one that a
        later pass of the request follows. The request must be granted M.
+   * - ``recheck_read_across_commit``
+     - filter column 1 of chunk 0 is full at the line's offset, so a filter
+       MIGRATE of column 0 into column 1 displaces the entry of line X. The
+       mesh stop keeps back data-out credits until the block holds none, and
+       core 0 then sends its request for X, whose first pass cannot issue.
+       The other holders keep the entry's BACK_INV unanswered for 300 cycles
+       after the credits come back. Four rounds are run: RD_SHARED with core
+       1 holding X in E, RD_UNIQUE with core 1 holding it in M and the
+       request sent inside the window, UPGRADE with cores 0 and 2 sharing X
+       (offsets 15, 15 and 5, credits back after the commit), and a RD_SHARED
+       at offset 5 whose credits come back inside the window, so that the
+       closed block turns its pass back. The test fails unless the request
+       credit came back before the BACK_INV and the first pass followed both
+       the BACK_INV and the credits' return (after the commit slot in the
+       first three rounds, before it in the last). Besides the reference
+       model's holder and data checks and the order monitor, it fails a
+       grant to core 0 while a BACK_INV of X is unanswered, and a later read
+       from core 3 must return the newest version of X.
+   * - ``recheck_flush_writeback``
+     - core 1 holds X in M and sends WRITEBACK. The mesh stop holds core 1's
+       data-in beats after WB_PULL, and core 1 keeps the BACK_INV of X
+       unanswered for 300 cycles after the beats have gone. In two rounds
+       the WRITEBACK is sent 100 cycles after FLUSH_DOMAIN of domain 1 was
+       pushed, and its beats go 0 or 600 cycles after the flush's BACK_INV of
+       X. In two more a filter MIGRATE into a column that is full at X's
+       offset (15) is pushed after the WB_PULL, and the beats go 8 or 568
+       cycles after the BACK_INV, inside the window or after the commit. The
+       test fails unless WB_PULL came before the BACK_INV and the write-back
+       made a pass after its beats were released (after the commit slot in
+       the 568-cycle round). It fails a WB_DONE or ERROR while a BACK_INV of
+       X that was sent before the write-back's first pass is unanswered.
+       After the flush, memory must hold the version that core 1 wrote back,
+       and once the domain is resident again, or after the MIGRATE, a read
+       from core 3 must return it.
    * - ``all_hit_random_windows``
      - four domains of 64 lines each (two logical chunks, 16 offsets, two
        tags), each line owned by one core of its domain, read, modified and
