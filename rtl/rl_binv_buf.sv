@@ -332,6 +332,7 @@ module rl_binv_buf
           core: '0,
           txn: '0,
           first: 1'b0,
+          recheck: 1'b0,
           books_data: 1'b0,
           books_room: 1'b0,
           dirty: 1'b1,

@@ -346,10 +346,17 @@ module rl_pipe_decode
         end
       endcase
 
+      // Turn back a flagged first pass ahead of every other status, errors included. A migration
+      // entry of its line was made after the order check, and that entry has to go first.
+      if (op_i.first && op_i.recheck) begin
+        action        = '0;
+        action.status = ResRecheck;
+      end
+
       // Count each core request once, on the pass that settles it
       action.count_access = op_i.first &&
           (op_i.kind == PopRead || op_i.kind == PopUpgrade || op_i.kind == PopWriteback) &&
-          !(action.status inside {ResClosed, ResNoWay, ResNoBuffer}) &&
+          !(action.status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck}) &&
           (action.status < ResErrSlot);
       action.count_miss = action.count_access && !lookup_i.llc_hit;
 
@@ -363,7 +370,7 @@ module rl_pipe_decode
   logic replay_or_error;
   logic writes_state;
 
-  assign replay_or_error = (action.status inside {ResClosed, ResNoWay, ResNoBuffer}) ||
+  assign replay_or_error = (action.status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck}) ||
       (action.status >= ResErrSlot);
   assign writes_state = action.llc_tag_we || action.data_write || action.victim_wb ||
       action.sf_we || action.sf_victim_binv;
@@ -372,6 +379,13 @@ module rl_pipe_decode
   always_comb begin
     assert final (!(op_i.valid && replay_or_error && writes_state))
     else $error("rl_pipe_decode: status %s with a write", action.status.name());
+  end
+
+  // Turn back a flagged first pass with no action at all
+  always_comb begin
+    assert final (!(op_i.valid && action.status == ResRecheck &&
+                    (action.data_read_core || action.grant != MesiI || writes_state)))
+    else $error("rl_pipe_decode: turned-back first pass with an action");
   end
 
   // Allocate only into a victim way, and only for a pass that booked its buffers

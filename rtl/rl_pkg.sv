@@ -538,6 +538,8 @@ package rl_pkg;
     core_id_t   core;
     txn_id_t    txn;
     logic       first;
+    // A first pass whose line got a migration entry after its order check
+    logic       recheck;
     logic       books_data;
     logic       books_room;
     logic       dirty;
@@ -600,7 +602,7 @@ package rl_pkg;
     ResDataSent   = 4'd1,
     ResMiss       = 4'd2,
     ResSnoop      = 4'd3,
-    ResPull       = 4'd4,
+    ResRecheck    = 4'd4,
     ResStale      = 4'd5,
     ResClosed     = 4'd6,
     ResNoWay      = 4'd7,
