@@ -68,6 +68,8 @@ module rl_home
     output line_addr_t binv_query_addr_o,
     input  logic       binv_query_hit_i,
     input  logic       binv_freed_i,
+    input  logic       mig_push_valid_i,
+    input  line_addr_t mig_push_addr_i,
 
     // Lines with a tracker that holds them, for which a migration's back-invalidation waits
     input  line_addr_t binv_line_addr_i,
@@ -282,6 +284,24 @@ module rl_home
   // Trackers
   // ---------------------------------------------------------------------------
 
+  // Register the migration push, so that the trackers' line compares start at flops
+  logic       mig_push_valid_q;
+  line_addr_t mig_push_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mig_push_valid_q <= 1'b0;
+    end else begin
+      mig_push_valid_q <= mig_push_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mig_push_valid_i) begin
+      mig_push_addr_q <= mig_push_addr_i;
+    end
+  end
+
   for (genvar t = 0; t < Trackers; t++) begin : gen_tracker
     rl_home_tracker #(
         .Cfg  (Cfg),
@@ -299,6 +319,8 @@ module rl_home
         .check_gnt_i      (check_gnt[t]),
         .check_hit_i      (binv_query_hit_i),
         .binv_freed_i     (binv_freed_i),
+        .mig_push_valid_i (mig_push_valid_q),
+        .mig_push_addr_i  (mig_push_addr_q),
         .issue_req_o      (issue_req[t]),
         .issue_fresh_o    (issue_fresh[t]),
         .issue_op_o       (issue_op[t]),

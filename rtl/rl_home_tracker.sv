@@ -24,6 +24,10 @@ module rl_home_tracker
     input  logic check_hit_i,
     input  logic binv_freed_i,
 
+    // Registered migration push of a back-invalidation entry
+    input logic       mig_push_valid_i,
+    input line_addr_t mig_push_addr_i,
+
     // Pipeline passes
     output logic                            issue_req_o,
     output logic     [IssueFreshCopies-1:0] issue_fresh_o,
@@ -186,6 +190,31 @@ module rl_home_tracker
 
   assign snoop_finished = (snoop_todo == '0) && (snoop_wait == '0) &&
       (!snoop_data || beats == 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Migration entry made behind the order check
+  // ---------------------------------------------------------------------------
+
+  // Flag a migration push of the line from the cycle after a passed check until the first pass
+  // issues. The check counts a push of its own cycle, and the push data comes registered, so the
+  // flag covers pushes up to the second cycle before the grant. A later push cannot send before
+  // the pass is in flight, which holds its line. The flag drops outside those phases, so it is
+  // clear whenever a pass other than a first pass after a passed check asks to issue.
+  logic recheck;
+  logic recheck_armed;
+
+  assign recheck_armed = !settled &&
+      (phase inside {PhaseIssue, PhaseComplete, PhaseSent, PhasePull});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recheck <= 1'b0;
+    end else if (!recheck_armed) begin
+      recheck <= 1'b0;
+    end else if (mig_push_valid_i && mig_push_addr_i == request.addr) begin
+      recheck <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Issue request flags
@@ -377,7 +406,7 @@ module rl_home_tracker
             if (queued_write) begin
               wq_wait <= 1'b1;
             end
-            if (!(status inside {ResClosed, ResNoWay, ResNoBuffer})) begin
+            if (!(status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck})) begin
               settled <= 1'b1;
             end
             unique case (status)
@@ -397,6 +426,11 @@ module rl_home_tracker
                   phase           <= PhaseSleep;
                   sleep_on_commit <= 1'b0;
                 end
+              end
+
+              // Check again, and wait behind the entry made after the first check
+              ResRecheck: begin
+                phase <= PhaseCheck;
               end
 
               ResSnoop: begin
@@ -616,6 +650,7 @@ module rl_home_tracker
     issue_op_o.core = request.core;
     issue_op_o.txn = request.txn;
     issue_op_o.first = pass_first;
+    issue_op_o.recheck = recheck;
     issue_op_o.books_data = (pass_kind == PopRead) || (pass_kind == PopUpgrade);
     issue_op_o.books_room = pass_books_room(pass_kind, request.op);
     issue_op_o.dirty = (pass_kind == PopWriteback) || (pass_kind == PopSnoopData);
@@ -718,6 +753,17 @@ module rl_home_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    entered_q == {FreshCopies{(phase == PhaseIssue) && !in_issue_q}})
   else $error("rl_home_tracker: fresh flag differs from the phase");
+
+  // Ask with the flag only for a first pass that follows a passed check
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   recheck && phase == PhaseIssue |-> pass_first && !settled)
+  else $error("rl_home_tracker: later pass flagged for a second check");
+
+  // Turn back only a flagged pass, and send it to the check
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_here && status == ResRecheck |-> result_i.op.recheck && pass_first
+                   ##1 phase == PhaseCheck && !recheck)
+  else $error("rl_home_tracker: turned-back pass did not return to the check");
 
   // verilator lint_on SYNCASYNCNET
 `endif

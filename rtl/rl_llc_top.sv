@@ -392,6 +392,8 @@ module rl_llc_top
       .binv_query_addr_o(binv_query_addr),
       .binv_query_hit_i (binv_query_hit),
       .binv_freed_i     (binv_freed),
+      .mig_push_valid_i (mig_push_valid),
+      .mig_push_addr_i  (mig_push.addr),
       .binv_line_addr_i (tracker_query_addr),
       .binv_line_busy_o (tracker_query_hit),
       .rd_req_valid_o   (rd_req_valid),
@@ -665,6 +667,43 @@ module rl_llc_top
   a_push_not_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     binv_push_valid |-> push_tracker_line == '0);
+
+  // A first pass that is not turned back had no busy back-invalidation entry of its line in the
+  // cycle before its issue. This queries the buffer's entries a second time, apart from the
+  // order check and the trackers' flags. An entry made in that cycle or later waits for the pass.
+  localparam int unsigned BinvEntries = Cfg.BinvShared + Cfg.BinvReserve;
+
+  logic [   BinvEntries-1:0] binv_busy_q;
+  logic [2**HomeIdWidth-1:0] first_behind_entry;
+  logic                      issue_line_busy;
+
+  always_comb begin
+    issue_line_busy = 1'b0;
+    for (int entry = 0; entry < BinvEntries; entry++) begin
+      if (binv_busy_q[entry] && u_binv_buf.addr_q[entry] == op.addr) begin
+        issue_line_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    binv_busy_q <= ~u_binv_buf.is_free;
+    if (op_valid && op_ready && !op.id[HomeIdBinvBit] && op.first) begin
+      first_behind_entry[op.id] <= issue_line_busy;
+    end
+  end
+
+  a_first_pass_behind_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid && result.op.valid && !result.op.id[HomeIdBinvBit] && result.op.first &&
+    !(result.action.status inside {ResRecheck, ResClosed, ResNoWay, ResNoBuffer})
+    |-> !first_behind_entry[result.op.id])
+  else
+    $error(
+        "rl_llc_top: first pass of home_id %0d not turned back behind a busy entry of %h",
+        result.op.id,
+        result.op.addr
+    );
 `endif
 
 endmodule
