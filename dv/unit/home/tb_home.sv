@@ -114,6 +114,8 @@ module tb_home #(
   logic                                             binv_query_hit;
   logic                                             binv_freed;
   logic                                             binv_line_busy;
+  logic                                             mig_push_valid;
+  line_addr_t                                       mig_push_addr;
   logic          [Cfg.NumTrackers-1:0]              tracker_active;
   line_addr_t    [Cfg.NumTrackers-1:0]              tracker_addr;
   logic                                             probe_held;
@@ -171,6 +173,8 @@ module tb_home #(
       .binv_query_addr_o(binv_query_addr),
       .binv_query_hit_i (binv_query_hit),
       .binv_freed_i     (binv_freed),
+      .mig_push_valid_i (mig_push_valid),
+      .mig_push_addr_i  (mig_push_addr),
       .binv_line_addr_i (line_probe),
       .binv_line_busy_o (binv_line_busy),
       .rd_req_valid_o   (rd_req_valid),
@@ -404,6 +408,12 @@ module tb_home #(
 
       default: action.status = ResDone;
     endcase
+
+    // A flagged first pass is turned back before anything else
+    if (pass.first && pass.recheck) begin
+      action = '0;
+      action.status = ResRecheck;
+    end
     return action;
   endfunction
 
@@ -447,8 +457,9 @@ module tb_home #(
   bit hold_issue;
   bit credit_open;
   bit credit_shut;
+  int issue_from;
 
-  assign op_ready = rst_n && (frame != 3'd7) && !hold_issue;
+  assign op_ready = rst_n && (frame != 3'd7) && !hold_issue && (cycle >= issue_from);
 
   // Withhold data-out credits and stall the outbound links now and then
   always @(posedge clk) begin
@@ -514,7 +525,7 @@ module tb_home #(
     // A replay carries no grant, so its grant field is not compared
     if (decoded.status != expected.status ||
         (decoded.grant != expected.grant &&
-         !(expected.status inside {ResClosed, ResNoWay, ResNoBuffer})) ||
+         !(expected.status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck})) ||
         decoded.data_read_core != expected.data_read_core || decoded.sf_we != expected.sf_we ||
         (expected.sf_we && (decoded.sf_new_valid != expected.sf_new_valid ||
                             decoded.sf_new_excl != expected.sf_new_excl ||
@@ -652,12 +663,49 @@ module tb_home #(
     end
   end
 
+  // Results of the home's passes, in order
+  typedef struct {
+    int          cycle;
+    pipe_op_t    op;
+    res_status_e status;
+  } seen_result_t;
+
+  seen_result_t seen_results[$];
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid) begin
+      seen_results.push_back('{cycle, result.op, result.action.status});
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Back-invalidation buffer stand-in
   // ---------------------------------------------------------------------------
 
   logic       binv_busy[BinvSlots];
   line_addr_t binv_line[BinvSlots];
+
+  // One migration push of a line in a set cycle, which the check counts in that cycle
+  int         mig_push_at;
+  line_addr_t mig_push_line;
+  int         line_queries;
+
+  assign mig_push_valid = (cycle == mig_push_at);
+  assign mig_push_addr  = mig_push_line;
+
+  // Keep the pushed entry in slot 2 until the test frees it
+  always @(posedge clk) begin
+    if (rst_n && mig_push_valid) begin
+      binv_busy[2] = 1'b1;
+      binv_line[2] = mig_push_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && binv_query_addr == mig_push_line && binv_query_hit) begin
+      line_queries++;
+    end
+  end
 
   // Offer each queued pass from its due cycle, and none in the cycle after a pass is taken,
   // because the buffer reloads its output for a cycle after each pass
@@ -685,7 +733,7 @@ module tb_home #(
   end
 
   always_comb begin
-    binv_query_hit = 1'b0;
+    binv_query_hit = mig_push_valid && (mig_push_addr == binv_query_addr);
     for (int slot = 0; slot < BinvSlots; slot++) begin
       if (binv_busy[slot] && binv_line[slot] == binv_query_addr) begin
         binv_query_hit = 1'b1;
@@ -1078,6 +1126,129 @@ module tb_home #(
     check(txn_data[core][txn] && txn_state[core][txn] == MesiM, $sformatf(
           "%s: no data with grant M", name));
     expect_filter(index, 1, 1, sharers_t'(1) << core, name);
+  endtask
+
+  // Push a migration entry of the line after the order check, with the first pass held at the
+  // issue port until a set grant cycle. The push comes push_after_check cycles after the check
+  // when that is zero or more, else push_before_grant cycles before the grant.
+  task automatic run_recheck(input string name, input int core, input req_op_e request_op,
+                             input int index, input int push_after_check,
+                             input int push_before_grant, input bit turned_back);
+    txn_id_t txn;
+    int      checked;
+    int      grant_at;
+    int      first_result;
+    int      passes;
+    int      queries;
+    int      free_cycles;
+    int      freed_at;
+    bit      found;
+
+    if (request_op == ReqWriteback) begin
+      hold_modified(core, index, 32'h5E00_0000);
+    end else begin
+      llc_valid[index] = 1'b1;
+      llc_data[index]  = golden[index];
+    end
+    line_probe = line_addr(index);
+    mig_push_line = line_addr(index);
+    credit_open = 1'b1;
+    issue_from = 32'h7fff_ffff;
+    first_result = seen_results.size();
+    send_request(core, request_op, index, 1, txn);
+
+    // Find the check's answer
+    @(negedge clk);
+    while (binv_query_addr != line_addr(index) && cycle < WatchdogCycles) @(negedge clk);
+    checked = cycle;
+    queries = line_queries;
+    check(!binv_query_hit, $sformatf("%s: check found an entry", name));
+    if (push_after_check >= 0) begin
+      mig_push_at = checked + push_after_check;
+    end
+
+    // Let a write-back's beats arrive
+    if (request_op == ReqWriteback) begin
+      while (!txn_pulled[core][txn] && cycle < WatchdogCycles) @(negedge clk);
+      while (din_queue.size() != 0) @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+
+    // Open the issue port outside the migration slot
+    grant_at = cycle + 4 + (push_after_check < 0 ? push_before_grant : 0);
+    while (3'(int'(frame) + grant_at - cycle) == 3'd7) grant_at++;
+    if (push_after_check < 0) begin
+      mig_push_at = grant_at - push_before_grant;
+    end
+    issue_from = grant_at;
+    while (cycle <= grant_at) @(negedge clk);
+    check(txn_issue[core][txn] == grant_at, $sformatf(
+          "%s: first pass granted in cycle %0d, expected %0d", name, txn_issue[core][txn],
+          grant_at));
+
+    // Take the first pass's result
+    repeat (8) @(negedge clk);
+    found = 1'b0;
+    for (int k = first_result; k < seen_results.size(); k++) begin
+      if (!found && seen_results[k].op.core == core_id_t'(core) && seen_results[k].op.txn == txn)
+      begin
+        found = 1'b1;
+        check(seen_results[k].op.recheck == turned_back, $sformatf(
+              "%s: first pass flagged %0d, expected %0d", name, seen_results[k].op.recheck,
+              turned_back));
+        check((seen_results[k].status == ResRecheck) == turned_back, $sformatf(
+              "%s: first pass returned %s", name, seen_results[k].status.name()));
+      end
+    end
+    check(found, $sformatf("%s: no result of the first pass", name));
+
+    if (turned_back) begin
+      // Expect a second check that waits behind the entry with the line free
+      free_cycles = 0;
+      repeat (60) begin
+        @(negedge clk);
+        if (!binv_line_busy) free_cycles++;
+      end
+      check(!txn_done[core][txn], $sformatf("%s: completed while the entry was busy", name));
+      passes = 0;
+      for (int k = first_result; k < seen_results.size(); k++) begin
+        if (seen_results[k].op.core == core_id_t'(core) && seen_results[k].op.txn == txn) passes++;
+      end
+      check(passes == 1, $sformatf("%s: %0d passes while the entry was busy", name, passes));
+      check(probe_held && free_cycles == 60, $sformatf(
+            "%s: line held for %0d cycles behind the entry", name, 60 - free_cycles));
+      check(line_queries > queries, $sformatf("%s: no second check found the entry", name));
+
+      // Free the entry and expect the request to finish after it
+      binv_busy[2] = 1'b0;
+      binv_freed <= 1'b1;
+      @(posedge clk);
+      binv_freed <= 1'b0;
+      freed_at = cycle;
+      wait_done(core, txn, name);
+      check(txn_sent[core][txn] > freed_at || txn_ack[core][txn] > freed_at, $sformatf(
+            "%s: completed before the entry was free", name));
+    end else begin
+      // Expect the line held from the grant until the request is done
+      free_cycles = 0;
+      while (!txn_done[core][txn] && cycle < WatchdogCycles) begin
+        if (!binv_line_busy) free_cycles++;
+        @(negedge clk);
+      end
+      check(free_cycles == 0, $sformatf(
+            "%s: line free for %0d cycles with the entry waiting", name, free_cycles));
+      check(line_queries == queries, $sformatf("%s: checked again", name));
+      wait_done(core, txn, name);
+      binv_busy[2] = 1'b0;
+      binv_freed <= 1'b1;
+      @(posedge clk);
+      binv_freed <= 1'b0;
+    end
+    $display("[%0d] %s: check in cycle %0d, push in cycle %0d, grant in cycle %0d, %s", cycle,
+             name, checked, mig_push_at, grant_at, turned_back ? "turned back" : "not turned back");
+    mig_push_at = -1;
+    issue_from = 0;
+    credit_open = 1'b0;
   endtask
 
   task automatic release_acks(input int core);
@@ -1896,6 +2067,10 @@ module tb_home #(
     hold_issue    = 1'b0;
     credit_open   = 1'b0;
     credit_shut   = 1'b0;
+    issue_from    = 0;
+    mig_push_at   = -1;
+    mig_push_line = '1;
+    line_queries  = 0;
     backlog_check = 1'b0;
     cmp_hold      = 1'b0;
     bound_watch   = 1'b0;
@@ -2271,6 +2446,17 @@ module tb_home #(
     binv_freed <= 1'b0;
     wait_done(4, txn, "window replay");
     check(txn_state[4][txn] == MesiE, "window replay: grant is not E");
+
+    $display("[%0d] Migration entry made after the check turns the first pass back", cycle);
+    closing[1] = 1'b1;
+    run_recheck("refused read behind a flush entry", 1, ReqRdShared, 33, -1, 20, 1'b1);
+    check(txn_error[1][next_txn[1] - 1], "refused read behind a flush entry: no ERROR");
+    closing[1] = 1'b0;
+    run_recheck("push two cycles before the grant", 2, ReqRdUnique, 34, -1, 2, 1'b1);
+    run_recheck("write-back pushed in its pull", 3, ReqWriteback, 35, 2, 0, 1'b1);
+    check(llc_valid[35] && llc_data[35] == golden[35], "write-back pushed in its pull: data lost");
+    run_recheck("push in the cycle before the grant", 4, ReqRdUnique, 36, -1, 1, 1'b0);
+    run_recheck("push in the grant cycle", 5, ReqRdShared, 37, -1, 0, 1'b0);
 
     $display("[%0d] Reservation and shared pool, out-of-order pick across domains", cycle);
     reservation[1] = MaxTrackerWidth'(40);
