@@ -764,6 +764,38 @@ module tb_tag_pipe;
     read_line(DomainA, make_addr(tag_base, 0, offset), 1'b1, ResDataSent);
     read_line(DomainB, make_addr(tag_base, 0, offset), 1'b0, ResMiss);
 
+    // Flagged first passes are turned back ahead of a hit, a write and a missing slot, with no
+    // data, no write and no profile event, and a read's booking is released at P4
+    $display("tb_tag_pipe: flagged first passes turned back");
+    begin
+      pipe_op_t flagged[3];
+      int unsigned issue_cycle[3];
+      pipe_action_t expected;
+      flagged[0] = make_op(PopRead, DomainA, make_addr(tag_base, 0, offset));
+      flagged[1] = make_op(PopWriteback, DomainA, make_addr(tag_base, 0, offset));
+      flagged[2] = make_op(PopRead, 5, make_addr(tag_base, 0, offset));
+      flagged[1].first = 1'b1;
+      lbuf[flagged[1].id] = random_line();
+      for (int k = 0; k < 3; k++) begin
+        flagged[k].recheck = 1'b1;
+        wait_count(0);
+        issue_now(flagged[k], issue_cycle[k]);
+        wait_result(flagged[k].id);
+        check(results[flagged[k].id].action.status == ResRecheck, $sformatf(
+              "flagged %s: status %s", flagged[k].kind.name(),
+              results[flagged[k].id].action.status.name()));
+        expected = '0;
+        expected.status = ResRecheck;
+        expected.release_booking = flagged[k].books_data;
+        check(results[flagged[k].id].action == expected, $sformatf(
+              "flagged %s: action beside the status", flagged[k].kind.name()));
+        check(!profile_events.exists(issue_cycle[k] + 5), "profile event of a flagged pass");
+        check(unbook_cycle.exists(issue_cycle[k] + 4) == flagged[k].books_data,
+              "booking of a flagged pass");
+      end
+    end
+    read_line(DomainA, make_addr(tag_base, 0, offset), 1'b1, ResDataSent);
+
     // Same-set passes of one domain one, two and three cycles apart. The pass one cycle behind is
     // held for a cycle at issue.
     $display("tb_tag_pipe: bypass between same-set passes");
