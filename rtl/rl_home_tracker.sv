@@ -199,7 +199,9 @@ module rl_home_tracker
   // issues. The check counts a push of its own cycle, and the push data comes registered, so the
   // flag covers pushes up to the second cycle before the grant. A later push cannot send before
   // the pass is in flight, which holds its line. The flag drops outside those phases, so it is
-  // clear whenever a pass other than a first pass after a passed check asks to issue.
+  // clear whenever a pass other than a first pass after a passed check asks to issue. It stays
+  // set while its pass is in flight, because that pass will be turned back and need not hold
+  // the line against an entry that may already be sending.
   logic recheck;
   logic recheck_armed;
 
@@ -209,10 +211,13 @@ module rl_home_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recheck <= 1'b0;
-    end else if (!recheck_armed) begin
+    end else if (recheck_armed) begin
+      if (mig_push_valid_i && mig_push_addr_i == request.addr &&
+          !(phase == PhaseIssue && issue_gnt_i)) begin
+        recheck <= 1'b1;
+      end
+    end else if (phase != PhasePass || result_here) begin
       recheck <= 1'b0;
-    end else if (mig_push_valid_i && mig_push_addr_i == request.addr) begin
-      recheck <= 1'b1;
     end
   end
 
@@ -631,9 +636,10 @@ module rl_home_tracker
   // Hold back-invalidations of the line while a pass is in flight and from the first settled
   // pass until retirement, sleeps for a way or an entry included. Before that, the tracker checks
   // the buffer itself. The pass in flight covers an entry made behind it (a flush's), which must
-  // not snoop before that pass's grant or ERROR. An idle tracker keeps its last line and settled
-  // bit, so it must not hold that line.
-  assign holds_line_o = active_o && (settled || phase == PhasePass);
+  // not snoop before that pass's grant or ERROR. A flagged first pass in flight does not hold,
+  // since it is turned back with no action. An idle tracker keeps its last line and settled bit,
+  // so it must not hold that line.
+  assign holds_line_o = active_o && (settled || (phase == PhasePass && !recheck));
   assign addr_o = request.addr;
   assign domain_o = request.domain;
 
@@ -758,6 +764,11 @@ module rl_home_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    recheck && phase == PhaseIssue |-> pass_first && !settled)
   else $error("rl_home_tracker: later pass flagged for a second check");
+
+  // Keep the flag of a pass in flight equal to the one it carries
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_here |-> recheck == result_i.op.recheck)
+  else $error("rl_home_tracker: flag of the pass in flight differs from the issued one");
 
   // Turn back only a flagged pass, and send it to the check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
