@@ -1342,3 +1342,111 @@ alone, and caught its four mutants. Synthesis, layout, ``make mutants`` and
        no entry sends while another entry of its line has sent.
      - the buffer assertion in every top-level run above, and the order
        monitor of the top-level testbench. No directed test was written.
+
+Flush entry made behind a passed check
+--------------------------------------
+
+A tracker checks the back-invalidation buffer once, in ``PhaseCheck``. A
+migration push of its line after a passed check and before its first pass
+issued was not seen, so a flush entry could send BACK_INV ahead of the
+request's ERROR, which ``flush_request_storm`` and ``flush_under_traffic``
+showed. A written proposal mended this by holding the line from the passed
+check until the tracker retired. A review of the proposal, made by reading the
+RTL before anything was built, found rows B1 to B6, and the proposal was not
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 20 10 32
+
+   * - No.
+     - Case
+     - Consequence
+     - Severity
+     - Fix
+   * - B1
+     - A read passes its check and waits for its first issue. A filter
+       MIGRATE displaces the line's entry into a reserve entry, and the
+       pass issues after the commit, so nothing turns it back. The lookup
+       in the destination block misses, and the read is granted E while the
+       held entry's BACK_INV waits for the read's COMP_ACK.
+     - two cores hold the line in E or M (case 2 of the protocol model)
+     - critical
+     - turn back a first pass whose line got a migration entry after its
+       check (rule 3 of the protocol model), and keep ``holds_line_o``
+   * - B2
+     - A WRITEBACK passes its check and is pulled. A sweep or a window
+       pushes its line, and the filter way is cleared before the pass,
+       which then finds no owner. The pass is stale, the data is dropped and
+       WB_DONE is sent before the held entry snoops the core.
+     - dirty data lost (cases 6 and 13 of the protocol model)
+     - critical
+     - the fix of B1 turns the write-back's one pass back, and the core
+       answers the entry's BACK_INV with DATA from its buffer
+   * - B3
+     - The proposed text contradicts rule 2 of the protocol model, the
+       message model, the returned pass of Read-hit latency and the
+       FLUSH_DOMAIN independence sentence.
+     - specification inconsistent
+     - high
+     - keep the rule and text as they are, with the fix of B1
+   * - B4
+     - The flush bound's new term leaves out trackers of other domains on
+       the same line, the data-out credit wait of a closed domain's read and
+       a write-back's pull.
+     - bound not derivable
+     - medium
+     - none needed with the fix of B1, because the flush waits for no
+       later request
+   * - B5
+     - The proposed tracker assertions restate the assign, and the buffer
+       assertion and the order monitor cannot see B1 or B2.
+     - missed fault
+     - medium
+     - a simulation-only assertion that queries the buffer at each first
+       issue
+   * - B6
+     - The prototype runs left out the protocol directed tests and
+       ``make model``, and its unit cases counted only free cycles.
+     - verification gap
+     - low
+     - run those tests and the models on the change
+
+What is built follows B1 (Microarchitecture, Trackers). A registered
+migration push that names a tracker's line sets the tracker's ``recheck``
+flag from the cycle after its passed check until its first issue, for pushes
+up to the second cycle before the grant. The pass carries the flag, the
+decode gives a flagged first pass ``ResRecheck`` ahead of every other status
+with no action, and the tracker goes back to ``PhaseCheck`` and waits behind
+the entry. ``holds_line_o`` is unchanged. ``rl_llc_top`` checks in simulation
+that a first pass that is not turned back had no busy entry of its line in
+the cycle before its issue.
+
+``make lint``, ``make elab`` and ``make model`` (seven models without error,
+four mutants caught) passed. ``unit/home``, ``unit/home_resv``,
+``unit/home_slots``, ``unit/home_turn``, ``unit/tag_pipe`` and
+``unit/lookup_ni`` passed in both simulators on the small build. The
+``unit/home`` cases for a push 20 cycles and 2 cycles before the grant and
+for a write-back pushed during its pull fail with the flag tied low (18
+failed checks), and the cases for a push one cycle before and in the grant
+cycle check that the pass is not turned back and that the line stays held.
+``flush_request_storm``, ``flush_under_traffic``,
+``flush_error_before_binv``, ``flush_deferred_filter_update``,
+``wb_pulled_binv``, ``binv_after_started_request``,
+``mig_window_saturated``, ``wb_done_holds_line``, ``smoke_mix``,
+``all_hit_mix`` and ``random_multi`` passed on both builds, and
+``first_pass_behind_binv`` and ``first_pass_binv_push`` on the large build
+(their only rows), in both simulators, 48 of 48 runs. With prints added in a
+scratch copy, the first two tests turned back 8 to 12 first passes in each
+run, and no other test listed turned back any. With the flag tied low, the
+new assertion and the order monitor fail ``flush_request_storm`` and
+``flush_under_traffic`` on both builds, and ``flush_error_before_binv``
+passes at its seed either way. The flush times did not change (4,840 cycles
+large, 4,140 small, ``flush_request_storm``). No test makes the window case
+of B1 or the delayed beats of B2 at the top level. A flagged first pass
+still holds its line while it is in flight, so an entry pushed two or more
+cycles before the grant that has already sent part of its round waits up to
+five cycles under it, and the buffer's assertion of row O2 then fails the
+run although no grant or data is involved. No run above showed it.
+Synthesis, layout,
+``make formal`` and ``make mutants`` were not run.

@@ -825,8 +825,10 @@ grant of that line to that core is on its way, and a core has at most one
 snoop of a line outstanding from any one home agent.
 
 A tracker has made its first pass when a pass of its request has left the
-tag pipeline without being turned back (by a closed block, or for want of a
-way or a buffer). A back-invalidation entry whose line has an active tracker
+tag pipeline without being turned back (by a closed block, for want of a way
+or a buffer, or because a back-invalidation entry of its line was made after
+its order check and more than one cycle before the pass was issued). A
+back-invalidation entry whose line has an active tracker
 that has made its first pass sends its BACK_INV snoops only after that tracker
 has finished. This holds also while a later pass of the tracker waits for a
 filter way or a free back-invalidation entry, so the request's later passes
@@ -837,7 +839,8 @@ while another entry of its line is active sends its BACK_INV snoops only after
 that entry is free. A WRITEBACK waits behind an active entry of
 its line before its WB_PULL is sent. Once pulled, it does not hold back a
 BACK_INV until its one pass has been made, so the core can get BACK_INV while
-its pulled write-back is outstanding.
+its pulled write-back is outstanding. The write-back's pass is then turned
+back and waits behind that entry.
 
 Trackers and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~

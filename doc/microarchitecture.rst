@@ -210,7 +210,14 @@ at P5. The pipeline carries out
 whatever the action says and enforces two mechanism rules of its own: at most
 one data RAM access at P5 (a write that meets a read or victim read goes to
 the write queue), and no write at all for a pass whose status is
-``ResClosed``, ``ResNoWay``, ``ResNoBuffer`` or an error.
+``ResClosed``, ``ResNoWay``, ``ResNoBuffer``, ``ResRecheck`` or an error.
+
+A first pass whose ``recheck`` bit is set gets ``ResRecheck`` ahead of every
+other status, errors included, and an action that is otherwise all zero: no
+grant, no data read, no tag, filter or data write, no victim and no profile
+count. Only its data-out booking is released at P4, as for any booked pass
+that reads no data. The code is 4, below ``ResErrSlot``, so the codes from
+``ResErrSlot`` up are still exactly the errors.
 
 Every operation that may return data (a first pass of RD_SHARED, RD_UNIQUE
 or UPGRADE) books the two data-out cycles at P9 and P10 and two data-out
@@ -469,6 +476,34 @@ filter entry and the data at P5. A first pass turned back goes back to
 entry while it slept. A write-back keeps its pulled line across the
 turn-back and is not pulled again.
 
+A migration push (``mig_push`` into ``rl_binv_buf``, from a window or the
+FLUSH_DOMAIN sweep) can name the line of a tracker that has passed its check
+and not yet issued its first pass. The tracker then sets its ``recheck`` flag,
+which its pass carries as ``pipe_op_t.recheck``. The decode turns that pass
+back with ``ResRecheck``, and the tracker goes straight to ``PhaseCheck``,
+where it finds the entry and waits behind it in ``PhaseBinvWait`` with its
+line free, so the entry sends its BACK_INV snoops first. The flag is armed in
+the phases between a passed check and the first issue (``PhaseIssue``, and
+for a write-back ``PhaseComplete``, ``PhaseSent`` and ``PhasePull`` of its
+WB_PULL) while the tracker is not settled. A push in the grant cycle does
+not set it, so the flag of a pass in flight is the one that the pass carries.
+It stays set until that pass's result and is cleared in every other phase. A
+flagged pass in flight does not hold its line, because it is turned back with
+no action and an entry pushed two or more cycles before its grant may already
+be sending. The home registers the push, and each tracker compares the registered
+line with its own into the flag flop, which drives the pass bit directly. The
+issue arbiter's request and grant terms do not change.
+
+If the check is answered in cycle *c* and the first pass is granted in cycle
+*g*, the pass is flagged for a push in cycles *c* + 1 to *g* - 2. A push in
+cycle *c* is counted by the check itself. A push in cycle *g* - 1 or later
+cannot send a BACK_INV before cycle *g* + 1, when the pass is in flight and
+the tracker holds its line, and the pass looks up the filter before the push's
+window commits or its sweep clears the way. In simulation ``rl_llc_top``
+queries the buffer's entries again at each issue and fails a first pass that
+is not turned back although an entry of its line was busy in the cycle
+before its issue.
+
 A tracker holds its line for back-invalidations (``holds_line_o``) while a
 pass is in flight (``PhasePass``) and from the first pass that leaves P5
 without being turned back until it retires. The hold of a pass in flight
@@ -479,8 +514,8 @@ with its one pass, after which it waits for nothing but its
 completion and its queued write, so a back-invalidation entry never waits on a
 write-back that waits on the entry. The filter never picks as its victim an
 entry whose line has an active tracker, and the lookup is turned back with
-``ResNoWay`` instead. A write-back pass therefore never meets a
-back-invalidation push of its own line. The home gives the pipeline every
+``ResNoWay`` instead. A write-back pass therefore never meets a filter
+victim push of its own line. The home gives the pipeline every
 tracker's ``tracker_active`` bit and line (``tracker_addr``).
 
 A read or upgrade keeps holding its line until it retires, also while a later
@@ -584,6 +619,10 @@ The outcome of the write-back pass is one of these:
    * - ``ResClosed``
      - block closed
      - sleep until the block reopens, then ``PhaseCheck`` and the same pass
+       again, not counted as an access
+   * - ``ResRecheck``
+     - a migration entry of the line was made after the check
+     - ``PhaseCheck`` at once, the wait behind the entry and the same pass
        again, not counted as an access
    * - an error status
      - partitioning error, or a filter miss at a filter-marked offset

@@ -15,19 +15,22 @@ with every unit and feature of the architecture, the testbench with its
 reference model and hypervisor driver, the formal proofs, the protocol models,
 the synthesis constraints and the unit layout scripts. The arbiter grants each
 kind of tracker pass oldest first and bounds every pass's wait with no
-exception. Its grant bound is proved at a reduced size and checked by
-assertions in every simulation. A tracker now holds its line until its
-completion has left on the link, also while a later pass sleeps for a filter
-way or a free back-invalidation entry, the command registers keep only their
-fields, and the release of the reset is timed in synthesis and in every unit
-layout. The large build meets the 3.0 ns clock in `make synth`, and the small
-build misses it by 33.4 ps in the static report. The known issues list this
-and the other unmet targets, open faults and limits of the design, with their
-best figures. No test has shown a hang. Two tests show a coherence error and lost write-back data when a first pass issues after an entry of its line was made (see the known issues). A line or sharer
-list whose entry has an uncorrectable error can be lost when its block is
-released or flushed, which is the error's own loss and is logged, and each
-wait that the known issues name ends once the domain or the cores that it
-waits for act as the interface specification requires.
+exception, and it gives every cycle that could book data-out cycles to a
+read. Its grant bound is proved at a reduced size and checked by assertions
+in every simulation. A tracker holds its line from its first pass until its
+completion has left on the link, sleeps for a filter way or a free
+back-invalidation entry included, and a first pass whose line got a
+migration entry after the tracker's buffer check is turned back to the check.
+The command registers keep only their fields, and the release of the reset is
+timed in synthesis and in every unit layout. The synthesis and layout figures
+below come from commit 565417d, before the last changes to the trackers, the
+issue arbiter, the pipeline decode and the back-invalidation buffer, and were
+not run again on this tree (known issues). No test has shown a data
+corruption or a hang. A line or sharer list whose entry has an uncorrectable
+error can be lost when its block is released or flushed, which is the error's
+own loss and is logged, and each wait that the known issues name ends once the
+domain or the cores that it waits for act as the interface specification
+requires.
 
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
@@ -108,7 +111,10 @@ file lists are `rtl/rl_large.f` and `rtl/rl_small.f`.
   its room in the write-back buffer and the write queue at issue, and the
   LLC victim depends only on the domain's own entries, PLRU and LFSR.
 - Snoop filter with sharer vectors and a back-invalidation buffer of 16
-  shared and 64 migration entries.
+  shared and 64 migration entries. A request whose line gets a migration
+  entry after its order check has its first pass turned back with no action,
+  checks again and waits behind the entry, so the entry's BACK_INV snoops
+  never overtake the request's grant, WB_DONE or ERROR.
 - Migration engine with a constant hold time (1,296 cycles for an LLC
   block pair, 528 for a filter pair), a 64-line eviction buffer, atomic
   commit, and a domain flush that ended within the test plan's bound in every
@@ -184,7 +190,7 @@ Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test` figures of the rows for
 `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
 `hold_turn_kept` and `reservation_hold` come from the Verilator runs of
-`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a sleeping tracker's line. The other `make test` and
+`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a sleeping tracker's line, the read-first booking cycle and the turn-back of a first pass behind a migration entry, which change issue timing. The other `make test` and
 the `make coverage` figures come from `.ci/run` on commit 0811846, before the
 trackers' completion wait and registered issue flags, and were not read
 again from the later run. The `make formal` and `make mutants` figures come
@@ -231,15 +237,13 @@ release, as each row says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The tests named in the first three rows below are listed
-there.
+of time, still fails CI. No test is listed there now.
 
 | Issue | Reason |
 |---|---|
-| First pass after an entry of its line | A request whose check passed before a back-invalidation entry of its line was made issues its first pass without being turned back, unless a closed block turns it back. A read or upgrade whose first pass waits for data-out credits across a filter MIGRATE that displaces the line's entry is granted E or M while another core still holds the line, and the BACK_INV follows. A pulled WRITEBACK whose beats arrive after a FLUSH_DOMAIN or a filter MIGRATE has made the entry drops its data as stale and sends WB_DONE, so the core answers the BACK_INV with NO_COPY and memory keeps the old value. The interface specification (Read-hit latency, Per-address order) and rule 3 of the protocol models forbid both. `recheck_read_across_commit` and `recheck_flush_writeback` show it on both builds, in both simulators, and are listed as known failures. The mend is not merged. |
-| BACK_INV ahead of a refused request's ERROR | A request whose check of the back-invalidation buffer passed just before a FLUSH_DOMAIN made an entry of its line still issues its first pass, so the entry's BACK_INV can leave before the request's ERROR, which the interface specification (Per-address order) forbids. No grant is involved, and no data was wrong. The port monitor of the testbench reports it in `flush_request_storm` (large), `flush_under_traffic` (small) and, on some timings, `flush_error_before_binv`, which are listed as known failures. In the first two, the back-invalidation buffer's assertion that no entry that has sent is held under a tracker fires first, and in Verilator it stops the run. The mend is not built. |
-| All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Every idle slot follows a booking, and the passes then ready are reads or passes of the domain just issued. Prints show the request queue holding write-backs of every domain, but a write-back spends its check, WB_PULL and both data beats before it asks for a pass, and one request leaves the queue a cycle. No fix is built. |
-| Clock of the small build | `make synth` on the final tree meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
+| Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the issue arbiter (read-first booking cycle), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
+| Issue timing after the read-first booking cycle | Write-backs now wait longer for their pass beside a stream of reads, within the stated bound. The longest WRITEBACK of `miss_under_hit_stream` rose from 73 to 124 cycles (large) and from 46 to 98 (small), and the longest wait of `hold_turn_kept` from 38 to 63 and 24 to 41, in Verilator runs on the change before its merge. `all_hit_random_windows` reaches 3,500 lookups in every window at its seeds, which is exactly the target, so one idle slot more in a window fails it. The new rule is checked by the home unit testbench's two 16-cycle windows only, which hold no back-invalidation pass. |
+| Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
