@@ -372,6 +372,9 @@ its RTL was written, and these cases broke the first version of it.
        first only if the last tracker pass was not a read. Frames
        R W R W R W R and W R W R W R W then alternate. Fills and other
        continuation passes still yield to reads, which keeps the miss rate.
+       The turns were later dropped (row X1). With the age-ordered arbiter
+       and the room for write-backs that the slot-7 bubble leaves, reads
+       first give 3,500 lookups in 4,000 cycles in ``all_hit_mix``.
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
        passes by kind), both builds. ``unit/home`` holds both backlogs
        over two frames and checks 14 passes in 16 cycles, 7 of each kind,
@@ -1450,3 +1453,66 @@ five cycles under it, and the buffer's assertion of row O2 then fails the
 run although no grant or data is involved. No run above showed it.
 Synthesis, layout,
 ``make formal`` and ``make mutants`` were not run.
+
+Reads first in a cycle that could book
+--------------------------------------
+
+``all_hit_random_windows`` keeps the request queue full of RD_UNIQUE and
+WRITEBACK requests of randomly chosen lines from four domains. With reads and
+write-backs taking turns in the cycles that could book (row W1), some of its
+4,000-cycle windows had fewer than 3,500 lookups. The cause was found with
+prints of the arbiter, the trackers and the request queue in a copy of the
+RTL, and a cap on waiting reads was tried before the fix. Both were measured
+in Verilator at the seeds of the test and at further seeds, on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Taking turns gives reads half of the tracker passes, so an equal mix
+       drains its reads no faster than they come, while write-backs can also
+       use the cycles that no read can take. Reads that wait for a booking
+       pile up in the trackers and the request queue holds the write-backs.
+       In the small build at seed 96, every one of the 83 idle slots of the
+       four windows followed a booking. In the booking's cycle 46 to 48
+       trackers were active, 27 to 35 reads waited to issue, and at most 3
+       write-backs, all of the booking's domain, while the queue held 2 to
+       12 write-backs. The worst windows were 3,461 lookups (large) and
+       3,456 (small).
+     - target missed
+     - A cycle that could book goes to an allowed read, and the cycle after
+       a booking to the other passes, so both backlogs give R W R W R W R in
+       every frame. At the same seed the reads waiting to issue fell to 8 at
+       most and the write-backs waiting rose to 12 at least, and no slot was
+       idle. The rule after a back-invalidation pass is kept.
+     - ``all_hit_random_windows`` (3,500 lookups in every window at three
+       seeds on each build), ``all_hit_mix``, ``unit/home`` (8 reads and 6
+       write-backs in 16 cycles with both backlogs)
+   * - X2
+     - A request queue that gives a read of the shared pool no tracker
+       while C trackers hold reads before their first pass (and lets one in
+       after 32 cycles held) moves the waiting reads into the 16-entry
+       queue, which then has no room for the write-backs. Small
+       build, seed 96: worst window 3,472 lookups with C = 16, 3,460 with
+       20, 3,494 with 24, 3,493 with 28 and 3,345 with 32. Large build,
+       seed 97: 3,479, 3,474, 3,495, 3,466 and 3,426 for the same caps.
+     - target missed
+     - Dropped.
+     - none, tried in a copy of the RTL only
+
+A fresh review of the change, made by reading the arbiter and its proofs
+after the prototype and before the merge, found no fault in the RTL. It
+reran ``issue_grants_t3``, ``issue_grants_t4`` and ``issue_slots_t3``, which
+passed. It found the grant and slot bounds unchanged, because they rest on the
+overtake count and urgency, and no new idle slot, because every cycle after a
+booking goes to the other passes. Its other findings were stale text (this
+section's row W1, the README and the test plan) and two limits that the
+README lists: write-backs wait longer beside a stream of reads, within the
+bound, and the new rule is checked by the home unit testbench's two 16-cycle
+windows only.
