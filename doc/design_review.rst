@@ -372,9 +372,9 @@ its RTL was written, and these cases broke the first version of it.
        first only if the last tracker pass was not a read. Frames
        R W R W R W R and W R W R W R W then alternate. Fills and other
        continuation passes still yield to reads, which keeps the miss rate.
-       The turns were later dropped (row X1). With the age-ordered arbiter
-       and the room for write-backs that the slot-7 bubble leaves, reads
-       first give 3,500 lookups in 4,000 cycles in ``all_hit_mix``.
+       The turns were later dropped (row X1), and with the later arbiter
+       reads first give 3,500 lookups in 4,000 cycles in ``all_hit_mix``.
+       Why the 6-in-8 figure above no longer appears was not traced.
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
        passes by kind), both builds. ``unit/home`` holds both backlogs
        over two frames and checks 14 passes in 16 cycles, 7 of each kind,
