@@ -372,9 +372,7 @@ its RTL was written, and these cases broke the first version of it.
        first only if the last tracker pass was not a read. Frames
        R W R W R W R and W R W R W R W then alternate. Fills and other
        continuation passes still yield to reads, which keeps the miss rate.
-       The turns were later dropped (row X1), and with the later arbiter
-       reads first give 3,500 lookups in 4,000 cycles in ``all_hit_mix``.
-       Why the 6-in-8 figure above no longer appears was not traced.
+       Dropping the turns was later tried and taken back (rows X1 and X3).
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
        passes by kind), both builds. ``unit/home`` holds both backlogs
        over two frames and checks 14 passes in 16 cycles, 7 of each kind,
@@ -1516,3 +1514,26 @@ section's row W1, the README and the test plan) and two limits that the
 README lists: write-backs wait longer beside a stream of reads, within the
 bound, and the new rule is checked by the home unit testbench's two 16-cycle
 windows only.
+
+The change was then taken back. On the merged tree ``window_takes_queued_write``
+(small build, both simulators) left 24 write-backs of three domains open after
+an LLC window, and its traffic did not drain within 40,000 cycles, while the
+tree without the change passes it. The cause was not traced. The turns are
+restored, and ``all_hit_random_windows`` is listed as a known failure again
+(row X3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X3
+     - With every cycle that could book given to a read, write-backs stop
+       issuing after an LLC window in ``window_takes_queued_write``.
+     - hang
+     - None built. The change of row X1 is taken back.
+     - ``window_takes_queued_write``

@@ -249,18 +249,12 @@ in the cycle after one starts and the port offers bookings by credits alone.
 A second assertion in ``rl_mesh_port`` checks that the home keeps this gap.
 
 The issue arbiter is work-conserving: a cycle goes to any
-ready pass when no booking pass can issue in it. A cycle that could book goes
-to a booking pass whenever one is allowed, and the cycle after a booking goes
-to the other passes. With reads and write-backs both waiting, every frame is
-R W R W R W R, 8 reads and 6 write-backs in 16 cycles. One domain alone
-issues its waiting reads before its write-backs, whose wait the overtake count
-below bounds. Reads are served first
-so that an equal mix drains its reads faster than they come, which leaves the
-trackers holding write-backs ready for the cycles between bookings. When the
-two kinds took turns instead, reads that waited for a booking held up to 36
-of the 48 trackers under random all-hit traffic, and the cycle after a booking
-often found no write-back of another domain ready (design review, row X1).
-Fill, snoop-data and filter-update passes also yield to a read
+ready pass when no booking pass can issue in it. When a booking pass and a
+write-back pass are both ready in a cycle that could book, the booking pass
+goes first unless the last tracker pass issued was itself a booking pass, and
+the cycle is then open to every other pass. With reads and write-backs both
+waiting, frames of R W R W R W R and W R W R W R W alternate, 7 of each kind
+in 16 cycles. Fill, snoop-data and filter-update passes still yield to a read
 in such a cycle, because giving it to them delays the misses (the clean-miss
 rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not).
 The back-invalidation buffer alternates with the trackers. A cycle that

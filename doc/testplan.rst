@@ -625,9 +625,9 @@ Flush, credit loop and owner range tests
    * - ``all_hit_mix_two_domains``
      - ``all_hit_mix`` with two domains, each given enough chunks for one own
        line per set (four on the large build). It reports the lookup rate
-       without a target and checks that no access misses. Both builds
-       reached 3,500 first lookups in 4,000 cycles (0.875) in the simulator
-       and in Verilator (``make test``, commit 2d5915c).
+       without a target and checks that no access misses. The large build
+       reached 3,500 first lookups in 4,000 cycles (0.875) and the small
+       build 0.847, in the simulator and in Verilator.
    * - ``owner_write_range``
      - owner writes of both tables. The lowest and highest domains of the
        build and FREE are taken. On the small build, domains 16, 17 and 63
@@ -791,7 +791,7 @@ a read.
    * - ``reservation_hold``: longest WRITEBACK wait of domain 3
      - W0 + 20 = 28
      - 19
-     - 20
+     - 19
    * - ``reservation_hold``: longest read wait of domain 3
      - R0 + 1,194 = 1,199
      - 45
@@ -1042,9 +1042,11 @@ at most 4 passes a frame, so the floor equals the ceiling: 2,000 passes in the
 The figures below were printed by ``dv/run_tests.py`` with ``--only`` naming
 these five tests, as ``make test`` runs it, on the tree with the issue hold.
 They are the same in the simulator and in Verilator, because the stimulus
-comes from the tests' own generators. The rows of ``hold_single_domain``,
-``hold_address_independent`` and ``hold_turn_kept`` were measured again on
-commit 2d5915c, which serves reads first in the cycles that could book.
+comes from the tests' own generators. The rows of ``hold_address_independent``
+were measured again on commit 99ec6e9, which holds the class pointers and
+kept masks of the issue arbiter, the forwards of the data-out link and the
+booking pass issue term. Those of ``hold_turn_kept`` were measured with the
+arbiter with ages.
 
 .. list-table:: Issue hold figures
    :header-rows: 1
@@ -1062,36 +1064,36 @@ commit 2d5915c, which serves reads first in the cycles that could book.
    * - ``hold_address_independent``
      - B's events in each run of a pair, all equal
      - equal
-     - 14,420 and 14,420 in both pairs
-     - 10,096 and 10,096 in both pairs
+     - 14,374 and 14,374 in both pairs
+     - 9,882 and 9,882 in both pairs
    * - ``hold_address_independent``
      - passes of B right after a pass of A, and in A's set (two chunks;
        folded chunk)
      - 100, 50
-     - 794, 160; 794, 116
-     - 827, 424; 827, 414
+     - 892, 190; 892, 66
+     - 619, 312; 619, 316
    * - ``hold_turn_kept``
      - first passes of domain 1 checked, and the most passes of other
        trackers while one of them waits
      - 200, 95
-     - 885, 55
-     - 900, 36
+     - 592, 62
+     - 582, 63
    * - ``hold_turn_kept``
      - longest wait of a first pass of domain 1, write-back and read (cycles)
      - 5,221, 1,179
-     - 63, 11
-     - 41, 23
+     - 38, 89
+     - 24, 86
    * - ``hold_turn_kept``
      - first passes that waited through the cycle after a pass of their
        domain, and the longest wait among them
      - 20, 5,221
-     - 234, 63
-     - 355, 41
+     - 431, 89
+     - 439, 86
    * - ``hold_turn_kept``
      - FLUSH_DOMAIN time (cycles)
      - the flush bound
-     - 4,815 of 12,568
-     - 4,115 of 11,490
+     - 4,765 of 12,568
+     - 4,145 of 11,490
    * - ``adjacent_pass_same_set``
      - rounds with A ready beside the fill that replaced it
      - 1

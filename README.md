@@ -190,7 +190,7 @@ Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test` figures of the rows for
 `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
 `hold_turn_kept` and `reservation_hold` come from the Verilator runs of
-`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a sleeping tracker's line, the read-first booking cycle and the turn-back of a first pass behind a migration entry, which change issue timing. The other `make test` and
+`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a sleeping tracker's line and the turn-back of a first pass behind a migration entry. The other `make test` and
 the `make coverage` figures come from `.ci/run` on commit 0811846, before the
 trackers' completion wait and registered issue flags, and were not read
 again from the later run. The `make formal` and `make mutants` figures come
@@ -237,12 +237,13 @@ release, as each row says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. No test is listed there now.
+of time, still fails CI. The test named in the first row below is listed
+there.
 
 | Issue | Reason |
 |---|---|
-| Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the issue arbiter (read-first booking cycle), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
-| Issue timing after the read-first booking cycle | Write-backs now wait longer for their pass beside a stream of reads, within the stated bound. The longest WRITEBACK of `miss_under_hit_stream` rose from 73 to 124 cycles (large) and from 46 to 98 (small), and the longest wait of `hold_turn_kept` from 38 to 63 and 24 to 41, in Verilator runs on the change before its merge. `all_hit_random_windows` reaches 3,500 lookups in every window at its seeds, which is exactly the target, so one idle slot more in a window fails it. The new rule is checked by the home unit testbench's two 16-cycle windows only, which hold no back-invalidation pass. |
+| All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
+| Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
 | Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
