@@ -411,7 +411,7 @@ module rl_home_tracker
             if (queued_write) begin
               wq_wait <= 1'b1;
             end
-            if (!(status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck})) begin
+            if (!res_turned_back(status)) begin
               settled <= 1'b1;
             end
             unique case (status)

@@ -696,7 +696,7 @@ module rl_llc_top
   a_first_pass_behind_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     result_valid && result.op.valid && !result.op.id[HomeIdBinvBit] && result.op.first &&
-    !(result.action.status inside {ResRecheck, ResClosed, ResNoWay, ResNoBuffer})
+    !res_turned_back(result.action.status)
     |-> !first_behind_entry[result.op.id])
   else
     $error(

@@ -356,7 +356,7 @@ module rl_pipe_decode
       // Count each core request once, on the pass that settles it
       action.count_access = op_i.first &&
           (op_i.kind == PopRead || op_i.kind == PopUpgrade || op_i.kind == PopWriteback) &&
-          !(action.status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck}) &&
+          !res_turned_back(action.status) &&
           (action.status < ResErrSlot);
       action.count_miss = action.count_access && !lookup_i.llc_hit;
 
@@ -370,7 +370,7 @@ module rl_pipe_decode
   logic replay_or_error;
   logic writes_state;
 
-  assign replay_or_error = (action.status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck}) ||
+  assign replay_or_error = res_turned_back(action.status) ||
       (action.status >= ResErrSlot);
   assign writes_state = action.llc_tag_we || action.data_write || action.victim_wb ||
       action.sf_we || action.sf_victim_binv;

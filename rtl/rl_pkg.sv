@@ -615,6 +615,11 @@ package rl_pkg;
     ResErrClosing = 4'd14
   } res_status_e;
 
+  // Statuses that turn a pass back, to be issued again with nothing written
+  function automatic logic res_turned_back(res_status_e status);
+    return status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck};
+  endfunction
+
   typedef struct packed {
     // LLC tag
     logic        llc_tag_we;

@@ -98,8 +98,8 @@ module rl_tag_pipe
 
   // Status values that turn a pass back with no write
   function automatic logic writes_allowed(res_status_e status);
-    return !(status inside {ResClosed, ResNoWay, ResNoBuffer, ResRecheck, ResErrSlot, ResErrMap,
-                            ResErrOwner, ResErrPoison, ResErrClosing});
+    return !(res_turned_back(status) ||
+             status inside {ResErrSlot, ResErrMap, ResErrOwner, ResErrPoison, ResErrClosing});
   endfunction
 
   // Frame count
