@@ -77,6 +77,9 @@ netlist:
 	  --netlist-dir $(SYNTH_DIR) --cells "$(strip $(NETLIST_CELLS))" --work $(BUILD_DIR)/netlist \
 	  --builds $(subst $(space),$(comma),$(strip $(NETLIST_BUILDS))) --jobs $(NETLIST_JOBS)
 
+# The testbench too, with the elaborator that the mutant runner uses to judge whether a mutant builds
+TB_ELAB_CMD ?= slang -q
+
 elab: $(BUILDS:%=elab-%)
 
 $(BUILDS:%=elab-%): elab-%:
@@ -85,6 +88,9 @@ $(BUILDS:%=elab-%): elab-%:
 	$(ELAB_CMD) --top rl_llc_$* -f rtl/rl_$*.f > $(BUILD_DIR)/elab/$*.log 2>&1 \
 	  || { cat $(BUILD_DIR)/elab/$*.log; exit 1; }
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
+	@echo "== elab $* testbench"
+	$(TB_ELAB_CMD) --top tb_top $(if $(filter small,$*),-D RL_SMALL) -f rtl/rl_$*.f -f dv/tb/files.f \
+	  > $(BUILD_DIR)/elab/tb_$*.log 2>&1 || { cat $(BUILD_DIR)/elab/tb_$*.log; exit 1; }
 
 model:
 	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD_DIR))/murphi

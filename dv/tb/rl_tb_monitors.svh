@@ -211,6 +211,24 @@ int unsigned order_grant_core[line_addr_t];
 longint unsigned order_last_pass[int unsigned];
 int unsigned order_violations;
 
+// One request watched from its first pass until the test ends the watch. A BACK_INV of its
+// line fails at once if it comes before the COMP_ACK, and a pass of the request that follows
+// such a BACK_INV fails too, because the tracker was then still active.
+bit order_watch;
+int unsigned order_watch_core;
+int unsigned order_watch_txn;
+line_addr_t order_watch_line;
+longint unsigned order_watch_passes[$];
+pipe_kind_e order_watch_kinds[$];
+bit order_watch_firsts[$];
+longint unsigned order_watch_snoops[$];
+longint unsigned order_watch_binvs[$];
+int unsigned order_watch_binv_cores[$];
+longint unsigned order_watch_grant;
+home_id_t order_watch_home;
+longint unsigned order_watch_ack;
+bit order_watch_late;
+
 function automatic void order_clear();
   order_binv_open.delete();
   order_binv_line.delete();
@@ -302,24 +320,6 @@ function automatic void order_pass(obs_t obs);
   if (obs.issue_kind == PopBinvData || obs.issue_kind == PopFlushData) return;
   order_last_pass[int'(obs.issue_core)*256+int'(obs.issue_txn)] = tb_cycle;
 endfunction
-
-// One request watched from its first pass until the test ends the watch. A BACK_INV of its
-// line fails at once if it comes before the COMP_ACK, and a pass of the request that follows
-// such a BACK_INV fails too, because the tracker was then still active.
-bit order_watch;
-int unsigned order_watch_core;
-int unsigned order_watch_txn;
-line_addr_t order_watch_line;
-longint unsigned order_watch_passes[$];
-pipe_kind_e order_watch_kinds[$];
-bit order_watch_firsts[$];
-longint unsigned order_watch_snoops[$];
-longint unsigned order_watch_binvs[$];
-int unsigned order_watch_binv_cores[$];
-longint unsigned order_watch_grant;
-home_id_t order_watch_home;
-longint unsigned order_watch_ack;
-bit order_watch_late;
 
 function automatic void order_watch_start(int unsigned core, int unsigned txn, line_addr_t addr);
   order_watch = 1'b1;
