@@ -109,6 +109,8 @@ module rl_home_tracker
   next_e             next;
   mesh_req_t         request;
   pipe_kind_e        pass_kind;
+  logic              books_data_q;
+  logic              books_room_q;
   logic              pass_first;
   logic              snoop_done;
   mesi_e             grant;
@@ -254,6 +256,17 @@ module rl_home_tracker
     end
   end
 
+  // Load the booking flags of the pass with its kind, so that the arbiter's pass sets start at
+  // flops too. An assertion compares them with the kind in every cycle.
+  function automatic logic books_data_of(pipe_kind_e kind);
+    return (kind == PopRead) || (kind == PopUpgrade);
+  endfunction
+
+  pipe_kind_e first_kind;
+
+  assign first_kind = (req_i.op == ReqUpgrade) ? PopUpgrade
+      : ((req_i.op == ReqWriteback) ? PopWriteback : PopRead);
+
   // ---------------------------------------------------------------------------
   // Phase sequence
   // ---------------------------------------------------------------------------
@@ -264,6 +277,8 @@ module rl_home_tracker
       next            <= NextAck;
       request         <= '0;
       pass_kind       <= PopNone;
+      books_data_q    <= 1'b0;
+      books_room_q    <= 1'b0;
       pass_first      <= 1'b0;
       snoop_done      <= 1'b0;
       grant           <= MesiI;
@@ -333,8 +348,9 @@ module rl_home_tracker
           snoop_offer <= 1'b0;
           snoop_data <= 1'b0;
           beats <= '0;
-          pass_kind   <= (req_i.op == ReqUpgrade) ? PopUpgrade
-              : ((req_i.op == ReqWriteback) ? PopWriteback : PopRead);
+          pass_kind <= first_kind;
+          books_data_q <= books_data_of(first_kind);
+          books_room_q <= pass_books_room(first_kind, req_i.op);
         end
 
         // Wait behind a back-invalidation of the same line, then pull a write-back once
@@ -440,10 +456,12 @@ module rl_home_tracker
               end
 
               ResSfPending: begin
-                phase      <= PhaseIssue;
-                pass_kind  <= PopSfUpdate;
-                pass_first <= 1'b0;
-                grant      <= result_i.action.grant;
+                phase        <= PhaseIssue;
+                pass_kind    <= PopSfUpdate;
+                books_data_q <= books_data_of(PopSfUpdate);
+                books_room_q <= pass_books_room(PopSfUpdate, request.op);
+                pass_first   <= 1'b0;
+                grant        <= result_i.action.grant;
               end
 
               ResDataSent: begin
@@ -499,12 +517,14 @@ module rl_home_tracker
             snoop_done <= 1'b1;
             pass_first <= 1'b0;
             if (snoop_data) begin
-              phase       <= PhaseOutput;
-              to_memory   <= 1'b0;
-              from_memory <= 1'b0;
-              pass_kind   <= PopSnoopData;
-              next        <= NextIssue;
-              grant       <= (request.op == ReqRdShared) ? MesiS : MesiM;
+              phase        <= PhaseOutput;
+              to_memory    <= 1'b0;
+              from_memory  <= 1'b0;
+              pass_kind    <= PopSnoopData;
+              books_data_q <= books_data_of(PopSnoopData);
+              books_room_q <= pass_books_room(PopSnoopData, request.op);
+              next         <= NextIssue;
+              grant        <= (request.op == ReqRdShared) ? MesiS : MesiM;
             end else begin
               phase <= PhaseIssue;
             end
@@ -516,10 +536,12 @@ module rl_home_tracker
             rd_issued <= 1'b1;
           end
           if (beats == 2'd2) begin
-            phase     <= PhaseOutput;
-            to_memory <= 1'b0;
-            pass_kind <= PopFill;
-            next      <= NextIssue;
+            phase        <= PhaseOutput;
+            to_memory    <= 1'b0;
+            pass_kind    <= PopFill;
+            books_data_q <= books_data_of(PopFill);
+            books_room_q <= pass_books_room(PopFill, request.op);
+            next         <= NextIssue;
           end
         end
 
@@ -617,8 +639,8 @@ module rl_home_tracker
     issue_op_o.core = request.core;
     issue_op_o.txn = request.txn;
     issue_op_o.first = pass_first;
-    issue_op_o.books_data = (pass_kind == PopRead) || (pass_kind == PopUpgrade);
-    issue_op_o.books_room = pass_books_room(pass_kind, request.op);
+    issue_op_o.books_data = books_data_q;
+    issue_op_o.books_room = books_room_q;
     issue_op_o.dirty = (pass_kind == PopWriteback) || (pass_kind == PopSnoopData);
     issue_op_o.data_src   = (pass_kind inside {PopFill, PopWriteback, PopSnoopData}) ?
         DataSrcTracker : DataSrcNone;
@@ -719,6 +741,14 @@ module rl_home_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    entered_q == {FreshCopies{(phase == PhaseIssue) && !in_issue_q}})
   else $error("rl_home_tracker: fresh flag differs from the phase");
+
+  // Keep the booking flags equal to those of the pass kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni) books_data_q == books_data_of(
+      pass_kind
+  ) && books_room_q == pass_books_room(
+      pass_kind, request.op
+  ))
+  else $error("rl_home_tracker: booking flags differ from pass kind %s", pass_kind.name());
 
   // verilator lint_on SYNCASYNCNET
 `endif
