@@ -427,7 +427,7 @@ module rl_home
       .op_ready_i     (op_ready_i),
       .room_i         (room_i),
       .op_o           (op_o),
-      .can_book_i     ({Trackers{can_book_i}}),
+      .can_book_i     (can_book_i),
       .book_o         (book_o)
   );
 

@@ -23,12 +23,12 @@ module rl_home_issue
     output logic     binv_op_ready_o,
 
     // Tag pipeline and data-out booking
-    output logic                    op_valid_o,
-    input  logic                    op_ready_i,
-    input  logic                    room_i,
-    output pipe_op_t                op_o,
-    input  logic     [Trackers-1:0] can_book_i,
-    output logic                    book_o
+    output logic     op_valid_o,
+    input  logic     op_ready_i,
+    input  logic     room_i,
+    output pipe_op_t op_o,
+    input  logic     can_book_i,
+    output logic     book_o
 );
 
   localparam int unsigned CountWidth = $clog2(UrgentAfter + 2);
@@ -41,6 +41,17 @@ module rl_home_issue
   logic                      last_read;
   logic                      binv_after_read;
 
+  // Keep each tracker's domain from the cycle before. A tracker loads its request only while
+  // idle and never asks in the cycle after, so the copy is current for every asking pass, and
+  // the compares with the held and preferred domains stay off the picks.
+  domain_id_t [Trackers-1:0] domain_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Trackers; t++) begin
+      domain_q[t] <= issue_op_i[t].domain;
+    end
+  end
+
   // Hold every pass of the domain whose pass issued in the last cycle. The tag pipeline's lookup
   // at P4 then never needs the write of a pass of its own domain at P5.
   logic                      held_valid;
@@ -50,7 +61,7 @@ module rl_home_issue
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_held[t] = held_valid && (issue_op_i[t].domain == held_domain);
+      issue_held[t] = held_valid && (domain_q[t] == held_domain);
     end
   end
   assign binv_held = held_valid && (binv_op_i.domain == held_domain);
@@ -83,7 +94,6 @@ module rl_home_issue
   logic [Trackers-1:0]               fresh;
   logic [Trackers-1:0][Trackers-1:0] older_q;
   logic [Trackers-1:0][Trackers-1:0] older;
-  logic [Trackers-1:0][Trackers-1:0] younger_than;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
@@ -103,7 +113,21 @@ module rl_home_issue
           older[i][j] = !issue_fresh_i[i][row_copy] || (i < j);
         else if (issue_fresh_i[i][row_copy]) older[i][j] = 1'b0;
         else older[i][j] = older_q[i][j];
-        younger_than[j][i] = older[i][j];
+      end
+    end
+  end
+
+  // Order the asking passes for the picks from registers alone. Of two asking passes, the one
+  // that is not waiting is the fresh one, so waiting_q stands in for the trackers' fresh flags.
+  // Row t lists the passes ahead of pass t.
+  logic [Trackers-1:0][Trackers-1:0] ahead;
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      for (int s = 0; s < Trackers; s++) begin
+        if (s == t) ahead[t][s] = 1'b0;
+        else if (waiting_q[t]) ahead[t][s] = waiting_q[s] && older_q[s][t];
+        else ahead[t][s] = waiting_q[s] || (s < t);
       end
     end
   end
@@ -114,7 +138,12 @@ module rl_home_issue
   logic [Trackers-1:0] binv_older_q;
   logic [Trackers-1:0] binv_older;
 
-  assign binv_fresh = binv_op_valid_i && !binv_waiting_q;
+  logic [Trackers-1:0] binv_behind;
+
+  assign binv_fresh  = binv_op_valid_i && !binv_waiting_q;
+
+  // Find the waiting passes that are older than the back-invalidation pass
+  assign binv_behind = binv_fresh ? '1 : ~binv_older_q;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
@@ -136,27 +165,24 @@ module rl_home_issue
     end
   end
 
-  // Keep the oldest preferred member of a set of waiting passes, or its oldest member when none
-  // is preferred. Both searches are folded into one, so the set is reduced only once.
+  // Keep the oldest member of a set of asking passes
   function automatic logic [Trackers-1:0] oldest(logic [Trackers-1:0] set,
-                                                 logic [Trackers-1:0] preferred,
                                                  logic [Trackers-1:0][Trackers-1:0] order);
     logic [Trackers-1:0] result;
     for (int t = 0; t < Trackers; t++) begin
-      if (preferred[t]) result[t] = set[t] && ((set & preferred & order[t]) == '0);
-      else result[t] = set[t] && ((set & (preferred | order[t])) == '0);
+      result[t] = set[t] && ((set & order[t]) == '0);
     end
     return result;
   endfunction
 
   // Resources of each pass. Room arrives late, so the pick below is made for both values of
-  // room_i and room_i selects between the two at the end.
+  // room_i and room_i selects between the two at the end. The data-out credits are the same for
+  // every tracker and arrive late too, so they enter only where a cycle is opened to bookings.
   localparam int unsigned RoomCases = 2;
 
   logic [ Trackers-1:0]               is_read;
   logic [ Trackers-1:0]               is_writeback;
   logic [ Trackers-1:0]               books_room;
-  logic [RoomCases-1:0][Trackers-1:0] res_case;
   logic [RoomCases-1:0][Trackers-1:0] room_case;
   logic [ Trackers-1:0]               res_ok;
 
@@ -167,11 +193,10 @@ module rl_home_issue
       books_room[t]   = issue_op_i[t].books_room;
       for (int r = 0; r < RoomCases; r++) begin
         room_case[r][t] = r == 1 || !books_room[t];
-        res_case[r][t]  = room_case[r][t] && (!is_read[t] || can_book_i[t]);
       end
     end
   end
-  assign res_ok = res_case[room_i];
+  assign res_ok = room_case[room_i] & (~is_read | {Trackers{can_book_i}});
 
   // Keep the fields of each pass for the next cycle. A waiting pass does not change them until it
   // is granted, so the terms that an urgent pass contributes are taken from these registers and
@@ -189,21 +214,6 @@ module rl_home_issue
     end
   end
 
-  // Compare the domains of every pair of passes
-  logic [Trackers-1:0][Trackers-1:0] same_domain;
-  logic [Trackers-1:0]               binv_same_domain;
-
-  always_comb begin
-    for (int i = 0; i < Trackers; i++) begin
-      same_domain[i][i] = 1'b1;
-      for (int j = i + 1; j < Trackers; j++) begin
-        same_domain[i][j] = issue_op_i[i].domain == issue_op_i[j].domain;
-        same_domain[j][i] = same_domain[i][j];
-      end
-      binv_same_domain[i] = issue_op_i[i].domain == binv_op_i.domain;
-    end
-  end
-
   // Count overtakes. A grant of a younger pass, from a tracker or the back-invalidation buffer,
   // overtakes a waiting pass when the pass had its resources in that slot, when the grant was of
   // the pass's own domain, or when the pass books data-out cycles and the grant booked them too.
@@ -217,6 +227,7 @@ module rl_home_issue
   logic [Trackers-1:0][CountWidth-1:0] overtaken_q;
   logic [Trackers-1:0][CountWidth-1:0] overtaken_next;
   logic [Trackers-1:0]                 urgent_q;
+  logic [Trackers-1:0]                 urgent_next;
 
   assign counted = issue_req_i & res_ok & {Trackers{op_ready_i}};
 
@@ -228,6 +239,7 @@ module rl_home_issue
       else if (overtaken[t] && overtaken_q[t] != CountWidth'(UrgentAfter))
         overtaken_next[t] = overtaken_q[t] + 1'b1;
       else overtaken_next[t] = overtaken_q[t];
+      urgent_next[t] = overtaken_next[t] == CountWidth'(UrgentAfter);
     end
   end
 
@@ -243,9 +255,7 @@ module rl_home_issue
       gnt_q       <= issue_gnt_o;
       binv_gnt_q  <= binv_op_ready_o;
       overtaken_q <= overtaken_next;
-      for (int t = 0; t < Trackers; t++) begin
-        urgent_q[t] <= overtaken_next[t] == CountWidth'(UrgentAfter);
-      end
+      urgent_q    <= urgent_next;
     end
   end
 
@@ -253,9 +263,6 @@ module rl_home_issue
   // of its own domain, so that only an older pass can hold it, the younger bookings when it
   // books, and the younger room bookings when it books room
   logic [Trackers-1:0] urgent;
-  logic [Trackers-1:0] keeps_domain;
-  logic [Trackers-1:0] keeps_read;
-  logic [Trackers-1:0] keeps_room;
   logic [Trackers-1:0] kept;
   logic [Trackers-1:0] kept_waiting;
   logic                binv_kept;
@@ -263,18 +270,68 @@ module rl_home_issue
   // A pass that is asking and not fresh is a waiting one, so the urgent terms come from registers
   assign urgent = urgent_q & waiting_q;
 
-  // Gather the older urgent passes by relation first, so that a pass's own kind enters last
+  // Find the passes that each urgent pass keeps back a cycle ahead, from the ages, domains and
+  // kinds of this cycle, which a waiting pass keeps. Row t lists the passes p that will keep
+  // pass t back if p still waits, so the only change by the next cycle, the pass granted in
+  // this one, is taken out there with gnt_q. A pass that is fresh in the next cycle is behind
+  // every urgent pass, so its row holds the urgent passes of its domain, and whether it is kept
+  // back as a booking or room booking pass is added when its own kind is known.
+  logic [Trackers-1:0][Trackers-1:0] same_domain;
+  logic [Trackers-1:0][Trackers-1:0] keeps_next;
+  logic [Trackers-1:0][Trackers-1:0] keeps_q;
+
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      keeps_domain[t] = ((younger_than[t] & urgent & same_domain[t]) != '0);
-      keeps_read[t] = ((younger_than[t] & urgent & is_read_q) != '0);
-      keeps_room[t] = ((younger_than[t] & urgent & books_room_q) != '0);
-      kept[t] = keeps_domain[t] || (is_read[t] && keeps_read[t])
-          || (books_room[t] && keeps_room[t]);
-      kept_waiting[t] = keeps_domain[t] || (is_read_q[t] && keeps_read[t])
-          || (books_room_q[t] && keeps_room[t]);
+      for (int p = 0; p < Trackers; p++) begin
+        logic related;
+        same_domain[t][p] = issue_op_i[t].domain == issue_op_i[p].domain;
+        related = same_domain[t][p] || (is_read[t] && is_read[p])
+            || (books_room[t] && books_room[p]);
+        keeps_next[t][p] = urgent_next[p] && issue_req_i[p]
+            && (issue_req_i[t] ? older[p][t] && related : same_domain[t][p]);
+      end
     end
-    binv_kept = ((~binv_older & urgent & binv_same_domain) != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) keeps_q <= '0;
+    else keeps_q <= keeps_next;
+  end
+
+  // Add the kinds of the fresh passes last
+  logic urgent_read;
+  logic urgent_room;
+
+  assign urgent_read = ((urgent & is_read_q) != '0);
+  assign urgent_room = ((urgent & books_room_q) != '0);
+
+  // Take the grant out with register copies of gnt_q, each for a quarter of the rows, because
+  // one flag would drive about a hundred loads. The keep attribute stops synthesis from joining
+  // them.
+  localparam int unsigned GrantCopies = 4;
+  localparam int unsigned RowsPerCopy = (Trackers + GrantCopies - 1) / GrantCopies;
+
+  (* keep *) logic [GrantCopies-1:0][Trackers-1:0] gnt_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gnt_copy_q <= '0;
+    else gnt_copy_q <= {GrantCopies{issue_gnt_o}};
+  end
+
+  always_comb begin
+    for (int t = 0; t < Trackers; t++) begin
+      kept_waiting[t] = ((keeps_q[t] & ~gnt_copy_q[t/RowsPerCopy]) != '0);
+      kept[t] = kept_waiting[t]
+          || (!waiting_q[t] && ((is_read[t] && urgent_read) || (books_room[t] && urgent_room)));
+    end
+  end
+
+  // Keep back the back-invalidation pass behind an older urgent pass of its domain
+  always_comb begin
+    binv_kept = 1'b0;
+    for (int p = 0; p < Trackers; p++) begin
+      binv_kept |= urgent[p] && binv_behind[p] && (domain_q[p] == binv_op_i.domain);
+    end
   end
 
   // Prefer another domain when every waiting pass of the other kind that is not kept back was of
@@ -331,8 +388,8 @@ module rl_home_issue
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      prefer_read[t]  = !(single_other_q && (issue_op_i[t].domain == other_domain_q));
-      prefer_other[t] = !(single_read_q && (issue_op_i[t].domain == read_domain_q));
+      prefer_read[t]  = !(single_other_q && (domain_q[t] == other_domain_q));
+      prefer_other[t] = !(single_read_q && (domain_q[t] == read_domain_q));
     end
   end
 
@@ -341,8 +398,13 @@ module rl_home_issue
   // keep can_book_i off this term, so a booking pass blocks the younger passes while it waits for
   // credits too. In a held cycle the other domains' passes that take none of its resources can
   // still go, which keeps the cycle in use without moving the urgent pass back.
+  //
+  // A pass ahead of one that is not blocked is not blocked either, so the passes that are not
+  // blocked are the oldest ones of any set. The searches therefore run on the passes that are
+  // not kept back, and blocking only chooses at the end between the oldest preferred pass and
+  // the oldest pass, which keeps the blocking term off the searches.
   logic     [RoomCases-1:0][Trackers-1:0] block_case;
-  logic     [RoomCases-1:0][Trackers-1:0] blocked_case;
+  logic     [RoomCases-1:0][Trackers-1:0] unblocked_case;
   logic     [RoomCases-1:0][Trackers-1:0] allowed_case;
   logic     [RoomCases-1:0]               binv_open_case;
   logic     [RoomCases-1:0]               booking_open_case;
@@ -350,9 +412,48 @@ module rl_home_issue
   logic     [RoomCases-1:0][Trackers-1:0] grant_case;
   pipe_op_t [RoomCases-1:0]               selected_case;
 
+  // Search the reads once, as no read books room
+  logic     [ Trackers-1:0]               candidate;
+  logic     [ Trackers-1:0]               read_set;
+  logic     [ Trackers-1:0]               oldest_read;
+  logic     [ Trackers-1:0]               oldest_preferred_read;
+
+  assign candidate = issue_req_i & ~issue_held & ~kept;
+  assign read_set = candidate & is_read;
+  assign oldest_read = oldest(read_set, ahead);
+  assign oldest_preferred_read = oldest(read_set & prefer_read, ahead);
+
+  pipe_op_t selected_read_oldest;
+  pipe_op_t selected_read_preferred;
+
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (pipe_op_t)
+  ) u_read_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(oldest_read),
+      .data_i  (issue_op_i),
+      .data_o  (selected_read_oldest)
+  );
+
+  rl_onehot_mux #(
+      .Count(Trackers),
+      .T    (pipe_op_t)
+  ) u_read_preferred_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(oldest_preferred_read),
+      .data_i  (issue_op_i),
+      .data_o  (selected_read_preferred)
+  );
+
   for (genvar r = 0; r < RoomCases; r++) begin : gen_room
-    logic [Trackers-1:0] allowed_read;
-    logic [Trackers-1:0] allowed_other;
+    logic [Trackers-1:0] other_set;
+    logic [Trackers-1:0] oldest_other;
+    logic [Trackers-1:0] oldest_preferred_other;
+    logic                read_preferred_open;
+    logic                other_preferred_open;
     logic [Trackers-1:0] grant_read;
     logic [Trackers-1:0] grant_other;
     logic                reads_waiting;
@@ -365,48 +466,45 @@ module rl_home_issue
 
     always_comb begin
       for (int t = 0; t < Trackers; t++) begin
-        blocked_case[r][t] = kept[t] || ((younger_than[t] & block_case[r]) != '0);
+        unblocked_case[r][t] = ((ahead[t] & block_case[r]) == '0);
       end
     end
 
-    assign allowed_case[r] = issue_req_i & res_case[r] & ~issue_held & ~blocked_case[r];
-    assign allowed_read = allowed_case[r] & is_read;
-    assign allowed_other = allowed_case[r] & ~is_read;
+    assign allowed_case[r] = candidate & room_case[r] & unblocked_case[r];
     assign binv_open_case[r] = binv_op_valid_i && !binv_held && !binv_kept
-        && ((~binv_older & block_case[r]) == '0);
+        && ((binv_behind & block_case[r]) == '0);
 
     // Give a cycle that could book to the other passes when the last tracker pass was a read
     // and a write-back waits, or when a back-invalidation pass has issued since that read and
     // another pass is ready. Slot 7 never books, so reads alone would leave write-backs three
     // slots in seven, and reads and back-invalidation passes of other domains would alternate
     // with no cycle for a fill, snoop-data or filter-update pass.
-    assign reads_waiting = (allowed_read != '0);
-    assign writebacks_waiting = ((allowed_other & is_writeback) != '0);
-    assign others_ready = (allowed_other != '0);
+    assign other_set = candidate & ~is_read & room_case[r];
+    assign reads_waiting = ((read_set & unblocked_case[r]) != '0);
+    assign writebacks_waiting = ((other_set & is_writeback & unblocked_case[r]) != '0);
+    assign others_ready = ((other_set & unblocked_case[r]) != '0);
     assign read_turn = !last_read || !(writebacks_waiting || (binv_after_read && others_ready));
-    assign booking_open_case[r] = reads_waiting && !booked_last && read_turn;
+    assign booking_open_case[r] = can_book_i && reads_waiting && !booked_last && read_turn;
 
     // Grant the oldest preferred allowed pass of the cycle's kind, or the oldest allowed one
-    assign grant_read = oldest(allowed_read, prefer_read, younger_than);
-    assign grant_other = oldest(allowed_other, prefer_other, younger_than);
+    assign oldest_other = oldest(other_set, ahead);
+    assign oldest_preferred_other = oldest(other_set & prefer_other, ahead);
+    assign read_preferred_open = ((read_set & prefer_read & unblocked_case[r]) != '0);
+    assign other_preferred_open = ((other_set & prefer_other & unblocked_case[r]) != '0);
+    assign grant_read = read_preferred_open ? oldest_preferred_read
+        : (oldest_read & unblocked_case[r]);
+    assign grant_other = other_preferred_open ? oldest_preferred_other
+        : (oldest_other & unblocked_case[r]);
     assign grant_case[r] = booking_open_case[r] ? grant_read : grant_other;
     assign issue_any_case[r] = booking_open_case[r] || others_ready;
 
-    // Select the granted pass of each kind with its one-hot grant, so that the cycle kind only
-    // selects between the two
+    // Select the data of both candidates of each kind with their one-hot picks, so that the
+    // blocking term and the cycle kind only choose between them at the end. A cycle with no
+    // allowed pass gives an all-zero pass, as a grant of none would.
+    pipe_op_t selected_other_oldest;
+    pipe_op_t selected_other_preferred;
     pipe_op_t selected_read;
     pipe_op_t selected_other;
-
-    rl_onehot_mux #(
-        .Count(Trackers),
-        .T    (pipe_op_t)
-    ) u_read_mux (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(grant_read),
-        .data_i  (issue_op_i),
-        .data_o  (selected_read)
-    );
 
     rl_onehot_mux #(
         .Count(Trackers),
@@ -414,11 +512,25 @@ module rl_home_issue
     ) u_other_mux (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .select_i(grant_other),
+        .select_i(oldest_other),
         .data_i  (issue_op_i),
-        .data_o  (selected_other)
+        .data_o  (selected_other_oldest)
     );
 
+    rl_onehot_mux #(
+        .Count(Trackers),
+        .T    (pipe_op_t)
+    ) u_other_preferred_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(oldest_preferred_other),
+        .data_i  (issue_op_i),
+        .data_o  (selected_other_preferred)
+    );
+
+    assign selected_read = read_preferred_open ? selected_read_preferred : selected_read_oldest;
+    assign selected_other = other_preferred_open ? selected_other_preferred
+        : (others_ready ? selected_other_oldest : '0);
     assign selected_case[r] = booking_open_case[r] ? selected_read : selected_other;
   end
 
@@ -427,7 +539,7 @@ module rl_home_issue
   logic                    booking_open;
   pipe_op_t                issue_selected;
 
-  assign allowed         = allowed_case[room_i];
+  assign allowed         = allowed_case[room_i] & (~is_read | {Trackers{can_book_i}});
   assign binv_open       = binv_open_case[room_i];
   assign booking_open    = booking_open_case[room_i];
   assign issue_grant     = grant_case[room_i];
@@ -481,11 +593,30 @@ module rl_home_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q & ~issue_req_i) == '0)
   else $error("rl_home_issue: a waiting pass stopped asking before its grant");
 
-  // Never book in two adjacent cycles, and only with two free credits of the pass's tracker
+  // Keep every copy of the registered grant equal to it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_copy_q == {GrantCopies{gnt_q}})
+  else $error("rl_home_issue: copies of the registered grant differ from %h", gnt_q);
+
+  // Never book both data-out cycles and room, as the single search of the reads assumes
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_req_i & is_read & books_room) == '0)
+  else
+    $error(
+        "rl_home_issue: passes %h book both data-out cycles and room",
+        issue_req_i & is_read & books_room
+    );
+
+  // Keep an asking pass's domain as it was in the cycle before, as the domain copies assume
+  for (genvar t = 0; t < Trackers; t++) begin : gen_domain_copies
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     issue_req_i[t] |-> issue_op_i[t].domain == domain_q[t])
+    else $error("rl_home_issue: tracker %0d asks with a domain that changed a cycle ago", t);
+  end
+
+  // Never book in two adjacent cycles, and only with data-out credits
   assert property (@(posedge clk_i) disable iff (!rst_ni) book_o |=> !book_o)
   else $error("rl_home_issue: bookings in adjacent cycles");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   book_o |-> ((issue_gnt_o & can_book_i) != '0))
+                   book_o |-> can_book_i && (issue_gnt_o != '0))
   else $error("rl_home_issue: booking without data credits");
 
   // Issue a pass that can place a line only with buffer room booked for it
@@ -537,15 +668,14 @@ module rl_home_issue
   // Allow a pass as the reference does: it asks with its resources, its domain did not issue in
   // the cycle before, no older urgent pass of its domain or of its booking or room kind waits,
   // and every older urgent pass that is not held or kept back lacks room
-  logic       [Trackers-1:0] kept_reference;
-  logic       [Trackers-1:0] blocked_reference;
-  logic       [Trackers-1:0] allowed_reference;
-  logic       [Trackers-1:0] ready_reference;
-  logic       [Trackers-1:0] ready_reference_q;
-  domain_id_t [Trackers-1:0] domain_q;
-  logic       [Trackers-1:0] prefer_reference;
-  logic       [Trackers-1:0] kind_reference;
-  logic       [Trackers-1:0] grant_reference;
+  logic [Trackers-1:0] kept_reference;
+  logic [Trackers-1:0] blocked_reference;
+  logic [Trackers-1:0] allowed_reference;
+  logic [Trackers-1:0] ready_reference;
+  logic [Trackers-1:0] ready_reference_q;
+  logic [Trackers-1:0] prefer_reference;
+  logic [Trackers-1:0] kind_reference;
+  logic [Trackers-1:0] grant_reference;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
@@ -574,7 +704,6 @@ module rl_home_issue
 
   always_ff @(posedge clk_i) begin
     ready_reference_q <= rst_ni ? ready_reference : '0;
-    for (int t = 0; t < Trackers; t++) domain_q[t] <= issue_op_i[t].domain;
   end
 
   // Grant the oldest preferred allowed pass of the cycle's kind. A pass is passed over when the
@@ -602,6 +731,14 @@ module rl_home_issue
     end
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((kept ^ kept_reference) & issue_req_i) == '0)
+  else
+    $error(
+        "rl_home_issue: kept passes %h, expected %h",
+        kept & issue_req_i,
+        kept_reference & issue_req_i
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni) allowed == allowed_reference)
   else $error("rl_home_issue: allowed passes %h, expected %h", allowed, allowed_reference);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

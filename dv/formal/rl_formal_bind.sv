@@ -89,7 +89,7 @@ bind rl_home_issue rl_check_issue #(
     .op_ready_i     (op_ready_i),
     .room_i         (room_i),
     .op_i           (op_o),
-    .can_book_i     (can_book_i),
+    .can_book_i     ({Trackers{can_book_i}}),
     .book_i         (book_o),
     .waiting_i      (waiting_q),
     .older_q_i      (older_q),

@@ -14,7 +14,7 @@ module rl_fv_issue
     input pipe_op_t                  binv_op_i,
     input logic                      op_ready_i,
     input logic                      room_i,
-    input logic     [FvTrackers-1:0] can_book_i
+    input logic                      can_book_i
 );
 
   function automatic rl_cfg_t fv_cfg();
@@ -94,13 +94,15 @@ module rl_fv_issue
   end
 
   // Constrain the tracker passes. A tracker leaves its issue phase only on a grant and then waits
-  // for its pass's result, and its request and pass kind are loaded in other phases only.
+  // for its pass's result, and its request and pass kind are loaded in other phases only. A
+  // request is loaded only while the tracker is idle, which it never leaves straight for the
+  // issue phase, so an asking pass's domain is that of the cycle before.
   always_comb begin
     for (int t = 0; t < T; t++) begin
       if (granted_q[t]) assume (!issue_req_i[t]);
+      if (issue_req_i[t]) assume (issue_op_i[t].domain == op_q[t].domain);
       if (waiting_q[t]) begin
         assume (issue_req_i[t]);
-        assume (issue_op_i[t].domain == op_q[t].domain);
         assume (issue_op_i[t].kind == op_q[t].kind);
         assume (issue_op_i[t].books_data == op_q[t].books_data);
         assume (issue_op_i[t].books_room == op_q[t].books_room);
@@ -153,7 +155,7 @@ module rl_fv_issue
       .op_ready_i     (op_ready_i),
       .room_i         (room_i),
       .op_i           (op),
-      .can_book_i     (can_book_i),
+      .can_book_i     ({T{can_book_i}}),
       .book_i         (book),
       .waiting_i      (dut.waiting_q),
       .older_q_i      (dut.older_q),

@@ -19,7 +19,7 @@ module PREFIX_rl_home_issue_fresh
     input  logic                               op_ready_i,
     input  logic                               room_i,
     output pipe_op_t                           op_o,
-    input  logic     [Trackers-1:0]            can_book_i,
+    input  logic                               can_book_i,
     output logic                               book_o
 );
 
