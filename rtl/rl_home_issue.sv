@@ -2,7 +2,6 @@
 
 module rl_home_issue
   import rl_pkg::*;
-  import rl_onehot_pkg::*;
 #(
     parameter rl_cfg_t Cfg = RlCfgLarge,
     localparam int unsigned Trackers = Cfg.NumTrackers,
@@ -341,10 +340,10 @@ module rl_home_issue
   // pick.
   logic       [Trackers-1:0] ready_read;
   logic       [Trackers-1:0] ready_other;
-  logic       [Trackers-1:0] first_read;
-  logic       [Trackers-1:0] first_other;
-  domain_id_t                first_read_domain;
-  domain_id_t                first_other_domain;
+  domain_id_t                read_domains;
+  domain_id_t                other_domains;
+  domain_id_t                read_zeros;
+  domain_id_t                other_zeros;
   logic                      single_read;
   logic                      single_other;
   logic                      single_read_q;
@@ -354,22 +353,22 @@ module rl_home_issue
   logic       [Trackers-1:0] prefer_read;
   logic       [Trackers-1:0] prefer_other;
 
-  assign first_read  = rl_onehot#(Trackers)::lowest(ready_read);
-  assign first_other = rl_onehot#(Trackers)::lowest(ready_other);
-
+  // Find one domain bit by bit: the ready passes are of one domain when none of its bits is set
+  // in one pass and clear in another. The domain registered with the flag is the OR of theirs,
+  // which is read only while the flag is set.
   always_comb begin
-    first_read_domain  = '0;
-    first_other_domain = '0;
+    read_domains  = '0;
+    other_domains = '0;
+    read_zeros    = '0;
+    other_zeros   = '0;
     for (int t = 0; t < Trackers; t++) begin
-      first_read_domain |= first_read[t] ? issue_op_i[t].domain : '0;
-      first_other_domain |= first_other[t] ? issue_op_i[t].domain : '0;
+      read_domains |= ready_read[t] ? domain_q[t] : '0;
+      other_domains |= ready_other[t] ? domain_q[t] : '0;
+      read_zeros |= ready_read[t] ? ~domain_q[t] : '0;
+      other_zeros |= ready_other[t] ? ~domain_q[t] : '0;
     end
-    single_read  = (ready_read != '0);
-    single_other = (ready_other != '0);
-    for (int t = 0; t < Trackers; t++) begin
-      if (ready_read[t] && issue_op_i[t].domain != first_read_domain) single_read = 1'b0;
-      if (ready_other[t] && issue_op_i[t].domain != first_other_domain) single_other = 1'b0;
-    end
+    single_read  = (ready_read != '0) && ((read_domains & read_zeros) == '0);
+    single_other = (ready_other != '0) && ((other_domains & other_zeros) == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,8 +380,8 @@ module rl_home_issue
     end else begin
       single_read_q  <= single_read;
       single_other_q <= single_other;
-      read_domain_q  <= first_read_domain;
-      other_domain_q <= first_other_domain;
+      read_domain_q  <= read_domains;
+      other_domain_q <= other_domains;
     end
   end
 
