@@ -58,9 +58,30 @@ module rl_home_issue
   logic       [Trackers-1:0] issue_held;
   logic                      binv_held;
 
+  // Register copies of the hold, each for a quarter of the trackers, because one copy would drive
+  // about fifty compares. The keep attribute stops synthesis from joining them.
+  localparam int unsigned Copies = 4;
+  localparam int unsigned RowsPerCopy = (Trackers + Copies - 1) / Copies;
+
+  (* keep *)logic       [Copies-1:0] held_valid_copy_q;
+  (* keep *)domain_id_t [Copies-1:0] held_domain_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_copy_q  <= '0;
+      held_domain_copy_q <= '0;
+    end else begin
+      held_valid_copy_q <= {Copies{op_valid_o && op_ready_i}};
+      if (op_valid_o && op_ready_i) begin
+        held_domain_copy_q <= {Copies{op_o.domain}};
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      issue_held[t] = held_valid && (domain_q[t] == held_domain);
+      issue_held[t] = held_valid_copy_q[t/RowsPerCopy]
+          && (domain_q[t] == held_domain_copy_q[t/RowsPerCopy]);
     end
   end
   assign binv_held = held_valid && (binv_op_i.domain == held_domain);
@@ -305,16 +326,12 @@ module rl_home_issue
   assign urgent_room = ((urgent & books_room_q) != '0);
 
   // Take the grant out with register copies of gnt_q, each for a quarter of the rows, because
-  // one flag would drive about a hundred loads. The keep attribute stops synthesis from joining
-  // them.
-  localparam int unsigned GrantCopies = 4;
-  localparam int unsigned RowsPerCopy = (Trackers + GrantCopies - 1) / GrantCopies;
-
-  (* keep *) logic [GrantCopies-1:0][Trackers-1:0] gnt_copy_q;
+  // one flag would drive about a hundred loads
+  (* keep *) logic [Copies-1:0][Trackers-1:0] gnt_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) gnt_copy_q <= '0;
-    else gnt_copy_q <= {GrantCopies{issue_gnt_o}};
+    else gnt_copy_q <= {Copies{issue_gnt_o}};
   end
 
   always_comb begin
@@ -593,8 +610,14 @@ module rl_home_issue
   else $error("rl_home_issue: a waiting pass stopped asking before its grant");
 
   // Keep every copy of the registered grant equal to it
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_copy_q == {GrantCopies{gnt_q}})
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_copy_q == {Copies{gnt_q}})
   else $error("rl_home_issue: copies of the registered grant differ from %h", gnt_q);
+
+  // Keep every copy of the hold equal to it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   held_valid_copy_q == {Copies{held_valid}}
+                   && held_domain_copy_q == {Copies{held_domain}})
+  else $error("rl_home_issue: copies of the hold differ from domain %0d", held_domain);
 
   // Never book both data-out cycles and room, as the single search of the reads assumes
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_req_i & is_read & books_room) == '0)
