@@ -898,8 +898,10 @@ Issue arbiter wait bound
 ``rl_fv_issue`` drives ``rl_home_issue`` alone with T trackers (3 or 4) and
 K = T - 1, as the product ties ``UrgentAfter`` to the tracker count, and
 ``rl_check_issue`` holds the property. Every input is free in every cycle,
-``op_ready_i``, ``room_i`` and each bit of ``can_book_i`` included, under the
+``op_ready_i``, ``room_i`` and ``can_book_i`` included, under the
 assumptions below. Each holds in the RTL for the reason given.
+``can_book_i`` is one bit, because the data-out credits are the same for
+every tracker.
 
 .. list-table::
    :header-rows: 1
@@ -913,6 +915,10 @@ assumptions below. Each holds in the RTL for the reason given.
        other phases.
    * - A granted tracker does not ask in the next cycle.
      - A grant moves the tracker from ``PhaseIssue`` to ``PhasePass``.
+   * - A tracker that asks has the domain of the cycle before, in its first
+       cycle of asking too.
+     - ``rl_home_tracker`` loads its request only in ``PhaseIdle``, which it
+       never leaves straight for ``PhaseIssue``. The arbiter asserts it.
    * - The back-invalidation pass keeps its domain until it is taken, and no
        pass is offered in the cycle after a take.
      - ``rl_binv_buf`` clears ``op_valid_q`` on a take and loads it only while

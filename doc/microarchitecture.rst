@@ -272,10 +272,19 @@ buffer's pass has one age bit against each tracker pass, set in the same way
 from its first valid cycle. A pass is allowed when it asks, has its
 resources, is not held and is not kept back by an urgent pass (below).
 
-Each tracker registers its request and fresh flags from its next phase, so
-the arbiter's terms start at flops rather than at a decode of the phase. The
-flags hold the same values as the decode in every cycle, and a pass is still
-granted in its first cycle of asking.
+The searches read the ages from the arbiter's own registers. Of two asking
+passes, the one that is not waiting is the fresh one, so ``waiting_q`` stands
+in for the trackers' fresh flags, which feed only the next matrix. The held
+and preferred domains are compared with a registered copy of each tracker's
+domain. A tracker loads its request only while it is idle, and it never asks
+in the cycle after, so the copy is current for every asking pass. An
+assertion checks this in every simulation.
+
+Each tracker registers its request and fresh flags from its next phase, and
+its booking flags with its pass kind, so the arbiter's terms start at flops
+rather than at a decode of the phase or the kind. The flags hold the same
+values as the decode in every cycle, and a pass is still granted in its first
+cycle of asking.
 
 .. list-table::
    :header-rows: 1
@@ -293,11 +302,16 @@ granted in its first cycle of asking.
      - the phase entered the issue phase in this cycle
      - the arbiter's ``issue_fresh_i``, one copy for each half of the age
        matrix's rows and columns
+   * - ``books_data_q``, ``books_room_q``
+     - 1
+     - the pass kind is loaded
+     - ``books_data`` and ``books_room`` of the tracker's pass
 
 Only the term that keeps the request high reads the grant. Synthesis is told
-to keep the copies, which it would otherwise join. Assertions compare both
-flags with the phase in the tracker, and the fresh copies with
-``issue_req_i`` and the arbiter's own waiting flags. The urgent terms use the
+to keep the copies, which it would otherwise join. Assertions compare the
+request and fresh flags with the phase and the booking flags with the kind in
+the tracker, and the fresh copies with ``issue_req_i`` and the arbiter's own
+waiting flags. The urgent terms use the
 arbiter's waiting flags, which equal a request that is not fresh.
 
 A registered preference orders the allowed passes of each kind. When every
@@ -305,7 +319,9 @@ waiting pass of the other kind was of one domain in the cycle before, a pass
 of another domain is preferred, because the next cycle can then take only
 that kind and would find its domain held. The preference only chooses among
 allowed passes and plays no part in the wait bound. It is taken from
-registers to keep it off the pick's path.
+registers to keep it off the pick's path. The ready passes are of one domain
+when no domain bit is set in one of them and clear in another, so the test
+needs no search for a first pass.
 
 Each waiting pass counts its overtakes, up to K = N - 1. A grant of a younger
 pass, from a tracker or the back-invalidation buffer, overtakes a waiting
@@ -321,15 +337,34 @@ and has room if it books room, it also blocks every younger pass. Its
 data-out credits are left out of that term to keep ``can_book`` off the
 path, so an urgent booking pass that waits for credits blocks every younger
 pass. While an urgent pass is held, younger passes of other domains that take
-none of its resources may issue, which keeps the slot in use. Hardware: the
-2,256 age bits, 48 back-invalidation age bits, 48 six-bit counters and 48
-urgent flags.
+none of its resources may issue, which keeps the slot in use.
 
-``room`` arrives late in the cycle, so the arbiter makes its whole pick, the
-blocking term and ``booking_open`` included, once for each value of ``room``
-and selects between the two results at the end. The two one-hot muxes of
-each case select the granted pass, and ``booking_open`` then chooses between
-the kinds.
+The passes that each urgent pass keeps back are registered a cycle ahead
+(``keeps_q``), from the ages, domains and kinds of the cycle before, which a
+waiting pass keeps. The only change by the next cycle is the pass granted in
+between, which is taken out with four copies of the registered grant, each
+for 12 of the matrix's rows. A pass that is fresh in the next cycle is behind
+every urgent pass, so its row holds the urgent passes of its domain, and its
+own kind is added when it asks. Hardware: the 2,256 age bits, 48
+back-invalidation age bits, 48 six-bit counters, 48 urgent flags, the 2,256
+bits of ``keeps_q`` off its diagonal, 48 six-bit domain copies and four
+48-bit copies of the registered grant.
+
+``room`` arrives late in the cycle, so the arbiter makes its pick once for
+each value of ``room`` and selects between the two results at the end. The
+data-out credits are the same for every tracker and arrive late as well, so
+they enter only ``booking_open``. A blocking urgent pass holds back every
+younger pass, so the passes that are not blocked are always the oldest ones
+of any set. The arbiter therefore searches the passes that are not kept back
+for the oldest pass and the oldest preferred pass of each kind, and blocking
+only chooses between the two at the end. The oldest preferred pass goes if
+any preferred pass is not blocked, and otherwise the oldest pass goes if it
+is not blocked. The reads are searched once, because no read books room, and
+the other passes once for each value of ``room``. Each candidate has its own
+one-hot mux, and the blocking term, ``booking_open``, ``room`` and the
+back-invalidation turn choose between their data at the end. A cycle with no
+allowed pass gives an all-zero ``op_o`` when the back-invalidation pass does
+not go.
 
 The home never issues two passes of one domain in adjacent cycles. A pass of
 the domain whose pass issued in the last cycle, from a tracker or from the
