@@ -96,12 +96,10 @@ final tree timed it too (see Results).
 Results
 -------
 
-The final tree (commit 565417d, whose RTL is that of this tree) was
-synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
-synth-large SYNTH_THREADS=3``, once each, with the reset's release timed, on a
-loaded machine. The large build meets the clock in both figures. The small
-build meets it in the layout estimate but misses it by 33.4 ps in the static
-report, on two endpoints, so ``make synth`` fails on the small build.
+The final tree (commit e0d3180, whose RTL is that of this tree) was
+synthesized with ``make synth-large SYNTH_THREADS=1`` and then ``make
+synth-small SYNTH_THREADS=1``, once each, with the reset's release timed. Both
+builds meet the clock in both figures.
 
 .. list-table::
    :header-rows: 1
@@ -115,30 +113,42 @@ report, on two endpoints, so ``make synth`` fails on the small build.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 391,750
-     - 59,968
-     - 312,038
+     - 394,766
+     - 62,713
+     - 313,260
      - 521
-     - 56
-     - -33.4
-     - 2
+     - 16
+     - 15.3
+     - 0
    * - large
-     - 501,604
-     - 76,038
-     - 1,044,694
+     - 506,997
+     - 78,999
+     - 1,046,209
      - 841
-     - 11
-     - 162.4
+     - 22
+     - 37.7
      - 0
 
-The small build's two failing endpoints are bits 2 and 3 of one tracker's
-``phase``. The path starts at the arbiter's ``urgent_q``, whose first gate drives
-82 loads, and runs through the oldest-pass search and the
-grant into the tracker's next phase. The latest path of the layout estimate
-runs from a tracker's ``request`` to the tag pipeline's ``p1_op`` (small) and
-to the arbiter's ``last_read`` (large). The reset's latest path ends at a set
-pin in the home engine's output arbiter with 1,820.4 ps to spare on both
-builds.
+The small build's worst path starts at a copy of the arbiter's hold and runs
+through the hold compare, the oldest-pass search and the grant into a
+tracker's next phase. The large build's worst path runs from the request
+queue's entries into a tracker's registered booking flag, which is loaded with
+the request. Both margins are small, so an unrelated change of the RTL can
+turn them negative (see the note on the tool's determinism above). The reset's
+latest path ends at a set pin in the home engine's output arbiter with
+1,820.4 ps to spare on both builds.
+
+On commit 565417d, with the arbiter before its restructure, the small build
+missed the clock by 33.4 ps in the static report on two bits of one tracker's
+``phase`` (56 ps in the layout estimate), and the large build met it with
+162.4 ps (11 ps). That path started at the arbiter's ``urgent_q``, whose first
+gate drove 82 loads, and ran through the kept-back and blocking reductions,
+the oldest-pass search and the grant. The restructure (see the
+microarchitecture guide, section Home and pipeline) registers the kept-back
+terms a cycle ahead, orders the searches from the arbiter's own registers and
+moves the blocking term and the data-out credits behind the searches. On
+commit e0c0f32, before the copies of the hold, the large build missed by
+96.8 ps on 41 paths that all started at ``held_domain``.
 
 On commit 9aed64e, before the completion-sent wait of the trackers and with
 the reset untimed, both builds met the clock in both figures: 389,505 cells,
@@ -360,8 +370,8 @@ the clock stays at 3.0 ns.
 Remaining paths
 ---------------
 
-On the final tree two endpoints of the small build fail (see Results). On
-commit 9aed64e no endpoint failed, and the latest paths of the static report
+On the final tree no endpoint fails, and the latest paths of both builds are
+those named in Results. On commit 9aed64e no endpoint failed, and the latest paths of the static report
 ended in the memory interface's read queue, none through the issue arbiter.
 
 .. list-table::

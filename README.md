@@ -19,9 +19,9 @@ exception. Its grant bound is proved at a reduced size and checked by
 assertions in every simulation. A tracker now holds its line until its
 completion has left on the link, the command registers keep only their
 fields, and the release of the reset is timed in synthesis and in every unit
-layout. The large build meets the 3.0 ns clock in `make synth`, and the small
-build misses it by 33.4 ps in the static report. The known issues list this
-and the other unmet targets, open faults and limits of the design, with their
+layout. Both builds meet the 3.0 ns clock in `make synth`, by 15.3 ps (small)
+and 37.7 ps (large) in the static report. The known issues list the unmet
+targets, open faults and limits of the design, with their
 best figures. No test has shown a data corruption or a hang. A line or sharer
 list whose entry has an uncorrectable error can be lost when its block is
 released or flushed, which is the error's own loss and is logged, and each
@@ -215,7 +215,7 @@ release, as each row says.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | large met: 162.4 ps in the static report, 11 ps in the layout estimate. Small not met: -33.4 ps in the static report on 2 endpoints, 56 ps in the layout estimate (known issue). Both on commit 565417d, whose RTL is that of this tree | `make synth` |
+| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit e0d3180, whose RTL is that of this tree: small 15.3 ps in the static report and 16 ps in the layout estimate, large 37.7 ps and 22 ps. Both margins are small (see Synthesis) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks passed on both builds on commit 99ec6e9, not run on this tree | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by 16 of the 17 units of both builds on the RTL of this tree, every routed netlist proved equal. The small `rl_home` routes with no DRC violation and is proved equal, but misses setup by 114.0 ps at WC (known issue). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
@@ -237,7 +237,6 @@ there.
 | BACK_INV ahead of a refused request's ERROR | A request whose check of the back-invalidation buffer passed just before a FLUSH_DOMAIN made an entry of its line still issues its first pass, so the entry's BACK_INV can leave before the request's ERROR, which the interface specification (Per-address order) forbids. No grant is involved, and no data was wrong. The port monitor of the testbench reports it in `flush_request_storm` (large), `flush_under_traffic` (small) and, on some timings, `flush_error_before_binv`, which are listed as known failures. The mend is not built. |
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Every idle slot follows a booking, and the passes then ready are reads or passes of the domain just issued. Prints show the request queue holding write-backs of every domain, but a write-back spends its check, WB_PULL and both data beats before it asks for a pass, and one request leaves the queue a cycle. No fix is built. |
 | Filter migration's BACK_INV overtakes a started request | A tracker that has made its first pass stops holding its line while it sleeps for a filter way or a free back-invalidation entry, and its later passes do not check the buffer, so after a filter MIGRATE with release displaced its line's entry, the entry's BACK_INV can go out while the request is still in progress. The interface specification (Per-address order) forbids it. No top-level test reproduces it (`binv_after_started_request` passes, because its request finishes before the window closes), and no fix is built. |
-| Clock of the small build | `make synth` on the final tree meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
