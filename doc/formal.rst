@@ -106,7 +106,7 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 12 s
+     - 24 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
@@ -118,7 +118,7 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 6 min 31 s
+     - 25 min 12 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -129,10 +129,13 @@ run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
 constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The three rows of the issue arbiter are from one later
-``make formal`` run with ``FORMAL_JOBS=2`` and ``FORMAL_LIMIT=1800`` at a
-load average of 3 to 7, in which all eleven jobs passed in 7 minutes 27
-seconds. A step is one clock cycle from reset, or from the start state in
+own figures. The three rows of the issue arbiter are from runs of
+``dv/formal/run_formal.py`` on those jobs alone, one job at a time, at a load
+average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
+arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, close
+to the 1,800 s limit of CI (the register copies and the kept-back matrix
+enlarge its model). Without the copy invariants below it took 29 minutes 42
+seconds at a higher load. A step is one clock cycle from reset, or from the start state in
 the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
@@ -972,6 +975,10 @@ checker asserts them in simulation as well.
      - The arbiter's waiting passes, held domain, grant and
        back-invalidation registers and the registered kinds of its waiting
        passes match what its ports showed in the cycle before.
+   * - Arbiter copies
+     - The copies of the grant, the hold and each tracker's domain equal
+       their originals, and each bit of the kept-back matrix is the term
+       that the cycle before gave it (checked in ``rl_fv_issue``).
    * - Back-invalidation age
      - While a back-invalidation pass waits, its age against each tracker
        pass is the checker's, and it agrees with the tracker passes' order.

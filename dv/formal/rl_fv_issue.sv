@@ -128,6 +128,44 @@ module rl_fv_issue
     end
   end
 
+  // Relate the arbiter's register copies and its kept-back matrix to the port history, as the
+  // cycle before set them. The grant jobs prove these, and the slot job takes them as given, as
+  // it takes the checker's invariants.
+  // The arbiter keeps four copies of each, and a wider or narrower copy vector fails here
+  localparam int unsigned ArbiterCopies = 4;
+
+  logic [T-1:0] asked_q;
+  logic         copies_ok;
+
+  assign asked_q = waiting_q | granted_q;
+
+  always_comb begin
+    copies_ok = 1'b1;
+    if (dut.gnt_copy_q != {ArbiterCopies{dut.gnt_q}}
+        || dut.held_valid_copy_q != {ArbiterCopies{dut.held_valid}}
+        || dut.held_domain_copy_q != {ArbiterCopies{dut.held_domain}})
+      copies_ok = 1'b0;
+    for (int t = 0; t < T; t++) begin
+      if (dut.domain_q[t] != op_q[t].domain) copies_ok = 1'b0;
+      for (int p = 0; p < T; p++) begin
+        logic same;
+        logic related;
+        same = op_q[t].domain == op_q[p].domain;
+        related = same || (op_q[t].books_data && op_q[p].books_data)
+            || (op_q[t].books_room && op_q[p].books_room);
+        if (dut.keeps_q[t][p] != (dut.urgent_q[p] && asked_q[p]
+                                  && (asked_q[t] ? dut.older_q[p][t] && related : same)))
+          copies_ok = 1'b0;
+      end
+    end
+  end
+
+`ifdef RL_FV_ISSUE_SLOTS
+  always_comb if (rst_ni) assume (copies_ok);
+`else
+  always_comb if (rst_ni) assert (copies_ok);
+`endif
+
   // Constrain the back-invalidation pass. The buffer keeps its pass until it is taken, offers none
   // in the cycle after a take, and its passes book neither data-out cycles nor room.
   always_comb begin
