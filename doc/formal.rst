@@ -135,7 +135,7 @@ average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
 arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, close
 to the 1,800 s limit of CI (the register copies and the kept-back matrix
 enlarge its model). Without the copy invariants below it took 29 minutes 42
-seconds at a higher load. A step is one clock cycle from reset, or from the start state in
+seconds at a higher load and 48 minutes 21 seconds at this one. A step is one clock cycle from reset, or from the start state in
 the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
