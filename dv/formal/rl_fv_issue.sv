@@ -14,7 +14,7 @@ module rl_fv_issue
     input pipe_op_t                  binv_op_i,
     input logic                      op_ready_i,
     input logic                      room_i,
-    input logic     [FvTrackers-1:0] can_book_i
+    input logic                      can_book_i
 );
 
   function automatic rl_cfg_t fv_cfg();
@@ -94,13 +94,15 @@ module rl_fv_issue
   end
 
   // Constrain the tracker passes. A tracker leaves its issue phase only on a grant and then waits
-  // for its pass's result, and its request and pass kind are loaded in other phases only.
+  // for its pass's result, and its request and pass kind are loaded in other phases only. A
+  // request is loaded only while the tracker is idle, which it never leaves straight for the
+  // issue phase, so an asking pass's domain is that of the cycle before.
   always_comb begin
     for (int t = 0; t < T; t++) begin
       if (granted_q[t]) assume (!issue_req_i[t]);
+      if (issue_req_i[t]) assume (issue_op_i[t].domain == op_q[t].domain);
       if (waiting_q[t]) begin
         assume (issue_req_i[t]);
-        assume (issue_op_i[t].domain == op_q[t].domain);
         assume (issue_op_i[t].kind == op_q[t].kind);
         assume (issue_op_i[t].books_data == op_q[t].books_data);
         assume (issue_op_i[t].books_room == op_q[t].books_room);
@@ -125,6 +127,44 @@ module rl_fv_issue
       end
     end
   end
+
+  // Relate the arbiter's register copies and its kept-back matrix to the port history, as the
+  // cycle before set them. The grant jobs prove these, and the slot job takes them as given, as
+  // it takes the checker's invariants.
+  // The arbiter keeps four copies of each, and a wider or narrower copy vector fails here
+  localparam int unsigned ArbiterCopies = 4;
+
+  logic [T-1:0] asked_q;
+  logic         copies_ok;
+
+  assign asked_q = waiting_q | granted_q;
+
+  always_comb begin
+    copies_ok = 1'b1;
+    if (dut.gnt_copy_q != {ArbiterCopies{dut.gnt_q}}
+        || dut.held_valid_copy_q != {ArbiterCopies{dut.held_valid}}
+        || dut.held_domain_copy_q != {ArbiterCopies{dut.held_domain}})
+      copies_ok = 1'b0;
+    for (int t = 0; t < T; t++) begin
+      if (dut.domain_q[t] != op_q[t].domain) copies_ok = 1'b0;
+      for (int p = 0; p < T; p++) begin
+        logic same;
+        logic related;
+        same = op_q[t].domain == op_q[p].domain;
+        related = same || (op_q[t].books_data && op_q[p].books_data)
+            || (op_q[t].books_room && op_q[p].books_room);
+        if (dut.keeps_q[t][p] != (dut.urgent_q[p] && asked_q[p]
+                                  && (asked_q[t] ? dut.older_q[p][t] && related : same)))
+          copies_ok = 1'b0;
+      end
+    end
+  end
+
+`ifdef RL_FV_ISSUE_SLOTS
+  always_comb if (rst_ni) assume (copies_ok);
+`else
+  always_comb if (rst_ni) assert (copies_ok);
+`endif
 
   // Constrain the back-invalidation pass. The buffer keeps its pass until it is taken, offers none
   // in the cycle after a take, and its passes book neither data-out cycles nor room.
@@ -153,7 +193,7 @@ module rl_fv_issue
       .op_ready_i     (op_ready_i),
       .room_i         (room_i),
       .op_i           (op),
-      .can_book_i     (can_book_i),
+      .can_book_i     ({T{can_book_i}}),
       .book_i         (book),
       .waiting_i      (dut.waiting_q),
       .older_q_i      (dut.older_q),
