@@ -701,8 +701,8 @@ module rl_llc_top
   else
     $error(
         "rl_llc_top: first pass of home_id %0d not turned back behind a busy entry of %h",
-        result.op.id,
-        result.op.addr
+        $sampled(result.op.id),
+        $sampled(result.op.addr)
     );
 `endif
 
