@@ -1114,7 +1114,8 @@ bound at 4 trackers and K = 3 (proved by pdr in under 2 minutes). Rows R1 to
 R6 are its findings, and the fixes below are the design that is built. The
 grant bound is now proved unbounded at 3 and 4 trackers and the slot bound
 at 3 trackers (``issue_grants_t3``, ``issue_grants_t4``, ``issue_slots_t3``),
-and the slot bound at 4 trackers (``issue_slots_t4``) is undecided (Formal
+and the slot bound at 4 trackers (``issue_slots_t4``) was undecided in its
+one run, made before the arbiter's pick was restructured for timing (Formal
 proofs guide). The
 top-level tests that the rows name (``hold_turn_kept``, ``all_hit_mix``,
 ``all_hit_mix_din_loop``, ``all_hit_mix_two_domains``,
@@ -1460,8 +1461,10 @@ WRITEBACK requests of randomly chosen lines from four domains. With reads and
 write-backs taking turns in the cycles that could book (row W1), some of its
 4,000-cycle windows had fewer than 3,500 lookups. The cause was found with
 prints of the arbiter, the trackers and the request queue in a copy of the
-RTL, and a cap on waiting reads was tried before the fix. Both were measured
-in Verilator at the seeds of the test and at further seeds, on both builds.
+RTL. Two changes were tried: a cap on waiting reads (row X2) and then reads
+first in every cycle that could book (row X1), which was merged and later
+taken back (row X3). Both were measured in Verilator at the seeds of the test
+and at further seeds, on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1484,14 +1487,16 @@ in Verilator at the seeds of the test and at further seeds, on both builds.
        12 write-backs. The worst windows were 3,461 lookups (large) and
        3,456 (small).
      - target missed
-     - A cycle that could book goes to an allowed read, and the cycle after
-       a booking to the other passes, so both backlogs give R W R W R W R in
-       every frame. At the same seed the reads waiting to issue fell to 8 at
-       most and the write-backs waiting rose to 12 at least, and no slot was
-       idle. The rule after a back-invalidation pass is kept.
-     - ``all_hit_random_windows`` (3,500 lookups in every window at three
-       seeds on each build), ``all_hit_mix``, ``unit/home`` (8 reads and 6
-       write-backs in 16 cycles with both backlogs)
+     - Tried and taken back (row X3). A cycle that could book went to an
+       allowed read, and the cycle after a booking to the other passes, so
+       both backlogs gave R W R W R W R in every frame. At the same seed the
+       reads waiting to issue fell to 8 at most, the write-backs waiting rose
+       to 12 at least, and no slot was idle. The rule after a
+       back-invalidation pass was kept.
+     - ``all_hit_random_windows``, a known failure again since the change
+       was taken back. With the change it counted 3,500 lookups in every
+       window at three seeds on each build, and ``unit/home`` checked 8 reads
+       and 6 write-backs in 16 cycles with both backlogs.
    * - X2
      - A request queue that gives a read of the shared pool no tracker
        while C trackers hold reads before their first pass (and lets one in
