@@ -15,17 +15,18 @@ with every unit and feature of the architecture, the testbench with its
 reference model and hypervisor driver, the formal proofs, the protocol models,
 the synthesis constraints and the unit layout scripts. The arbiter grants each
 kind of tracker pass oldest first and bounds every pass's wait with no
-exception, and it gives every cycle that could book data-out cycles to a
-read. Its grant bound is proved at a reduced size and checked by assertions
-in every simulation. A tracker holds its line from its first pass until its
+exception, and in the cycles that could book data-out cycles reads and
+write-backs take turns. Its grant bound is proved at a reduced size and
+checked by assertions in every simulation. A tracker holds its line from its first pass until its
 completion has left on the link, sleeps for a filter way or a free
 back-invalidation entry included, and a first pass whose line got a
 migration entry after the tracker's buffer check is turned back to the check.
 The command registers keep only their fields, and the release of the reset is
-timed in synthesis and in every unit layout. The synthesis and layout figures
-below come from commit 565417d, before the last changes to the trackers, the
-issue arbiter, the pipeline decode and the back-invalidation buffer, and were
-not run again on this tree (known issues). No test has shown a data
+timed in synthesis and in every unit layout. The synthesis figures below come
+from commit 565417d and the layout figures from that and earlier commits, all
+before the last changes to the trackers, the issue arbiter, the pipeline
+decode and the back-invalidation buffer. Neither synthesis nor layout has run
+on this tree (known issues). No test has shown a data
 corruption or a hang. A line or sharer list whose entry has an uncorrectable
 error can be lost when its block is released or flushed, which is the error's
 own loss and is logged, and each wait that the known issues name ends once the
@@ -180,9 +181,8 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make pnr` lays out the units listed in `syn/pnr_units.txt` (and
 `make pnr-report` judges the reports that it left) and `make model` runs the
 protocol models (it installs `rumur`). `make formal-issue` runs the issue
-arbiter's slot-bound proof at 4 trackers, which has not finished within CI's
-time. The commands
-of the team's tools are in `tools/`.
+arbiter's slot-bound proof at 4 trackers, which has not been decided (known
+issues). The commands of the team's tools are in `tools/`.
 
 ## Measured results
 
@@ -190,7 +190,9 @@ Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. The `make test` figures of the rows for
 `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
 `hold_turn_kept` and `reservation_hold` come from the Verilator runs of
-`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a sleeping tracker's line and the turn-back of a first pass behind a migration entry. The other `make test` and
+`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a
+sleeping tracker's line, the turn-back of a first pass behind a migration
+entry and the restructured issue arbiter. The other `make test` and
 the `make coverage` figures come from `.ci/run` on commit 0811846, before the
 trackers' completion wait and registered issue flags, and were not read
 again from the later run. The `make formal` and `make mutants` figures come
@@ -243,10 +245,10 @@ there.
 | Issue | Reason |
 |---|---|
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
-| Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
-| Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
+| Synthesis and layout not run on this tree | The trackers (turn-back flag, line hold and registered booking flags), the issue arbiter (restructured pick), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
+| Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. The restructured arbiter of this tree takes the urgent terms off its oldest-pass searches, and whether this tree meets the clock is not known until `make synth` runs on it. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
-| Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
+| Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and it has not been run on the restructured arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
 | Issue slot proof near CI's time limit | `issue_slots_t3` ran 25 minutes 12 seconds alone on a quiet machine (1,512 s against CI's limit of 1,800 s), and 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds on the quiet machine before the arbiter's copy invariants were added to its harness. The register copies and the kept-back matrix of the restructured arbiter enlarge its model (6 minutes 31 seconds before). A loaded CI machine can reach the limit, which fails `make formal`. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
