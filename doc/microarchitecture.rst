@@ -281,7 +281,9 @@ resources, is not held and is not kept back by an urgent pass (below).
 
 The searches read the ages from the arbiter's own registers. Of two asking
 passes, the one that is not waiting is the fresh one, so ``waiting_q`` stands
-in for the trackers' fresh flags, which feed only the next matrix. The held
+in for the trackers' fresh flags, which feed only the registers of the next
+cycle (the next matrix, the overtake counts and the back-invalidation ages).
+The held
 and preferred domains are compared with a registered copy of each tracker's
 domain. A tracker loads its request only while it is idle, and it never asks
 in the cycle after, so the copy is current for every asking pass. An
@@ -322,8 +324,8 @@ waiting flags. The urgent terms use the
 arbiter's waiting flags, which equal a request that is not fresh.
 
 A registered preference orders the allowed passes of each kind. When every
-waiting pass of the other kind was of one domain in the cycle before, a pass
-of another domain is preferred, because the next cycle can then take only
+asking pass of the other kind that was not kept back was of one domain in the
+cycle before, a pass of another domain is preferred, because the next cycle can then take only
 that kind and would find its domain held. The preference only chooses among
 allowed passes and plays no part in the wait bound. It is taken from
 registers to keep it off the pick's path. The ready passes are of one domain
@@ -378,7 +380,11 @@ the domain whose pass issued in the last cycle, from a tracker or from the
 back-invalidation buffer, is held for that cycle and is left out of the
 arbitration and of the counts of waiting reads and write-backs, so no cycle is
 kept for a booking pass that is held. The issued pass's domain is kept in a
-register of its own, which each waiting pass compares with its domain. A held
+register, which the back-invalidation pass compares with its domain, and in
+four register copies, each compared with the registered domains of 12
+trackers, because one register would drive about fifty compares. Synthesis is
+told to keep the copies, and an assertion checks that they equal the
+register. A held
 pass keeps its age, so it is granted ahead of the passes that came after it
 once its domain is no longer held. A held back-invalidation pass keeps its
 turn through the alternation flag. One domain alone therefore issues at most
@@ -397,7 +403,13 @@ a domain's read when only that domain's write-backs are ready (the cycle
 after a read cannot book another read), and the preference avoids most of
 these cases. ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500
 lookups in 4,000 cycles (0.875) on both builds, the same in the simulator and
-in Verilator. A hold on the domain and the chunk offset of the previous pass was also built
+in Verilator. On randomly chosen lines the turns fall short. Reads that wait
+for a booking fill the trackers while the request queue holds the
+write-backs, so the cycle after a booking often finds no write-back of
+another domain ready, and some 4,000-cycle windows of
+``all_hit_random_windows`` count fewer than 3,500 lookups (a known failure).
+Reads first in every cycle that could book and a cap on waiting reads were
+both tried and dropped (design review, rows X1 to X3). A hold on the domain and the chunk offset of the previous pass was also built
 and measured in the simulator and gave the same lookup rate. It was not kept,
 because another domain's issue times would then depend on whether a domain's
 consecutive passes share a chunk offset (design review, row H1).
