@@ -10,16 +10,17 @@ has no macro.
 
 You run every proof with::
 
-   make formal BUILD_DIR=build FORMAL_JOBS=3 FORMAL_LIMIT=1800
+   make formal BUILD_DIR=build FORMAL_JOBS=3 FORMAL_LIMIT=3600
 
 The target runs ``FORMAL_JOBS`` jobs at a time (3 by default) and prints a
 line when a job starts, a progress line with the step or frame that it has
 reached every minute, and its result and time when it ends. Each job writes
 its folder and log to ``build/formal/`` and gets a wall-clock limit of
 ``FORMAL_LIMIT`` seconds (600 by default), after which it is stopped. The
-command above raises the limit to 1,800 seconds, as CI does, because on a
-loaded machine the constant-window proof has taken 14 minutes 43 seconds and
-the lookup-path proof 9 minutes, which the default limit can cut short. The
+command above raises the limit to 3,600 seconds, as CI does, because the
+issue arbiter's slot proof takes about 25 minutes alone and longer beside the
+tests, and on a loaded machine the constant-window proof has taken 14 minutes
+43 seconds and the lookup-path proof 9 minutes. The
 target fails when any job ends in anything but a pass, so a failed, undecided
 or timed-out proof, a limit reached and a job that cannot run all fail it.
 The last lines give the count of passed and failed jobs and each job's
@@ -132,11 +133,12 @@ with the raised limit. The rows of the lookup-path and victim-pick proofs keep t
 own figures. The three rows of the issue arbiter are from runs of
 ``dv/formal/run_formal.py`` on those jobs alone, one job at a time, at a load
 average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
-arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, close
-to the 1,800 s limit of CI (the register copies and the kept-back matrix
-enlarge its model). Without the copy invariants below it took 29 minutes 42
-seconds at a higher load and 48 minutes 21 seconds at this one. A step is one clock cycle from reset, or from the start state in
-the ownership and lookup-path jobs.
+arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, well
+within CI's limit alone but not with a wide margin on a loaded machine (the
+register copies and the kept-back matrix enlarge its model). Without the copy
+invariants below it took 29 minutes 42 seconds at a higher load and 48
+minutes 21 seconds at this one. A step is one clock cycle from reset, or from
+the start state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -415,7 +417,7 @@ it, steps 0 to 5 took 10 to 18 s each, step 6 took 1 min 1 s, step 7
 ``induction`` run, at a load average of 30 to 35, steps 8 and 9 took
 9 min 51 s and 9 min 13 s, so a tenth step would double the time of the job.
 The depth of ``equal`` is therefore the largest that finishes in about 15
-minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test
+minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=3600``, beside the test
 suite) keeps a margin. It takes in the first pass of A, which can hit, fill or
 evict a valid line in either array (step 6), the next pass of A, which the
 issue hold keeps two cycles behind it (step 8), a pass of B between them in
@@ -955,13 +957,18 @@ The reduced size leaves out the full tracker count (48) and K = 47, and
 domains above 2. The pass fields that the arbiter does not read (address,
 core, transaction and flags) are free. The harness reads the arbiter's ports
 and, through hierarchical names, its waiting, age, overtake, urgent, hold and
-registered pass-kind registers. It assumes that a grant answers the request
+registered pass-kind registers, the copies of its grant, hold and tracker
+domains, and its kept-back matrix (``keeps_q``). It assumes that a grant answers the request
 of the same cycle, so a registered request stage in the arbiter needs the
 harness's history registers moved by one cycle.
 
 The bounds are carried by invariants of the arbiter's state and of the
-checker's own counters. Each is asserted, so each is proved too, and the
-checker asserts them in simulation as well.
+checker's own counters. Each is asserted in the grant jobs, so each is proved
+there. The checker asserts its invariants in simulation as well. The arbiter
+copies are stated in the harness only, and in simulation the arbiter's own
+assertions compare the grant and hold copies with their registers, each
+asking pass's domain with its copy, and the kept passes with a serial
+reference.
 
 .. list-table::
    :header-rows: 1
@@ -1040,20 +1047,23 @@ bound therefore needs the model checker to find the rest.
      - 4
      - slot bound, as ``issue_slots_t3``
      - abc pdr
-     - undecided after 25 minutes, outside CI
+     - undecided after 25 minutes, before the arbiter's restructure,
+       outside CI
 
 The first three jobs run in ``make formal``. Their run times are in the
 table of `Proofs`_. The slot jobs are run with the define
-``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
-asserts only the slot bound. This is sound because the grant job of the same
-size proves the invariants in every reachable state of the same harness.
+``RL_FV_ISSUE_SLOTS``, under which the checker and the harness assume the
+invariants and the arbiter copies and assert only the slot bound. This is
+sound because the grant job of the same size proves them in every reachable
+state of the same harness.
 ``make formal-issue`` runs ``issue_slots_t4`` with a limit of 3,600 seconds.
-A run of the same job by sby alone, on 1 core, reached frame 9 in 25 minutes
-without a result and was stopped, so the slot bound at 4 trackers is not
-proved. ``issue_slots_t3`` took 3 minutes 40 seconds alone. The same job at 5 trackers
-was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
-seconds alone, and that job is not in the project. A bounded check of the slot
-bound alone, run by sby at 2 trackers, passed 40 steps.
+A run of the same job by sby alone, on 1 core and on the arbiter before its
+pick was restructured, reached frame 9 in 25 minutes without a result and was
+stopped, so the slot bound at 4 trackers is not proved. The job has not been
+run on the restructured arbiter. The same job at 5 trackers was not run.
+Before the restructure, k-induction of the grant bound at 5 trackers took 1
+minute 45 seconds alone, and a bounded check of the slot bound alone, run by
+sby at 2 trackers, passed 40 steps. Neither job is in the project.
 
 The bounds at 48 trackers rest on the derivation in the interface
 specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
