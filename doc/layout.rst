@@ -1,8 +1,8 @@
 Layout
 ======
 
-The whole slice has about 337,000 cells in the small build and 448,000 in
-the large one (see `Synthesis <synthesis.rst>`_). A block past 40,000 cells
+The whole slice had about 392,000 cells in the small build and 502,000 in
+the large one on commit 565417d (see `Synthesis <synthesis.rst>`_). A block past 40,000 cells
 is laid out unit by unit, so this one is. Each unit is synthesized alone with a configuration
 of ``rl_pkg`` and with ``RL_MACROS`` defined, so its RAM wrappers pick
 ASAP7 fakeram and fakeregfile macros by the same rule as in the whole build.
@@ -373,14 +373,16 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units whose RTL does not change in this release were laid out with
+The units whose RTL did not change in the release were laid out with
 ``make pnr`` on commit 1feca6b, whose RTL is that of commit 7b85306, with the
 release of ``rst_ni`` timed (see `The reset tree`_), the port delays counted
 from the clock tree (see `Port delays and the clock tree`_) and the setup
 margin (see `The flow settings`_). The tag pipeline, filter and data array
 ran at their layout configuration. The units ran two at a time with
 ``PNR_CORES=3``, the tag pipelines and filters one after another, on a shared
-machine. ``make pnr-report`` judged all 10 as passing.
+machine. ``make pnr-report`` judged all 10 as passing. The tag pipeline's decode
+has changed since, so its rows are not those of this tree (see `What was not
+run`_).
 
 Slack is in ps, area in um2 and run time in minutes for all steps of the
 unit. The cell counts are those of the synthesized netlist and of the routed
@@ -672,8 +674,10 @@ Units changed in this release
 with the same flow and settings as the units above. ``rl_mesh_port`` and
 ``rl_regs`` ran on commit 90fa3c1 and ``rl_binv_buf`` and ``rl_home`` on
 commit 565417d. The RTL of ``rl_mesh_port`` and ``rl_regs`` is that of this
-tree. ``rl_binv_buf`` and ``rl_home`` changed later, when a started
-tracker's line was held through its sleeps, and were not laid out again. Every
+tree. ``rl_binv_buf`` and ``rl_home`` changed later (the line hold through
+sleeps, the turn-back of a first pass behind a migration entry, the second
+entry of a line and the restructured issue arbiter), and were not laid out
+again. Every
 net is routed, the router left no DRC violation, and each routed netlist was
 proved equal to its RTL. Every figure passes except the setup slack of the
 small ``rl_home`` at WC, which misses by 114.0 ps on a path from a tracker's
@@ -1028,14 +1032,15 @@ What was not run
   budgets from its neighbours, so a path between units is timed only by
   ``make synth``. Counting them from a register of median latency assumes
   that the neighbours' registers see about the same clock latency.
-* ``rl_home``, ``rl_mesh_port``, ``rl_binv_buf`` and ``rl_regs`` have not
-  been laid out with their final RTL or with the release of ``rst_ni``
-  timed. Their rows are an early check of the port delays from the clock
-  tree.
-* ``make synth`` of the whole block was not run with the reset timed. The
-  synthesis of every unit in ``make pnr`` on commit 1feca6b read the
+* ``rl_home`` and ``rl_binv_buf`` have not been laid out with this tree's
+  RTL, and neither has ``rl_tag_pipe``, whose decode gained the turn-back of
+  a first pass after commit 1feca6b. ``rl_snoop_filter`` takes the pass type,
+  which has gained a field since that commit.
+* The synthesis of every unit in ``make pnr`` on commit 1feca6b read the
   constraints without a constraint warning, and its ``reset.rpt`` gave 1,897.8
   ps to 2,055.8 ps of recovery slack from ``rst_ni`` at the slow corner.
+  ``make synth`` of the whole block timed the reset on commit 565417d, not on
+  this tree (see Synthesis).
 * The reset tree is the one that ``repair_design`` builds for slew and load.
   No balanced tree was tried, so the long chains of the tag pipelines are
   left as they are while recovery is met.

@@ -90,19 +90,21 @@ guide, The reset tree).
 In the unit syntheses of ``make pnr`` on commit 1feca6b the recovery slack
 from ``rst_ni`` at the slow corner was 1,897.8 ps to 2,055.8 ps, in
 ``rl_profile``, ``rl_mem_if``, ``rl_migrate``, ``rl_data_array``,
-``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block on the
-final tree timed it too (see Results).
+``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block on
+commit 565417d timed it too (see Results).
 
 Results
 -------
 
-The tree of commit 565417d, before a started tracker's line was held through
-its sleeps (not synthesized since), was
-synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
+The tree of commit 565417d was synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
 synth-large SYNTH_THREADS=3``, once each, with the reset's release timed, on a
 loaded machine. The large build meets the clock in both figures. The small
 build meets it in the layout estimate but misses it by 33.4 ps in the static
-report, on two endpoints, so ``make synth`` fails on the small build.
+report, on two endpoints, so ``make synth`` fails on the small build. Its RTL
+is not this tree's. The trackers (the line hold through sleeps, the turn-back
+flag and the registered booking flags), the issue arbiter (the restructured
+pick and its register copies), the pipeline decode and the back-invalidation
+buffer have changed since, and this tree has not been synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +363,7 @@ the clock stays at 3.0 ns.
 Remaining paths
 ---------------
 
-On the final tree two endpoints of the small build fail (see Results). On
+On commit 565417d two endpoints of the small build fail (see Results). On
 commit 9aed64e no endpoint failed, and the latest paths of the static report
 ended in the memory interface's read queue, none through the issue arbiter.
 
