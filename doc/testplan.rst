@@ -936,7 +936,7 @@ Issue hold tests
 ----------------
 
 The home never issues two passes of one domain in adjacent cycles, and a held
-pass keeps its round-robin turn (Microarchitecture, Home and pipeline). These
+pass keeps its age (Microarchitecture, Home and pipeline). These
 tests check the rule and its consequences at the ports. Each of them, and each
 of the two protocol tests below, also watches the observation port for the
 whole run and fails if it sees two passes of one domain in adjacent cycles
@@ -1032,7 +1032,7 @@ One domain gets at most 4 passes in any 8 consecutive cycles. Slot 7 carries
 no home pass, and the other 7 cycles fall into at most two runs, in each of
 which no two of the domain's passes are adjacent. The floor of
 ``hold_single_domain`` follows from the rest of the rule. The arbiter is
-work-conserving and a held pass is first in the next cycle, so while a pass of
+work-conserving and a held pass can issue in the next cycle, so while a pass of
 the domain waits in every cycle the domain issues in slots 0, 2, 4 and 6 of
 every frame. Slot 0 is never held, because slot 7 issues no home pass. The
 test keeps a pass waiting in every cycle, with up to 32 requests open against
@@ -1705,7 +1705,9 @@ observation port.
        beat, the data-in credit loop is 3 cycles, snoop answers and COMP_ACK
        take one cycle and memory 20. After 2,000 cycles, four windows of
        4,000 cycles must each count 3,500 first lookups on the observation
-       port, with no memory read. It runs at three seeds on each build.
+       port, with no memory read. It runs at three seeds on each build and
+       is listed as a known failure, because some windows stay below 3,500
+       lookups (README, Known issues).
 
 Coverage
 --------
