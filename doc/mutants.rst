@@ -792,6 +792,11 @@ m12, m13, m14, m16 and m25). Every row belongs to a CI unit. ``make mutants``
 with ``JOBS=3`` ends with ``PASS: every CI row was killed or waived``. It kills
 30 live rows, proves m19, m39 and m40 equivalent, shows m35 as waived and
 skips the retired rows, in 8 min 34 s of wall-clock time on a shared machine.
+That run was made on commit e6575e3, before the restructure of the issue
+arbiter and the later changes to the trackers, the decode and the
+back-invalidation buffer, and ``make mutants`` has not run on this tree. Every
+live row's line is still found in this tree, by its text where its line
+number has moved.
 Each kill is a failed check or assertion, or the cycle watchdog of m34's test,
 as the test logs show. m35 is the only row in ``dv/mutants/waivers.txt``, so
 one more survivor may be waived with its reason.
