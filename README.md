@@ -9,29 +9,30 @@ fixed number of cycles. The partitioning follows "ElaCache: Fine-Grain
 Dynamic Partitioning of LLCs and Coherence Directories in Multiprocessors"
 (sections 4.2, 4.5 and 5).
 
-This tree is release 1.0 with a new issue arbiter in the home engine and
-the fixes that followed it. It contains the RTL of the large and small builds
-with every unit and feature of the architecture, the testbench with its
-reference model and hypervisor driver, the formal proofs, the protocol models,
-the synthesis constraints and the unit layout scripts. The arbiter grants each
+This tree is release 1.0 with a new issue arbiter in the home engine and the
+fixes that followed it. It contains the RTL of the large and small builds with
+every unit and feature of the architecture, the testbench with its reference
+model and hypervisor driver, the formal proofs, the protocol models, the
+synthesis constraints and the unit layout scripts. The arbiter grants each
 kind of tracker pass oldest first and bounds every pass's wait with no
 exception, and in the cycles that could book data-out cycles reads and
 write-backs take turns. Its grant bound is proved at a reduced size and
-checked by assertions in every simulation. A tracker holds its line from its first pass until its
-completion has left on the link, sleeps for a filter way or a free
-back-invalidation entry included, and a first pass whose line got a
+checked by assertions in every simulation. A tracker holds its line from its
+first pass until its completion has left on the link, sleeps for a filter way
+or a free back-invalidation entry included, and a first pass whose line got a
 migration entry after the tracker's buffer check is turned back to the check.
 The command registers keep only their fields, and the release of the reset is
 timed in synthesis and in every unit layout. The synthesis figures below come
 from commit 565417d and the layout figures from that and earlier commits, all
 before the last changes to the trackers, the issue arbiter, the pipeline
 decode and the back-invalidation buffer. Neither synthesis nor layout has run
-on this tree (known issues). No test has shown a data
-corruption or a hang. A line or sharer list whose entry has an uncorrectable
-error can be lost when its block is released or flushed, which is the error's
-own loss and is logged, and each wait that the known issues name ends once the
-domain or the cores that it waits for act as the interface specification
-requires.
+on this tree (known issues). Every data loss and hang that a test has shown
+was mended or its change taken back (design review), and the one listed known
+failure is a lookup rate below its target. A line or sharer list whose entry
+has an uncorrectable error can be lost when its block is released or flushed,
+which is the error's own loss and is logged, and each wait that the known
+issues name ends once the domain or the cores that it waits for act as the
+interface specification requires.
 
 ```
               request  snoop  completion(out/in)  data(in/out)        APB   irq
