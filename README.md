@@ -163,7 +163,7 @@ make lint elab mutants formal test coverage
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
 the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
-multiply driven nets. `make test` runs the unit testbenches and the top-level
+multiply driven nets, and elaborates each build's testbench with slang. `make test` runs the unit testbenches and the top-level
 tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
 builds unless its row says why not) in the simulator and in Verilator,
 prints the measurements and leaves the coverage data of the Verilator runs in
