@@ -35,8 +35,8 @@ Every checker is written twice. The proof form, under ``FORMAL``, is one
 clocked expression per property, because the proof tool reads no sequences or
 implications. The simulation form is a concurrent assertion. The top-level
 testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
-binds them into ``rl_migrate`` and ``rl_llc_top`` of the large and small
-builds. The lookup-path checker compares two copies, so its simulation form
+binds them into ``rl_migrate``, ``rl_repl``, ``rl_home_issue`` and
+``rl_llc_top`` of the large and small builds. The lookup-path checker compares two copies, so its simulation form
 runs in a unit testbench of its own instead. The ownership harness also
 asserts its map, line and engine invariants itself, in the proof only.
 
@@ -137,7 +137,13 @@ arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, well
 within CI's limit alone but not with a wide margin on a loaded machine (the
 register copies and the kept-back matrix enlarge its model). Without the copy
 invariants below it took 29 minutes 42 seconds at a higher load and 48
-minutes 21 seconds at this one. A step is one clock cycle from reset, or from
+minutes 21 seconds at this one. On this tree, whose package differs from that
+run's only in the pass's ``recheck`` field and a status that the arbiter does
+not read, two runs of ``make formal`` with ``FORMAL_JOBS=1`` and
+``FORMAL_SBY`` naming the jobs passed them at a load average of 29 to 49: the grant jobs in 5 s (3 trackers) and 23 s (4
+trackers), and the slot job in 12 minutes 22 seconds (6 minutes 47 seconds of
+processor time). The slot proof's time therefore moves by a factor of two
+between runs. A step is one clock cycle from reset, or from
 the start state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
