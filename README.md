@@ -227,9 +227,9 @@ release, as each row says.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | large met: 162.4 ps in the static report, 11 ps in the layout estimate. Small not met: -33.4 ps in the static report on 2 endpoints, 56 ps in the layout estimate (known issue). Both on commit 565417d, before the merge that holds a sleeping tracker's line, not rerun since | `make synth` |
+| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | large met: 162.4 ps in the static report, 11 ps in the layout estimate. Small not met: -33.4 ps in the static report on 2 endpoints, 56 ps in the layout estimate (known issue). Both on commit 565417d, before the merge that holds a sleeping tracker's line and the restructured issue arbiter, not run on this tree | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks passed on both builds on commit 99ec6e9, not run on this tree | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by 16 of the 17 units of both builds on the RTL before the merge that holds a sleeping tracker's line (not rerun since), every routed netlist proved equal. The small `rl_home` routes with no DRC violation and is proved equal, but misses setup by 114.0 ps at WC (known issue). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by 16 of the 17 units of both builds on the RTL before the merge that holds a sleeping tracker's line and the restructured issue arbiter (not run on this tree), every routed netlist proved equal. The small `rl_home` routes with no DRC violation and is proved equal, but misses setup by 114.0 ps at WC (known issue). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, on commit e6575e3 | `make mutants` |
