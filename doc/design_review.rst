@@ -1420,7 +1420,8 @@ flag from the cycle after its passed check until its first issue, for pushes
 up to the second cycle before the grant. The pass carries the flag, the
 decode gives a flagged first pass ``ResRecheck`` ahead of every other status
 with no action, and the tracker goes back to ``PhaseCheck`` and waits behind
-the entry. ``holds_line_o`` is unchanged. ``rl_llc_top`` checks in simulation
+the entry. ``holds_line_o`` is kept, except that a flagged first pass in
+flight does not hold the line (below). ``rl_llc_top`` checks in simulation
 that a first pass that is not turned back had no busy entry of its line in
 the cycle before its issue.
 
@@ -1445,11 +1446,14 @@ new assertion and the order monitor fail ``flush_request_storm`` and
 ``flush_under_traffic`` on both builds, and ``flush_error_before_binv``
 passes at its seed either way. The flush times did not change (4,840 cycles
 large, 4,140 small, ``flush_request_storm``). No test makes the window case
-of B1 or the delayed beats of B2 at the top level. A flagged first pass
-still holds its line while it is in flight, so an entry pushed two or more
-cycles before the grant that has already sent part of its round waits up to
-five cycles under it, and the buffer's assertion of row O2 then fails the
-run although no grant or data is involved. No run above showed it.
+of B1 or the delayed beats of B2 at the top level. As first built, a flagged
+first pass still held its line while it was in flight, so an entry pushed two
+or more cycles before the grant that had already sent part of its round
+waited under it, and the buffer's assertion of row O2 failed a run of
+``flush_under_traffic`` on the large build although no grant or data was
+involved. The flag now stays with its pass until the result and is not set
+in the grant cycle, and a flagged pass in flight does not hold its line
+(Microarchitecture, Trackers).
 Synthesis, layout,
 ``make formal`` and ``make mutants`` were not run.
 
