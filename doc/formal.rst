@@ -36,9 +36,10 @@ clocked expression per property, because the proof tool reads no sequences or
 implications. The simulation form is a concurrent assertion. The top-level
 testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
 binds them into ``rl_migrate``, ``rl_repl``, ``rl_home_issue`` and
-``rl_llc_top`` of the large and small builds. The lookup-path checker compares two copies, so its simulation form
-runs in a unit testbench of its own instead. The ownership harness also
-asserts its map, line and engine invariants itself, in the proof only.
+``rl_llc_top`` of the large and small builds. The lookup-path checker compares
+two copies, so its simulation form runs in a unit testbench of its own
+instead. The ownership harness also asserts its map, line and engine
+invariants itself, in the proof only.
 
 Proofs
 ------
@@ -123,28 +124,28 @@ Proofs
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
-to 50, with the limit raised to 2,700 seconds so that every job could end.
-The run took 24 minutes 13 seconds. The two ownership rows are from a later
-run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
-``FORMAL_SBY`` naming them, at a load average of 30 to 35. The
-constant-window proof took 2 minutes 54 seconds in an earlier
-run and 14 minutes 43 seconds in this one, so at this load it passes only
-with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The three rows of the issue arbiter are from runs of
-``dv/formal/run_formal.py`` on those jobs alone, one job at a time, at a load
-average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
-arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, well
-within CI's limit alone but not with a wide margin on a loaded machine (the
-register copies and the kept-back matrix enlarge its model). Without the copy
-invariants below it took 29 minutes 42 seconds at a higher load and 48
-minutes 21 seconds at this one. On this tree, whose package differs from that
-run's only in the pass's ``recheck`` field and a status that the arbiter does
-not read, two runs of ``make formal`` with ``FORMAL_JOBS=1`` and
-``FORMAL_SBY`` naming the jobs passed them at a load average of 29 to 49: the grant jobs in 5 s (3 trackers) and 23 s (4
-trackers), and the slot job in 12 minutes 22 seconds (6 minutes 47 seconds of
-processor time). The slot proof's time therefore moves by a factor of two
-between runs. A step is one clock cycle from reset, or from
-the start state in the ownership and lookup-path jobs.
+to 50, with the limit raised to 2,700 seconds so that every job could end. The
+run took 24 minutes 13 seconds. The two ownership rows are from a later run of
+those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_SBY`` naming them, at a load average of 30 to 35. The constant-window
+proof took 2 minutes 54 seconds in an earlier run and 14 minutes 43 seconds in
+this one, so at this load it passes only with the raised limit. The rows of
+the lookup-path and victim-pick proofs keep their own figures. The three rows
+of the issue arbiter are from runs of ``dv/formal/run_formal.py`` on those
+jobs alone, one job at a time, at a load average of 2 to 10. The slot proof
+took 6 minutes 31 seconds before the arbiter's pick was restructured, and it
+now takes 25 minutes 12 seconds, within CI's limit when run alone (the
+register copies and the kept-back matrix enlarge its model). Its time beside
+the tests of a CI run has not been measured. Without the copy invariants below
+it took 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds at
+this one. On this tree, whose package differs from that run's only in the
+pass's ``recheck`` field and a status that the arbiter does not read, two runs
+of ``make formal`` with ``FORMAL_JOBS=1`` and ``FORMAL_SBY`` naming the jobs
+passed them at a load average of 29 to 49: the grant jobs in 5 s (3 trackers)
+and 23 s (4 trackers), and the slot job in 12 minutes 22 seconds (6 minutes 47
+seconds of processor time). The slot proof's time therefore moves by a factor
+of two between runs. A step is one clock cycle from reset, or from the start
+state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -964,9 +965,9 @@ domains above 2. The pass fields that the arbiter does not read (address,
 core, transaction and flags) are free. The harness reads the arbiter's ports
 and, through hierarchical names, its waiting, age, overtake, urgent, hold and
 registered pass-kind registers, the copies of its grant, hold and tracker
-domains, and its kept-back matrix (``keeps_q``). It assumes that a grant answers the request
-of the same cycle, so a registered request stage in the arbiter needs the
-harness's history registers moved by one cycle.
+domains, and its kept-back matrix (``keeps_q``). It assumes that a grant
+answers the request of the same cycle, so a registered request stage in the
+arbiter needs the harness's history registers moved by one cycle.
 
 The bounds are carried by invariants of the arbiter's state and of the
 checker's own counters. Each is asserted in the grant jobs, so each is proved

@@ -283,11 +283,10 @@ The searches read the ages from the arbiter's own registers. Of two asking
 passes, the one that is not waiting is the fresh one, so ``waiting_q`` stands
 in for the trackers' fresh flags, which feed only the registers of the next
 cycle (the next matrix, the overtake counts and the back-invalidation ages).
-The held
-and preferred domains are compared with a registered copy of each tracker's
-domain. A tracker loads its request only while it is idle, and it never asks
-in the cycle after, so the copy is current for every asking pass. An
-assertion checks this in every simulation.
+The held and preferred domains are compared with a registered copy of each
+tracker's domain. A tracker loads its request only while it is idle, and it
+never asks in the cycle after, so the copy is current for every asking pass.
+An assertion checks this in every simulation.
 
 Each tracker registers its request and fresh flags from its next phase, and
 its booking flags with its pass kind, so the arbiter's terms start at flops
@@ -325,12 +324,12 @@ arbiter's waiting flags, which equal a request that is not fresh.
 
 A registered preference orders the allowed passes of each kind. When every
 asking pass of the other kind that was not kept back was of one domain in the
-cycle before, a pass of another domain is preferred, because the next cycle can then take only
-that kind and would find its domain held. The preference only chooses among
-allowed passes and plays no part in the wait bound. It is taken from
-registers to keep it off the pick's path. The ready passes are of one domain
-when no domain bit is set in one of them and clear in another, so the test
-needs no search for a first pass.
+cycle before, a pass of another domain is preferred, because the next cycle
+can then take only that kind and would find its domain held. The preference
+only chooses among allowed passes and plays no part in the wait bound. It is
+taken from registers to keep it off the pick's path. The ready passes are of
+one domain when no domain bit is set in one of them and clear in another, so
+the test needs no search for a first pass.
 
 Each waiting pass counts its overtakes, up to K = N - 1. A grant of a younger
 pass, from a tracker or the back-invalidation buffer, overtakes a waiting
@@ -383,12 +382,11 @@ kept for a booking pass that is held. The issued pass's domain is kept in a
 register, which the back-invalidation pass compares with its domain, and in
 four register copies, each compared with the registered domains of 12
 trackers, because one register would drive about fifty compares. Synthesis is
-told to keep the copies, and an assertion checks that they equal the
-register. A held
-pass keeps its age, so it is granted ahead of the passes that came after it
-once its domain is no longer held. A held back-invalidation pass keeps its
-turn through the alternation flag. One domain alone therefore issues at most
-four passes a frame (slots 0, 2, 4 and 6).
+told to keep the copies, and an assertion checks that they equal the register.
+A held pass keeps its age, so it is granted ahead of the passes that came
+after it once its domain is no longer held. A held back-invalidation pass
+keeps its turn through the alternation flag. One domain alone therefore issues
+at most four passes a frame (slots 0, 2, 4 and 6).
 
 The arbiter's assertions compare the allowed passes and the grant with a
 serial reference, check that the ages form one order and check the wait bound
@@ -398,21 +396,21 @@ in which it has its resources and is not held, and at most 193 slots with its
 resources.
 
 A request slot stays empty when every pass that could take it belongs to the
-domain of the pass issued just before. In the all-hit mix this happens after
-a domain's read when only that domain's write-backs are ready (the cycle
-after a read cannot book another read), and the preference avoids most of
-these cases. ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500
-lookups in 4,000 cycles (0.875) on both builds, the same in the simulator and
-in Verilator. On randomly chosen lines the turns fall short. Reads that wait
-for a booking fill the trackers while the request queue holds the
-write-backs, so the cycle after a booking often finds no write-back of
-another domain ready, and some 4,000-cycle windows of
-``all_hit_random_windows`` count fewer than 3,500 lookups (a known failure).
-Reads first in every cycle that could book and a cap on waiting reads were
-both tried and dropped (design review, rows X1 to X3). A hold on the domain and the chunk offset of the previous pass was also built
-and measured in the simulator and gave the same lookup rate. It was not kept,
-because another domain's issue times would then depend on whether a domain's
-consecutive passes share a chunk offset (design review, row H1).
+domain of the pass issued just before. In the all-hit mix this happens after a
+domain's read when only that domain's write-backs are ready (the cycle after a
+read cannot book another read), and the preference avoids most of these cases.
+``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500 lookups in 4,000
+cycles (0.875) on both builds, the same in the simulator and in Verilator. On
+randomly chosen lines the turns fall short. Reads that wait for a booking fill
+the trackers while the request queue holds the write-backs, so the cycle after
+a booking often finds no write-back of another domain ready, and some
+4,000-cycle windows of ``all_hit_random_windows`` count fewer than 3,500
+lookups (a known failure). Reads first in every cycle that could book and a
+cap on waiting reads were both tried and dropped (design review, rows X1 to
+X3). A hold on the domain and the chunk offset of the previous pass was also
+built and measured in the simulator and gave the same lookup rate. It was not
+kept, because another domain's issue times would then depend on whether a
+domain's consecutive passes share a chunk offset (design review, row H1).
 
 Room bookings
 -------------
