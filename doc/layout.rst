@@ -1,15 +1,15 @@
 Layout
 ======
 
-The whole slice had about 392,000 cells in the small build and 502,000 in
-the large one on commit 565417d (see `Synthesis <synthesis.rst>`_). A block past 40,000 cells
-is laid out unit by unit, so this one is. Each unit is synthesized alone with a configuration
-of ``rl_pkg`` and with ``RL_MACROS`` defined, so its RAM wrappers pick
-ASAP7 fakeram and fakeregfile macros by the same rule as in the whole build.
-The netlist is then placed and routed by the stock OpenROAD-flow-scripts flow
-from one config (``syn/config.mk``) and one set of constraints
-(``syn/rl_llc.sdc``), and the routed netlist is proved equal to the unit's
-RTL with the same configuration.
+The whole slice had about 392,000 cells in the small build and 502,000 in the
+large one on commit 565417d (see `Synthesis <synthesis.rst>`_). A block past
+40,000 cells is laid out unit by unit, so this one is. Each unit is
+synthesized alone with a configuration of ``rl_pkg`` and with ``RL_MACROS``
+defined, so its RAM wrappers pick ASAP7 fakeram and fakeregfile macros by the
+same rule as in the whole build. The netlist is then placed and routed by the
+stock OpenROAD-flow-scripts flow from one config (``syn/config.mk``) and one
+set of constraints (``syn/rl_llc.sdc``), and the routed netlist is proved
+equal to the unit's RTL with the same configuration.
 
 Every unit except the tag pipeline and its two array levels is laid out at
 its build's full size (``RlCfgSmall`` or ``RlCfgLarge``). The timing of the
@@ -373,16 +373,15 @@ orientation were left as they were, and the RTL was not changed.
 Results
 -------
 
-The units whose RTL did not change in the release were laid out with
-``make pnr`` on commit 1feca6b, whose RTL is that of commit 7b85306, with the
-release of ``rst_ni`` timed (see `The reset tree`_), the port delays counted
-from the clock tree (see `Port delays and the clock tree`_) and the setup
-margin (see `The flow settings`_). The tag pipeline, filter and data array
-ran at their layout configuration. The units ran two at a time with
-``PNR_CORES=3``, the tag pipelines and filters one after another, on a shared
-machine. ``make pnr-report`` judged all 10 as passing. The tag pipeline's decode
-has changed since, so its rows are not those of this tree (see `What was not
-run`_).
+The units whose RTL did not change in the release were laid out with ``make
+pnr`` on commit 1feca6b, whose RTL is that of commit 7b85306, with the release
+of ``rst_ni`` timed (see `The reset tree`_), the port delays counted from the
+clock tree (see `Port delays and the clock tree`_) and the setup margin (see
+`The flow settings`_). The tag pipeline, filter and data array ran at their
+layout configuration. The units ran two at a time with ``PNR_CORES=3``, the
+tag pipelines and filters one after another, on a shared machine. ``make
+pnr-report`` judged all 10 as passing. The tag pipeline's decode has changed
+since, so its rows are not those of this tree (see `What was not run`_).
 
 Slack is in ps, area in um2 and run time in minutes for all steps of the
 unit. The cell counts are those of the synthesized netlist and of the routed
@@ -677,15 +676,15 @@ commit 565417d. The RTL of ``rl_mesh_port`` and ``rl_regs`` is that of this
 tree. ``rl_binv_buf`` and ``rl_home`` changed later (the line hold through
 sleeps, the turn-back of a first pass behind a migration entry, the second
 entry of a line and the restructured issue arbiter), and were not laid out
-again. Every
-net is routed, the router left no DRC violation, and each routed netlist was
-proved equal to its RTL. Every figure passes except the setup slack of the
-small ``rl_home`` at WC, which misses by 114.0 ps on a path from a tracker's
-``request`` register through the issue arbiter to the output ``op_o``, whose
-900 ps output delay leaves the unit about 2.1 ns. The unit's own synthesis
-had estimated 32 ps to spare. Its earlier layout on commit 08b51a8, with the
-arbiter's fresh term still decoded from the phase, missed by 134.7 ps.
-``make pnr-report`` fails on the small ``rl_home`` for this reason alone.
+again. Every net is routed, the router left no DRC violation, and each routed
+netlist was proved equal to its RTL. Every figure passes except the setup
+slack of the small ``rl_home`` at WC, which misses by 114.0 ps on a path from
+a tracker's ``request`` register through the issue arbiter to the output
+``op_o``, whose 900 ps output delay leaves the unit about 2.1 ns. The unit's
+own synthesis had estimated 32 ps to spare. Its earlier layout on commit
+08b51a8, with the arbiter's fresh term still decoded from the phase, missed by
+134.7 ps. ``make pnr-report`` fails on the small ``rl_home`` for this reason
+alone.
 
 .. list-table:: Units changed in this release, measured by ``make pnr``
    :header-rows: 1

@@ -96,15 +96,16 @@ commit 565417d timed it too (see Results).
 Results
 -------
 
-The tree of commit 565417d was synthesized with ``make synth-small SYNTH_THREADS=3`` and then ``make
-synth-large SYNTH_THREADS=3``, once each, with the reset's release timed, on a
-loaded machine. The large build meets the clock in both figures. The small
-build meets it in the layout estimate but misses it by 33.4 ps in the static
-report, on two endpoints, so ``make synth`` fails on the small build. Its RTL
-is not this tree's. The trackers (the line hold through sleeps, the turn-back
-flag and the registered booking flags), the issue arbiter (the restructured
-pick and its register copies), the pipeline decode and the back-invalidation
-buffer have changed since, and this tree has not been synthesized.
+The tree of commit 565417d was synthesized with ``make synth-small
+SYNTH_THREADS=3`` and then ``make synth-large SYNTH_THREADS=3``, once each,
+with the reset's release timed, on a loaded machine. The large build meets the
+clock in both figures. The small build meets it in the layout estimate but
+misses it by 33.4 ps in the static report, on two endpoints, so ``make synth``
+fails on the small build. Its RTL is not this tree's. The trackers (the line
+hold through sleeps, the turn-back flag and the registered booking flags), the
+issue arbiter (the restructured pick and its register copies), the pipeline
+decode and the back-invalidation buffer have changed since, and this tree has
+not been synthesized.
 
 .. list-table::
    :header-rows: 1
