@@ -163,18 +163,18 @@ make lint elab mutants formal test coverage
 `make lint` runs Verilator with `-Wall` and slang on both builds and checks
 the testbench's copy of the register header. `make elab` runs the synthesis
 tool's elaboration check for latches, combinational loops, undriven and
-multiply driven nets, and elaborates each build's testbench with slang. `make test` runs the unit testbenches and the top-level
-tests (`dv/tests/tests.txt` and `dv/tests/protocol.txt`, every test on both
-builds unless its row says why not) in the simulator and in Verilator,
-prints the measurements and leaves the coverage data of the Verilator runs in
-`build/coverage/data`. `make coverage` reports the line, branch and
-cover-point coverage of that data and fails below the targets in the
-Coverage section of the test plan. `make mutants` runs the mutant rows of the
-units listed in `dv/mutants/ci.txt`. `make formal` runs the proofs, a few at a
-time, each with a wall-clock limit, and fails on any result but a pass.
-`.ci/run` runs lint, elab, mutants and the proofs beside the tests, installs
-the Debian packages it needs where they are missing and ends with one
-`N passed, M failed` line.
+multiply driven nets, and elaborates each build's testbench with slang. `make
+test` runs the unit testbenches and the top-level tests (`dv/tests/tests.txt`
+and `dv/tests/protocol.txt`, every test on both builds unless its row says why
+not) in the simulator and in Verilator, prints the measurements and leaves the
+coverage data of the Verilator runs in `build/coverage/data`. `make coverage`
+reports the line, branch and cover-point coverage of that data and fails below
+the targets in the Coverage section of the test plan. `make mutants` runs the
+mutant rows of the units listed in `dv/mutants/ci.txt`. `make formal` runs the
+proofs, a few at a time, each with a wall-clock limit, and fails on any result
+but a pass. `.ci/run` runs lint, elab, mutants and the proofs beside the
+tests, installs the Debian packages it needs where they are missing and ends
+with one `N passed, M failed` line.
 
 Outside CI, `make test-macros` runs the top-level tests on the RAM macro
 models, `make synth` synthesizes both builds at the slow corner,
@@ -193,15 +193,16 @@ builds unless the row says otherwise. The `make test` figures of the rows for
 `hold_turn_kept` and `reservation_hold` come from the Verilator runs of
 `.ci/run` on a clean clone of commit 0337d26, before the merge that holds a
 sleeping tracker's line, the turn-back of a first pass behind a migration
-entry and the restructured issue arbiter. The other `make test` and
-the `make coverage` figures come from `.ci/run` on commit 0811846, before the
-trackers' completion wait and registered issue flags, and were not read
-again from the later run. The `make formal` and `make mutants` figures come
-from commits before that merge, which changed `rl_home_tracker`, `rl_binv_buf`,
+entry and the restructured issue arbiter. The other `make test` and the `make
+coverage` figures come from `.ci/run` on commit 0811846, before the trackers'
+completion wait and registered issue flags, and were not read again from the
+later run. The `make formal` and `make mutants` figures come from commits
+before that merge, which changed `rl_home_tracker`, `rl_binv_buf`,
 `rl_pipe_decode` and `rl_llc_top`, except that the three proofs of the issue
-arbiter in `make formal` were run again on this tree and passed. The synthesis and layout rows name their commits. The
-netlist, macro-model and protocol-model rows come from earlier commits of the
-release, as each row says.
+arbiter in `make formal` were run again on this tree and passed. The synthesis
+and layout rows name their commits. The netlist, macro-model and
+protocol-model rows come from earlier commits of the release, as each row
+says.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
