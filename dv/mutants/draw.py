@@ -44,6 +44,10 @@ NOT_UNITS = ["rl_*pkg", "rl_llc_*"]
 # the main draw's pool and counts, so that its thirty rows stay as they were drawn.
 OWN_DRAWS = {"rl_home_issue": 2}
 
+# Rows chosen by hand over a piece of logic (--choose) are listed here, one id a line. They count
+# in neither the main draw nor a file's own draw.
+CHOSEN = os.path.join(ROOT, "dv", "mutants", "chosen.txt")
+
 CONTROL_WORDS = set("""valid ready en enable state phase step next count counter cnt credit credits
     pointer ptr push pop req request gnt grant ack stall busy full empty done start fire load advance
     accept issue retire alloc free pending turn allowed idle active wait hold lock open close closed
@@ -257,6 +261,38 @@ def pick(pool, live, per_class, unit_cap, seed, next_id):
     return added
 
 
+def read_chosen(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#", 1)[0].strip() for line in handle if line.split("#", 1)[0].strip()}
+
+
+# Make a row of each named line, with the operator of the list and the test given or the unit's
+def choose(specs, rows, enums, next_id):
+    added = []
+    for spec in specs.split(","):
+        place, _, test = spec.partition("=")
+        path, _, number = place.rpartition(":")
+        name = os.path.basename(path)[:-3]
+        unit, unit_test = unit_of(name)
+        if unit is None:
+            sys.exit(f"draw: {path} belongs to no unit")
+        found = [c for c in candidates(os.path.join(ROOT, path), enums) if c[0] == int(number)]
+        if not found:
+            sys.exit(f"draw: {path}:{number} is no candidate line")
+        _, line, kind, rhs = found[0]
+        if any(row["file"] == path and row["old"] == line for row in rows):
+            sys.exit(f"draw: {path}:{number} already has a row")
+        operator, new = mutate(line, rhs, enums)
+        if not operator or new == line:
+            sys.exit(f"draw: no operator fits {path}:{number}")
+        ident = f"m{next_id + len(added):02d}"
+        added.append([ident, unit, path, number, kind, operator, line, new, test or unit_test, ""])
+        print(f"draw: {ident} {path}:{number} {kind} {operator}, chosen")
+    return added
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"))
@@ -264,6 +300,9 @@ def main():
     parser.add_argument("--seed", default="rurutu")
     parser.add_argument("--per-class", type=int, default=15)
     parser.add_argument("--unit-cap", type=int, default=6)
+    parser.add_argument("--chosen", default=CHOSEN)
+    parser.add_argument("--choose", default="",
+                        help="comma-separated FILE:LINE or FILE:LINE=TEST to add as chosen rows")
     args = parser.parse_args()
 
     # Read the table, whose rows are never rewritten
@@ -274,12 +313,21 @@ def main():
             if header != COLUMNS:
                 sys.exit(f"draw: unexpected header in {args.table}")
             rows = [dict(zip(COLUMNS, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
-    live = [row for row in rows if row["status"] not in RETIRED]
+    chosen = read_chosen(args.chosen)
+    live = [row for row in rows if row["status"] not in RETIRED and row["id"] not in chosen]
     taken = {(row["file"], row["old"]) for row in rows}
-    print(f"draw: {len(rows)} rows in the table, {len(live)} live")
+    print(f"draw: {len(rows)} rows in the table, {len(live)} live and drawn")
 
     # List candidate lines and the fault of each
     enums = enum_literals(args.rtl)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    if args.choose:
+        added = choose(args.choose, rows, enums, next_id)
+        append(args.table, added)
+        with open(args.chosen, "a") as handle:
+            handle.writelines(row[0] + "\n" for row in added)
+        print(f"draw: added {len(added)} chosen rows to {args.table} and {args.chosen}")
+        return 0
     pool = {}
     for path in sorted(glob.glob(os.path.join(args.rtl, "rl_*.sv"))):
         name = os.path.basename(path)[:-3]
@@ -296,7 +344,6 @@ def main():
     print(f"draw: {len(pool)} candidates, {sum(v[3] == 'control' for v in pool.values())} control")
 
     # Draw the main rows, then each file of its own
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = []
     main_pool = {k: v for k, v in pool.items() if k.split(":")[0] not in OWN_DRAWS}
     main_live = [row for row in live if own_file(row["file"]) is None]
@@ -311,14 +358,18 @@ def main():
     if not added:
         print("draw: nothing to add")
         return 0
-    fresh = not os.path.exists(args.table)
-    with open(args.table, "a") as handle:
+    append(args.table, added)
+    print(f"draw: added {len(added)} rows to {args.table}")
+    return 0
+
+
+def append(table, added):
+    fresh = not os.path.exists(table)
+    with open(table, "a") as handle:
         if fresh:
             handle.write("\t".join(COLUMNS) + "\n")
         for row in added:
             handle.write("\t".join(row) + "\n")
-    print(f"draw: added {len(added)} rows to {args.table}")
-    return 0
 
 
 if __name__ == "__main__":
