@@ -1696,6 +1696,18 @@ observation port.
        After the flush, memory must hold the version that core 1 wrote back,
        and once the domain is resident again, or after the MIGRATE, a read
        from core 3 must return it.
+   * - ``binv_second_entry``
+     - the first round of ``binv_after_started_request`` (way sleep,
+       RD_UNIQUE, LLC hit), in which the last core is granted X in M while
+       the migration entry of X waits. Once that entry has sent its BACK_INV
+       to the three old sharers, which keep them unanswered, the other cores
+       read eight new lines of X's filter set (twice the ways of a column),
+       so that X's new filter entry becomes a victim and a second entry of X
+       is made (Per-address order). The test fails a BACK_INV of X after the
+       first round while any earlier BACK_INV of X is unanswered, and fails
+       unless the requester gets a BACK_INV of X after the old sharers are
+       let answer. A read of X from core 1 must then return the newest
+       version.
    * - ``all_hit_random_windows``
      - four domains of 64 lines each (two logical chunks, 16 offsets, two
        tags), each line owned by one core of its domain, read, modified and

@@ -224,6 +224,7 @@ bit order_watch_firsts[$];
 longint unsigned order_watch_snoops[$];
 longint unsigned order_watch_binvs[$];
 int unsigned order_watch_binv_cores[$];
+int unsigned order_watch_binv_open[$];
 longint unsigned order_watch_grant;
 home_id_t order_watch_home;
 longint unsigned order_watch_ack;
@@ -332,6 +333,7 @@ function automatic void order_watch_start(int unsigned core, int unsigned txn, l
   order_watch_snoops.delete();
   order_watch_binvs.delete();
   order_watch_binv_cores.delete();
+  order_watch_binv_open.delete();
   order_watch_grant = 0;
   order_watch_home = '0;
   order_watch_ack = 0;
@@ -380,6 +382,8 @@ function automatic void order_watch_step();
     else begin
       order_watch_binvs.push_back(tb_cycle);
       order_watch_binv_cores.push_back(int'(snp_flit_o.core));
+      // Other BACK_INV of the line still unanswered, without this one, which order_snoop counted
+      order_watch_binv_open.push_back(order_binv_open[order_watch_line] - 1);
       if (order_watch_ack == 0)
         order_error($sformatf(
                     "BACK_INV of %s to core %0d in cycle %0d, after the first pass of core %0d txn %0d in cycle %0d and before its COMP_ACK",

@@ -345,8 +345,10 @@ endtask
 // back-invalidation entry is held (entry_busy set), so it is turned back and sleeps. With
 // llc_miss set the line is first pushed out of the LLC by lines of logical chunk 1, which
 // shares the LLC chunk but not the filter chunk. The line's BACK_INV round must wait until the
-// request has finished.
-task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op);
+// request has finished. With second_entry set, reads of new lines in the line's filter set push
+// the request's new entry out while that round is held, and the second entry of the line must
+// send nothing until the first has its answers.
+task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op, bit second_entry);
   longint unsigned ready;
   longint unsigned commit;
   longint unsigned released;
@@ -363,6 +365,8 @@ task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op);
   int unsigned txn;
   int unsigned early_snoops;
   int unsigned turned_back;
+  int unsigned first_round;
+  longint unsigned held_until;
   int uid;
   int other;
   core_done_t done;
@@ -494,6 +498,8 @@ task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op);
   tick(1500);
   tb_info($sformatf("%s %s while the round is held", req_str(op),
                     cores[requester].done_log.exists(uid) ? "done" : "still open"));
+  if (second_entry) fault_second_entry(requester, uid, line, sharers.size(), fillers, first_round);
+  held_until = tb_cycle;
   foreach (cores[core]) begin
     cores[core].hold_back_inv = 1'b0;
     cores[core].release_held();
@@ -563,18 +569,73 @@ task automatic fault_started_request(bit entry_busy, bit llc_miss, req_op_e op);
                        req_str(op), sleep, last, released));
   tb_info($sformatf("%s, %s: %0d passes turned back after the commit, last pass %0d cycles after the release",
                     req_str(op), sleep, turned_back, last - released));
+
+  // The second entry's BACK_INV goes to the requester, and only once the first round is answered
+  if (second_entry) begin
+    bit later;
+    later = 1'b0;
+    for (int unsigned index = first_round; index < order_watch_binvs.size(); index++) begin
+      if (order_watch_binv_open[index] != 0)
+        tb_error($sformatf(
+                 "second entry: BACK_INV of %s to core %0d in cycle %0d while %0d BACK_INV of the line are unanswered (first round held until cycle %0d)",
+                 addr_str(line), order_watch_binv_cores[index], order_watch_binvs[index],
+                 order_watch_binv_open[index], held_until));
+      else if (order_watch_binv_cores[index] == requester && order_watch_binvs[index] > held_until)
+        later = 1'b1;
+    end
+    if (!later)
+      tb_error($sformatf("scenario: second entry: no BACK_INV of %s to core %0d after the release",
+                         addr_str(line), requester));
+    order_watch = 1'b0;
+    recheck_read_back(1, line, "second entry");
+  end
   order_watch = 1'b0;
+endtask
+
+// Wait for the request and its line's BACK_INV round, then read enough new lines of the line's
+// filter set to push the request's own entry out while the round is held
+task automatic fault_second_entry(int unsigned requester, int uid, line_addr_t line,
+                                  int unsigned listed, int unsigned fillers,
+                                  output int unsigned first_round);
+  core_done_t done;
+  longint unsigned start;
+  wait_done(requester, uid, done);
+  start = tb_cycle;
+  while (order_watch_binvs.size() < listed) begin
+    tick(1);
+    if (tb_cycle - start > 5000)
+      fail_now($sformatf("scenario: second entry: %0d of %0d BACK_INV of %s sent",
+                         order_watch_binvs.size(), listed, addr_str(line)));
+  end
+  first_round = order_watch_binvs.size();
+  tb_info($sformatf("second entry: first round of %s sent to %0d cores by cycle %0d",
+                    addr_str(line), first_round, order_watch_binvs[first_round - 1]));
+
+  // Read twice as many new lines of the set as a column has ways
+  for (int unsigned tag = 100; tag < 100 + 2 * TbCfg.ColumnWays; tag++) begin
+    do_request(1 + tag % (fillers - 1), ReqRdShared, tb_addr(1, 0, 5, tag), done);
+    expect_true(!done.error, $sformatf("second entry: read of tag %0d", tag));
+  end
+  tick(200);
+  tb_info($sformatf("second entry: %0d BACK_INV of %s after the reads, first round still held",
+                    order_watch_binvs.size() - first_round, addr_str(line)));
 endtask
 
 task automatic test_binv_after_started_request();
   watchdog_limit = 1000000;
   request_limit = 20000;
-  fault_started_request(1'b0, 1'b0, ReqRdUnique);
-  fault_started_request(1'b0, 1'b0, ReqUpgrade);
-  fault_started_request(1'b0, 1'b1, ReqRdUnique);
-  fault_started_request(1'b1, 1'b0, ReqRdUnique);
-  fault_started_request(1'b1, 1'b0, ReqUpgrade);
-  fault_started_request(1'b1, 1'b1, ReqRdUnique);
+  fault_started_request(1'b0, 1'b0, ReqRdUnique, 1'b0);
+  fault_started_request(1'b0, 1'b0, ReqUpgrade, 1'b0);
+  fault_started_request(1'b0, 1'b1, ReqRdUnique, 1'b0);
+  fault_started_request(1'b1, 1'b0, ReqRdUnique, 1'b0);
+  fault_started_request(1'b1, 1'b0, ReqUpgrade, 1'b0);
+  fault_started_request(1'b1, 1'b1, ReqRdUnique, 1'b0);
+endtask
+
+task automatic test_binv_second_entry();
+  watchdog_limit = 400000;
+  request_limit = 20000;
+  fault_started_request(1'b0, 1'b0, ReqRdUnique, 1'b1);
 endtask
 
 task automatic run_fault_test(input string name, output bit found);
@@ -585,6 +646,7 @@ task automatic run_fault_test(input string name, output bit found);
     "wb_done_holds_line": test_wb_done_holds_line();
     "flush_error_before_binv": test_flush_error_before_binv();
     "binv_after_started_request": test_binv_after_started_request();
+    "binv_second_entry": test_binv_second_entry();
     "all_hit_random_windows": test_all_hit_random_windows();
     default: found = 1'b0;
   endcase
