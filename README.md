@@ -242,12 +242,13 @@ says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The test named in the first row below is listed
-there.
+of time, still fails CI. The tests named in the first two rows below are
+listed there.
 
 | Issue | Reason |
 |---|---|
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,461 (large, seed 97) and 3,456 (small, seed 96) lookups in the simulator on this tree, and 3,463 and 3,452 on commit ed6506b (`make test`, `all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
+| Second entry assertion one cycle late | In `binv_second_entry` (listed as a known failure) the back-invalidation buffer's assertion that no entry sends while another entry of its line is open fires on both builds. It reads the first entry's sent flag, which clears a cycle after the entry is free, and the second entry of the line sends in that first free cycle. The ports show every answer of the first round before the second entry's BACK_INV, and the test's own checks pass. The assertion is in the RTL and has not been changed. |
 | Synthesis and layout not run on this tree | The trackers (turn-back flag, line hold and registered booking flags), the issue arbiter (restructured pick), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
 | Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. The restructured arbiter of this tree takes the urgent terms off its oldest-pass searches, and whether this tree meets the clock is not known until `make synth` runs on it. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
@@ -264,5 +265,5 @@ there.
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
-| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss and the wait of a second back-invalidation entry of a line are checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). |
+| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`, which is a known failure (above). |
 | Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. None of them was run on this tree. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
