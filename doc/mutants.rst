@@ -3,8 +3,9 @@ Mutation check
 
 The mutation check measures whether the tests notice a wrong line of RTL.
 Thirty one-line faults are drawn from the units and four more from the issue
-arbiter. Each is applied to a copy of the sources, and the test named for it
-is run against that copy. A fault is
+arbiter, and seven more are chosen over logic that came after the draws. Each
+is applied to a copy of the sources, and the test named for it is run against
+that copy. A fault is
 killed when the test fails and survives when it passes. The faults in the
 table are deliberate test bugs. They are applied only to copies under
 ``build/mut/``, never to the files in ``rtl/``.
@@ -85,6 +86,17 @@ shuffle, with the same seed, is applied to its candidate lines alone, and the
 first two control and two data lines are taken. A retired row of the arbiter
 is replaced from the arbiter's lines. The files drawn this way and their rows
 per class are listed in ``OWN_DRAWS`` of ``draw.py``.
+
+Rows can also be chosen over a piece of logic that the draws have not
+reached::
+
+   python3 dv/mutants/draw.py --choose rtl/rl_home.sv:301=unit/home,...
+
+A chosen line must be a candidate line as above, and it gets the first
+operator of the list below, as a drawn line does. The script appends the rows
+to the table and their ids to ``dv/mutants/chosen.txt``. The draws leave the
+chosen rows out of their counts, so that a retired drawn row is still
+replaced.
 
 The test of a row is the unit test that instantiates the unit, where one
 exists. The RAM wrappers use the macro test, because it runs both the
@@ -784,19 +796,129 @@ The synthesis step of the proofs uses the longer self-check (see
 arbiter's copies as only simulated while still naming the steps it proved,
 and the old pattern took that as a proof. m19 proves with the longer check.
 
+Line hold, turn-back and second entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trackers' recheck flag and the hold of a tracker's line through its sleeps
+and until its completion has left, the decode's turn-back of a flagged first
+pass and the back-invalidation buffer's second entry of a line arrived after
+the draws and had no row. Seven of their lines were chosen as m41 to m47 with
+``draw.py --choose``, and the table was committed before any of them was run.
+They were then run with ``python3 dv/mutants/run.py --rows
+m41,m42,m43,m44,m45,m46 --jobs 1 --record`` and m47 with ``--rows m47``,
+simulator only, on a machine loaded by other runs. The time is that of the
+row alone, without the baseline run of its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 12 17 32 18 14
+
+   * - Row
+     - File
+     - Operator
+     - Line
+     - Test
+     - Result
+   * - m41
+     - ``rl_home_tracker.sv``
+     - ``swap-and-or``
+     - ``if (mig_push_valid_i && mig_push_addr_i == request.addr &&``
+     - ``unit/home``
+     - killed, 12 s
+   * - m42
+     - ``rl_home.sv``
+     - ``invert-value``
+     - ``mig_push_addr_q <= mig_push_addr_i``
+     - ``unit/home``
+     - killed, 11 s
+   * - m43
+     - ``rl_home_tracker.sv``
+     - ``negate-condition``
+     - ``end else if (phase != PhasePass || result_here)``
+     - ``unit/home``
+     - killed, 10 s
+   * - m44
+     - ``rl_home_tracker.sv``
+     - ``swap-and-or``
+     - ``assign holds_line_o = active_o && (settled || ...)``
+     - ``unit/home``
+     - killed, 13 s
+   * - m45
+     - ``rl_home_tracker.sv``
+     - ``negate-condition``
+     - ``if (cmp_sent_i)`` (completion wait)
+     - ``unit/home``
+     - killed, 10 s
+   * - m46
+     - ``rl_pipe_decode.sv``
+     - ``next-enum``
+     - ``action.status = ResRecheck``
+     - ``unit/home``
+     - killed, 12 s
+   * - m47
+     - ``rl_binv_buf.sv``
+     - ``swap-and-or``
+     - ``behind_q[entry] <= IsShared ? ((push_same_line != '0) ||``
+     - ``top/large/binv_second_entry``
+     - baseline-fail
+
+m42 hides every migration push from the trackers, so the home testbench's
+turned-back cases find their first pass unflagged. m44 makes a tracker hold
+its line before its first pass, which the testbench finds in a tracker that
+waits for a back-invalidation entry and in the turned-back cases. m45 ends the
+completion wait before the completion has left, which the held WB_DONE and
+ERROR cases find, and so do two assertions of the tracker. m46 turns a flagged
+pass back as ``ResStale``, and the comparison of the decode with the
+testbench's reference fails.
+
+m41 and m43 are killed only by the tracker's assertion that the flag of a pass
+in flight equals the flag that the pass was issued with, and by no check of the
+testbench. m41 also sets the flag for a push of another line and for a push
+seen in the grant cycle. The testbench pushes only the tracker's own line, so
+the grant-cycle case is the only difference that it reaches. m43 clears the
+flag in the first cycle of the pass, so a flagged pass in flight holds its
+line for a few cycles. The testbench checks the hold only after the pass has
+returned.
+
+m47 leaves a second entry made by a filter victim unqueued, unless a migration
+push of the same line comes in the same cycle. It first survived
+``top/large/binv_after_started_request`` (109 s), because no top-level test
+made a second entry of a line. A copy of the buffer that printed each such
+push printed none in 13 top-level tests of the large build:
+``binv_after_started_request``, ``hit_binv_full``, ``wb_done_holds_line``,
+``flush_error_before_binv``, both recheck tests, ``random_multi``,
+``flush_under_traffic``, ``flush_request_storm``, ``sf_busy_victims``,
+``mig_window_saturated``, ``mig_sf_full_displace`` and
+``mig_inflight_passes``. The new test ``binv_second_entry`` makes one (see
+the test plan), and m47's test was changed to it. On the unchanged design, in
+the simulator on both builds, that test ends with the buffer's own assertion that no entry sends while another entry of its line is open. The
+assertion reads the first entry's sent flag, which clears a cycle after the
+entry is free, and the second entry sends in that first free cycle. The test's
+checks at the ports pass, and it is listed in
+``dv/tests/known_failures.txt``. The runner takes the listed failure of the
+unchanged design as a failed baseline, so the row stays ``baseline-fail``
+until the assertion is corrected. On a copy with m47's fault, run by hand with
+``dv/run_tests.py`` outside the runner, the test failed by its own check, a
+BACK_INV of the line to the requester while the three BACK_INV of the first
+entry were unanswered, beside the same assertion. The back-invalidation
+buffer therefore stays out of ``dv/mutants/ci.txt``.
+
 Current result
 ~~~~~~~~~~~~~~
 
-The table holds 40 rows: 34 live ones and six retired as ``line-gone`` (m06,
-m12, m13, m14, m16 and m25). Every row belongs to a CI unit. ``make mutants``
-with ``JOBS=3`` ends with ``PASS: every CI row was killed or waived``. It kills
-30 live rows, proves m19, m39 and m40 equivalent, shows m35 as waived and
-skips the retired rows, in 8 min 34 s of wall-clock time on a shared machine.
-That run was made on commit e6575e3, before the restructure of the issue
-arbiter and the later changes to the trackers, the decode and the
-back-invalidation buffer, and ``make mutants`` has not run on this tree. Every
-live row's line is still found in this tree, by its text where its line
-number has moved.
+The table holds 47 rows: 41 live ones and six retired as ``line-gone`` (m06,
+m12, m13, m14, m16 and m25). Every row except m47 belongs to a CI unit.
+``make mutants`` with ``JOBS=3`` ended with ``PASS: every CI row was killed or
+waived``. It killed 30 live rows, proved m19, m39 and m40 equivalent, showed
+m35 as waived and skipped the retired rows, in 8 min 34 s of wall-clock time
+on a shared machine. That run was made on commit e6575e3, before the
+restructure of the issue arbiter and the later changes to the trackers, the
+decode and the back-invalidation buffer, and ``make mutants`` has not run on
+this tree, with or without m41 to m47. Every live row's line is still found in
+this tree, by its text where its line number has moved. The chosen rows of CI
+units (m41 to m46) add six runs of ``unit/home``, about 68 s of simulator time
+in all at the times above, and no baseline, because ``unit/home`` is already a
+CI row's test.
 Each kill is a failed check or assertion, or the cycle watchdog of m34's test,
 as the test logs show. m35 is the only row in ``dv/mutants/waivers.txt``, so
 one more survivor may be waived with its reason.
