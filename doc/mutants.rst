@@ -860,7 +860,7 @@ row alone, without the baseline run of its test.
      - ``swap-and-or``
      - ``behind_q[entry] <= IsShared ? ((push_same_line != '0) ||``
      - ``top/large/binv_second_entry``
-     - baseline-fail
+     - killed, after the assertion below was corrected
 
 m42 hides every migration push from the trackers, so the home testbench's
 turned-back cases find their first pass unflagged. m44 makes a tracker hold
@@ -890,24 +890,21 @@ push printed none in 13 top-level tests of the large build:
 ``flush_under_traffic``, ``flush_request_storm``, ``sf_busy_victims``,
 ``mig_window_saturated``, ``mig_sf_full_displace`` and
 ``mig_inflight_passes``. The new test ``binv_second_entry`` makes one (see
-the test plan), and m47's test was changed to it. On the unchanged design, in
-the simulator on both builds, that test ends with the buffer's own assertion that no entry sends while another entry of its line is open. The
-assertion reads the first entry's sent flag, which clears a cycle after the
-entry is free, and the second entry sends in that first free cycle. The test's
-checks at the ports pass, and it is listed in
-``dv/tests/known_failures.txt``. The runner takes the listed failure of the
-unchanged design as a failed baseline, so the row stays ``baseline-fail``
-until the assertion is corrected. On a copy with m47's fault, run by hand with
-``dv/run_tests.py`` outside the runner, the test failed by its own check, a
-BACK_INV of the line to the requester while the three BACK_INV of the first
-entry were unanswered, beside the same assertion. The back-invalidation
-buffer therefore stays out of ``dv/mutants/ci.txt``.
+the test plan), and m47's test was changed to it. On the unchanged design that
+test first ended with the buffer's own assertion that no entry sends while
+another entry of its line is open, while its checks at the ports passed. The
+assertion read the first entry's sent flag, which clears a cycle after the
+entry is free, and the second entry sends in that first free cycle. The
+assertion now leaves a free entry out. The test then passed on both builds in
+the simulator, and ``python3 dv/mutants/run.py --rows m47 --record`` killed
+the row. The back-invalidation buffer is now a CI unit in
+``dv/mutants/ci.txt``.
 
 Current result
 ~~~~~~~~~~~~~~
 
 The table holds 47 rows: 41 live ones and six retired as ``line-gone`` (m06,
-m12, m13, m14, m16 and m25). Every row except m47 belongs to a CI unit.
+m12, m13, m14, m16 and m25). Every row belongs to a CI unit.
 ``make mutants`` with ``JOBS=3`` ended with ``PASS: every CI row was killed or
 waived``. It killed 30 live rows, proved m19, m39 and m40 equivalent, showed
 m35 as waived and skipped the retired rows, in 8 min 34 s of wall-clock time

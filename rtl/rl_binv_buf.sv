@@ -711,12 +711,13 @@ module rl_binv_buf
       serve_valid_q && tracker_query_hit_i |-> !sent_q[serve_index_q])
   else $error("rl_binv_buf: entry %0d sent BACK_INV while a tracker holds its line", serve_index_q);
 
-  // Send no BACK_INV of a line while another entry of it has sent one
+  // Send no BACK_INV of a line while another entry of it has sent one. An entry's sent flag
+  // clears in the cycle after it is freed, so a free entry does not count.
   entries_t sent_same_line;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      sent_same_line[entry] = sent_q[entry] && !serve_onehot_q[entry] &&
+      sent_same_line[entry] = sent_q[entry] && !is_free[entry] && !serve_onehot_q[entry] &&
           (addr_q[entry] == serve_addr);
     end
   end
