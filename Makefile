@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall --top-module
 SLANG_LINT     = slang -q --top
 
-.PHONY: formal-issue pnr-report lint-regs all lint test test-macros netlist coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: formal-issue formal-equiv pnr-report lint-regs all lint test test-macros netlist coverage elab model formal mutants clean help $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -25,6 +25,7 @@ help:
 	@echo "make model    protocol model checks (outside CI)"
 	@echo "make formal   proofs at the proof size, FORMAL_JOBS in parallel"
 	@echo "make formal-issue  the issue arbiter's bound proofs (outside CI)"
+	@echo "make formal-equiv  the issue arbiter against its form before the restructure (outside CI)"
 	@echo "make synth    synthesis of every build at the slow corner (outside CI)"
 	@echo "make netlist  each build's synthesized netlist in the simulator (outside CI)"
 	@echo "make pnr      layout and equivalence of each unit in syn/pnr_units.txt (outside CI)"
@@ -104,7 +105,7 @@ space := $(empty) $(empty)
 
 # Proofs at the proof size, FORMAL_JOBS at a time, each with a wall-clock limit in seconds.
 # Any result but a pass fails, a limit reached included.
-FORMAL_SBY   = $(sort $(filter-out $(FORMAL_ISSUE_SBY),$(wildcard dv/formal/*.sby)))
+FORMAL_SBY   = $(sort $(filter-out $(FORMAL_ISSUE_SBY) $(FORMAL_EQUIV_SBY),$(wildcard dv/formal/*.sby)))
 FORMAL_ISSUE_SBY = dv/formal/issue_slots_t4.sby
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 600
@@ -119,6 +120,20 @@ formal-issue:
 	  --limit $(FORMAL_ISSUE_LIMIT) $(FORMAL_ISSUE_SBY)
 
 FORMAL_ISSUE_LIMIT ?= 3600
+
+# The issue arbiter against the one of FORMAL_EQUIV_COMMIT, which is read from the history at run
+# time, outside CI because a shallow clone may not hold that commit
+FORMAL_EQUIV_SBY    = $(sort $(wildcard dv/formal/issue_equiv_*.sby))
+FORMAL_EQUIV_COMMIT ?= 091cc33
+FORMAL_EQUIV_LIMIT  ?= 1800
+FORMAL_EQUIV_DIR     = $(abspath $(BUILD_DIR))/formal/equiv
+
+formal-equiv:
+	$(PYTHON) dv/formal/prev_issue.py --commit $(FORMAL_EQUIV_COMMIT) \
+	  --out $(FORMAL_EQUIV_DIR)/rl_home_issue_prev.sv
+	RL_FV_PREV_ISSUE=$(FORMAL_EQUIV_DIR)/rl_home_issue_prev.sv \
+	  $(PYTHON) dv/formal/run_formal.py --build-dir $(FORMAL_EQUIV_DIR) --jobs $(FORMAL_JOBS) \
+	  --limit $(FORMAL_EQUIV_LIMIT) $(FORMAL_EQUIV_SBY)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --sim-flags "$(SIM_FLAGS)" \
