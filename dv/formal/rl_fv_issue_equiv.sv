@@ -4,7 +4,8 @@ module rl_fv_issue_equiv
   import rl_pkg::*;
 #(
     parameter int unsigned FvTrackers = 3,
-    parameter int unsigned FvDomains  = 3
+    // Let the domains take every value of their field, where the wait bound harness takes three
+    parameter int unsigned FvDomains  = 2 ** $bits(domain_id_t)
 ) (
     input logic                      clk_i,
     input logic                      rst_ni,
