@@ -1059,3 +1059,154 @@ The bounds at 48 trackers rest on the derivation in the interface
 specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
 ``rl_home_issue`` and in ``rl_check_issue``, which every top-level simulation
 runs.
+
+Issue arbiter equivalence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pick of ``rl_home_issue`` was restructured for timing: the trackers load
+their booking flags with the pass kind, the searches run on the passes' own
+ages, the keep-back terms and copies of the grant and hold are registered, and
+``can_book_i`` is one bit. ``rl_fv_issue_equiv`` proves that the restructured
+arbiter grants exactly as the arbiter of commit 091cc33 did. It drives both
+with the same free inputs and asserts in every cycle, the reset cycle
+included, that ``issue_gnt_o``, ``binv_op_ready_o``, ``op_valid_o``, ``op_o``
+and ``book_o`` are equal. ``op_o`` is compared in full, also in cycles in
+which no pass is valid.
+
+You run the proof with::
+
+   make formal-equiv FORMAL_JOBS=1
+
+The earlier arbiter is never a file of the project. The target first runs
+``dv/formal/prev_issue.py``, which reads ``rtl/rl_home_issue.sv`` at
+``FORMAL_EQUIV_COMMIT`` (091cc33 by default) from the repository's history
+and writes it as module ``rl_home_issue_prev`` to ``build/formal/equiv/``.
+The jobs take that file from the environment variable ``RL_FV_PREV_ISSUE``,
+which the target sets, so a job started without it cannot run and fails. The
+target needs a clone that holds the commit, which is why it runs outside CI
+and ``make formal`` leaves its jobs out. The target then runs the jobs as
+``make formal`` does, with a limit of ``FORMAL_EQUIV_LIMIT`` seconds (1,800
+by default). Each k-induction job runs two solver processes.
+
+The harness takes the assumptions of `Issue arbiter wait bound`_, except
+that a domain may take every value of its field instead of the three below 3.
+It adds three more:
+
+* every bit of the earlier arbiter's per-tracker ``can_book_i`` is the one
+  bit of the later arbiter, as ``rl_home`` drove it before the restructure,
+* ``books_room`` is the decode of the pass kind and request
+  (``pass_books_room``), as the tracker loads it. ``books_data`` already is
+  one of the assumptions.
+* no tracker and no back-invalidation pass asks in the reset cycle, because
+  their reset states do not ask. Without it the harness's history, which has
+  no reset, would give the two arbiters' age matrices different fresh flags in
+  that cycle.
+
+The proof is by k-induction, and it closes because the harness asserts
+invariants that relate the two arbiters' registers. Each is proved with the
+outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - Port history
+     - Both arbiters' waiting, grant and back-invalidation registers match
+       what the ports showed in the cycle before, and so do the registered
+       kinds of the later arbiter's waiting passes.
+   * - Later arbiter's copies
+     - The copies of the grant, the hold and each tracker's domain and the
+       kept-back matrix are as `Issue arbiter wait bound`_ states them.
+   * - Shared registers
+     - The hold, both age matrices, the registered kinds, ``counted_q``, the
+       preference flags, ``booked_last``, ``binv_turn``, ``last_read`` and
+       ``binv_after_read`` are equal in both. The overtake counts and urgent
+       flags are equal for every waiting pass, and each preferred domain is
+       equal while its flag is set.
+
+Two registers may hold different values in the two arbiters, and no output
+reads them while they do. The later arbiter compares a tracker's domain of
+the cycle before with the hold, so the overtake count of a tracker that does
+not ask can differ, and a pass clears its count in its first cycle. The
+earlier arbiter registers the domain of the first ready pass as the preferred
+domain, and the later one registers the OR of the ready passes' domains. The
+two are equal when the ready passes are of one domain, which is the only case
+in which the flag is set and the domain is read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - T
+     - Engine
+     - Result
+     - Run time
+   * - ``issue_equiv_t3.sby``
+     - 3
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+     - 1 min 16 s
+   * - ``issue_equiv_t4.sby``
+     - 4
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+     - 4 min 15 s
+   * - ``issue_equiv_cover.sby``
+     - 3
+     - smtbmc (yices), cover to depth 16
+     - all seven reached, at steps 1 to 4
+     - 5 s
+
+The run times are from one ``make formal-equiv FORMAL_JOBS=1`` run at a
+load average of 72 on the shared machine of eight cores.
+
+The cover job shows that the comparison is not vacuous. It reaches a grant
+of an urgent pass, a booking, a back-invalidation grant ahead of an older
+waiting tracker pass, a fresh pass kept back beside a grant, a pass blocked
+by an urgent one beside a grant, and an allowed pass of each kind passed over
+by the domain preference.
+
+The harness was also run against four copies of the restructured arbiter
+with one planted fault each, bounded to 14 steps by sby alone, and it failed
+on each. The faults and the first failures were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - First failure
+   * - Fresh passes ordered by falling tracker index in ``ahead``
+     - ``op_o``, step 1
+   * - The registered grant not taken out of the kept-back rows
+     - grant and ``op_o``, step 4
+   * - The single-domain test of the ready reads dropped
+     - the reads' preference flag, step 2
+   * - The back-invalidation term dropped from the read turn
+     - ``op_o``, step 3
+
+The faults were applied to copies in the build folder and are not in the
+project.
+
+With the define ``RL_FV_EQUIV_ROOM_FREE`` the harness drops the room decode
+and keeps only the assumptions of the wait bound harness, under which a pass
+that is neither a read, an upgrade, a fill nor a write-back may book room or
+not. Copies of both jobs with that define on their read line, run by sby
+alone, passed too (1 minute 30 seconds at 3 trackers and 3 minutes 31
+seconds at 4).
+
+The proof covers 3 and 4 trackers with K = T - 1, every domain value and the
+small build's other sizes. It does not cover 48 trackers, and the earlier
+arbiter's per-tracker credits with bits that differ, which no tracker drives
+since the restructure. Because the outputs are equal in every reachable
+state, the bounds that `Issue arbiter wait bound`_ proves for the
+restructured arbiter hold for the earlier one at the same sizes, and what
+was proved of the earlier arbiter at these sizes holds for the restructured
+one.
+
+The equivalence checker was also tried on the same pair at 3 trackers, with
+each arbiter in a wrapper that holds the free inputs to the same rules by
+construction, since that checker takes no assumptions. From reset and with
+free registers it gave no answer within its 1,200 s budget, because it found
+no relation between the registers, so the step is run by the model checker. ``tools/README.rst`` gives the run and its
+verdict. The wrapper is not in the project.

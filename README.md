@@ -181,7 +181,9 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make pnr-report` judges the reports that it left) and `make model` runs the
 protocol models (it installs `rumur`). `make formal-issue` runs the issue
 arbiter's slot-bound proof at 4 trackers, which has not finished within CI's
-time. The commands
+time. `make formal-equiv` proves the restructured issue arbiter equal to the
+one before it at 3 and 4 trackers, and it reads the earlier one from the
+repository's history, which a shallow clone may lack. The commands
 of the team's tools are in `tools/`.
 
 ## Measured results
@@ -246,7 +248,7 @@ there.
 | Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
 | Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
-| Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
+| Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`). See Formal proofs. |
 | Issue slot proof near CI's time limit | `issue_slots_t3` ran 25 minutes 12 seconds alone on a quiet machine (1,512 s against CI's limit of 1,800 s), and 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds on the quiet machine before the arbiter's copy invariants were added to its harness. The register copies and the kept-back matrix of the restructured arbiter enlarge its model (6 minutes 31 seconds before). A loaded CI machine can reach the limit, which fails `make formal`. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
@@ -260,4 +262,4 @@ there.
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
 | Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss and the wait of a second back-invalidation entry of a line are checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model`, `make test-macros` and `make formal-issue` run outside CI, because each takes longer than CI's time. `make netlist` and `make test-macros` were not run on this tree. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model`, `make test-macros` and `make formal-issue` run outside CI, because each takes longer than CI's time. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. `make netlist` and `make test-macros` were not run on this tree. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
