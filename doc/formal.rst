@@ -1195,8 +1195,10 @@ not. Copies of both jobs with that define on their read line, run by sby
 alone, passed too (1 minute 30 seconds at 3 trackers and 3 minutes 31
 seconds at 4).
 
-The proof covers 3 and 4 trackers with K = T - 1, every domain value and the
-small build's other sizes. It does not cover 48 trackers, and the earlier
+A copy of the job at 5 trackers, run by sby alone, passed in 7 minutes 43
+seconds, and that job is not in the project. The proof covers 3 and 4
+trackers (and 5 in that run) with K = T - 1, every domain value and the small
+build's other sizes. It does not cover 48 trackers, and the earlier
 arbiter's per-tracker credits with bits that differ, which no tracker drives
 since the restructure. Because the outputs are equal in every reachable
 state, the bounds that `Issue arbiter wait bound`_ proves for the
