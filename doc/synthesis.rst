@@ -96,16 +96,54 @@ commit 565417d timed it too (see Results).
 Results
 -------
 
-The tree of commit 565417d was synthesized with ``make synth-small
-SYNTH_THREADS=3`` and then ``make synth-large SYNTH_THREADS=3``, once each,
-with the reset's release timed, on a loaded machine. The large build meets the
-clock in both figures. The small build meets it in the layout estimate but
-misses it by 33.4 ps in the static report, on two endpoints, so ``make synth``
-fails on the small build. Its RTL is not this tree's. The trackers (the line
-hold through sleeps, the turn-back flag and the registered booking flags), the
-issue arbiter (the restructured pick and its register copies), the pipeline
-decode and the back-invalidation buffer have changed since, and this tree has
-not been synthesized.
+The tree of commit f83cd31 was synthesized with ``make -k synth-small
+synth-large SYNTH_THREADS=2``, once each, with the reset's release timed, on a
+machine loaded by a CI run and two layout runs. Its synthesized RTL is that of
+this tree, whose later RTL changes are in simulation-only assertions. Both
+builds meet the clock in both figures, with no failing endpoint, so ``make
+synth`` passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Macros
+     - Slack, layout estimate (ps)
+     - Worst slack, static report (ps)
+     - Failing endpoints
+   * - small
+     - 412,734
+     - 62,912
+     - 315,359
+     - 521
+     - 74
+     - 27.7
+     - 0
+   * - large
+     - 525,178
+     - 79,065
+     - 1,048,004
+     - 841
+     - 16
+     - 33.0
+     - 0
+
+The small build's latest path in the static report runs from the issue
+arbiter's register of a waiting pass's room booking (``books_room_q``) through
+its pick into its ``last_read`` register, and the next ones end in a tracker's
+``phase``. The large build's latest path runs from the request queue to the
+mesh port's request credits (``owed``). The latest path of the layout estimate runs
+into the data array's write queue (small) and from the arbiter's copies of the
+hold into ``last_read`` (large). The reset's latest path ends at a set pin in
+the home engine's output arbiter with 1,820.4 ps to spare on both builds.
+Both margins are small, and the margin of the large build's layout estimate
+(16 ps) is the smallest.
+
+Commit 565417d, before the issue arbiter's pick was restructured, gave the
+figures below. The small build missed the clock in the static report.
 
 .. list-table::
    :header-rows: 1
