@@ -166,12 +166,23 @@ def top_jobs(args, models):
         rows += read_list(os.path.join(ROOT, "dv", "tests", list_name))
     # A test with several seeds on one build names each run by its seed, so that logs and
     # coverage files stay apart
+    if args.seeds:
+        rows = seeded_rows(rows, args.seeds)
     pairs = [(row[0], row[1]) for row in rows]
     for ram_models in args.ram_models:
         for row in rows:
-            seeded = pairs.count((row[0], row[1])) > 1
+            seeded = bool(args.seeds) or pairs.count((row[0], row[1])) > 1
             jobs += top_row_jobs(args, models, row, ram_models, seeded)
     return jobs
+
+
+# Run every test and build once at each chosen seed in place of the seeds in the lists
+def seeded_rows(rows, seeds):
+    pairs = []
+    for row in rows:
+        if (row[0], row[1]) not in pairs:
+            pairs.append((row[0], row[1]))
+    return [[name, build, seed] for name, build in pairs for seed in seeds]
 
 
 # The macro models replace the behavioural arrays of every wrapper that synthesis maps to macros.
@@ -304,6 +315,9 @@ def main():
     parser.add_argument("--ram-models", default="behavioral",
                         help="RAM models of the top-level tests (behavioral, macros or both)")
     parser.add_argument("--only", default="")
+    parser.add_argument("--seeds", default="",
+                        help="comma-separated seeds: run each top-level test and build at "
+                             "these seeds instead of its listed ones")
     parser.add_argument("--coverage", default="",
                         help="build the Verilator models with line, branch and user coverage "
                              "and write each run's data and the list of runs into this folder")
@@ -323,6 +337,10 @@ def main():
     args.top_simulators = [s for s in args.top_simulators.split(",") if s]
     args.builds = [b for b in args.builds.split(",") if b]
     args.ram_models = [m for m in args.ram_models.split(",") if m]
+    args.seeds = [s for s in args.seeds.split(",") if s]
+    for seed in args.seeds:
+        if not seed.isdigit():
+            parser.error(f"seed {seed} is not a whole number")
     args.build_dir = os.path.abspath(args.build_dir)
     args.coverage = os.path.abspath(args.coverage) if args.coverage else ""
     if args.coverage and os.path.isdir(args.coverage):
