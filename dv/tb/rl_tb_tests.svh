@@ -2281,6 +2281,7 @@ task automatic run_test();
       if (!found) run_stream_test(test_name, found);
       if (!found) run_fault_test(test_name, found);
       if (!found) run_recheck_test(test_name, found);
+      if (!found) run_push_test(test_name, found);
       if (!found) fail_now($sformatf("unknown test %s", test_name));
     end
   endcase

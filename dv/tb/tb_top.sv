@@ -277,6 +277,7 @@ module tb_top;
     `include "rl_tb_tests_stream.svh"
     `include "rl_tb_tests_faults.svh"
     `include "rl_tb_tests_recheck.svh"
+    `include "rl_tb_tests_push.svh"
   endclass
 
   rl_tb_suite suite;
