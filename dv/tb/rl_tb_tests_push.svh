@@ -2,6 +2,7 @@
 
 localparam int unsigned PushSteps = 41;
 localparam int unsigned PushAnswerHold = 120;
+localparam int unsigned PushAckHold = 40;
 localparam int unsigned PushFlushOffset = 6;
 localparam int unsigned PushNobody = 255;
 
@@ -82,14 +83,19 @@ function automatic bit push_beats_due(int unsigned beat_hold);
 endfunction
 
 // Answer the held BACK_INV snoops PushAnswerHold cycles after the first of them or after
-// hold_from, whichever is later, and tick until the request is done
+// hold_from, whichever is later, hold the completion-in link for ack_hold cycles after the
+// grant, and tick until the request is done, its COMP_ACK sent and, with need_binv, a BACK_INV
+// of the line sent
 task automatic push_finish(int unsigned holder, int unsigned core, int uid,
-                           longint unsigned hold_from, int unsigned beat_hold, string what);
+                           longint unsigned hold_from, int unsigned beat_hold,
+                           int unsigned ack_hold, bit need_binv, string what);
   longint unsigned start;
   start = tb_cycle;
   while (!cores[core].done_log.exists(
       uid
-  ) || push_answers_open() || !cores[holder].idle()) begin
+  ) || push_answers_open() || !cores[holder].idle() || (need_binv && recheck_binvs.size() == 0) ||
+      (recheck_grant != 0 && push_ack == 0)) begin
+    mesh.rsp_hold = recheck_grant != 0 && tb_cycle < recheck_grant + ack_hold;
     if (cores[holder].hold_back_inv && recheck_binvs.size() > 0 &&
         tb_cycle >= (recheck_binvs[0] > hold_from ? recheck_binvs[0] : hold_from) + PushAnswerHold)
     begin
@@ -123,6 +129,7 @@ task automatic push_finish(int unsigned holder, int unsigned core, int uid,
                ));
     end
   end
+  mesh.rsp_hold = 1'b0;
   cores[holder].hold_back_inv = 1'b0;
   cores[holder].release_held();
 endtask
@@ -260,7 +267,7 @@ task automatic push_filter_round(req_op_e op, int unsigned offset, int unsigned 
   while (mesh.sf_closed_prev) push_tick(1);
   released = tb_cycle;
   mesh.out_keep[LinkDout] = mesh.out_limit[LinkDout] - 2;
-  push_finish(holder, requester, uid, released, 0, what);
+  push_finish(holder, requester, uid, released, 0, 0, 1'b1, what);
   mig_expect_result(CmdOk, what);
   push_tick(20);
   push_report($sformatf("%s (window shown %0d, credits back %0d)", what, shown, released));
@@ -294,6 +301,72 @@ endtask
 
 task automatic test_push_filter_read_unique();
   push_filter_sweep(ReqRdUnique);
+endtask
+
+// The same filter MIGRATE with the block's credits free. Core 0 sends its request step cycles
+// after the command, so that its first pass issues before the close slot and the entry waits
+// for it, or in the window. The completion-in link is held for PushAckHold cycles after the
+// grant, so that a BACK_INV sent before the COMP_ACK shows.
+task automatic push_close_round(req_op_e op, int unsigned step);
+  line_addr_t line;
+  int unsigned holder;
+  int unsigned requester;
+  int unsigned version;
+  longint unsigned pushed;
+  int uid;
+  bit error;
+  string what;
+
+  holder = 1;
+  requester = 0;
+  line = tb_addr(1, 0, 0, 2);
+  what = $sformatf("%s of %s %0d cycles after a filter MIGRATE", req_str(op), addr_str(line), step);
+  push_take_line(holder, requester, 3, line, what);
+  version = cores[holder].cache[line].version;
+  wait_idle(2000);
+  cores[holder].hold_back_inv = 1'b1;
+
+  mig_set_budget(1, 16);
+  push_watch_line(line);
+  push_command(CmdMigrate, 1'b1, 1, 0, 0, 0, 0, 1, error);
+  expect_true(!error, "filter MIGRATE pushed");
+  pushed = tb_cycle;
+  push_tick(step);
+  request(requester, op, line, uid);
+  push_watch(requester, protocol_txn(requester, uid));
+  push_finish(holder, requester, uid, 0, 0, PushAckHold, 1'b1, what);
+  mig_expect_result(CmdOk, what);
+  push_tick(20);
+  push_report($sformatf("%s (command %0d, window shown %0d)", what, pushed, mesh.sf_closed_from));
+
+  // Granted S beside core 1 before the displacement, or E after it
+  if (recheck_grant < mesh.sf_closed_from + MigSfHold) push_granted_in_window++;
+  else push_granted_after++;
+  if (op == ReqRdShared)
+    push_expect_grant(requester, uid, recheck_grant < recheck_binvs[0] ? MesiS : MesiE, line,
+                      version, what);
+  else push_expect_grant(requester, uid, MesiM, line, version, what);
+  recheck_read_back(3, line, what);
+  wait_idle(5000);
+endtask
+
+task automatic test_push_filter_close();
+  watchdog_limit = 400000;
+  push_conflicts = 0;
+  recheck_conflicts = 0;
+  protocol_full_destination(0);
+  cores[0].store_on_unique = 1'b0;
+  for (int step = push_first_step(); step < PushSteps; step++)
+    push_close_round(step % 4 < 2 ? ReqRdShared : ReqRdUnique, step);
+  tb_info($sformatf(
+          "filter MIGRATE against reads: %0d rounds granted before the window's end, %0d after it, %0d conflicts",
+          push_granted_in_window,
+          push_granted_after,
+          push_conflicts + recheck_conflicts
+          ));
+  if (push_granted_in_window == 0 || push_granted_after == 0)
+    tb_error(
+        "scenario: filter MIGRATE against reads: the reads did not fall on both sides of the close");
 endtask
 
 // FLUSH_DOMAIN of domain 1 while core 1 writes back X, which it holds in M. The write-back is
@@ -355,7 +428,7 @@ task automatic push_flush_round(int step, int unsigned lead, int unsigned beat_h
     request(writer, ReqWriteback, line, uid);
     push_watch(writer, protocol_txn(writer, uid));
     request(0, ReqRdShared, other, read_uid);
-    push_finish(writer, writer, uid, 0, beat_hold, what);
+    push_finish(writer, writer, uid, 0, beat_hold, 0, 1'b0, what);
     push_tick(100);
   end else begin
     while (recheck_binvs.size() == 0) begin
@@ -474,7 +547,7 @@ task automatic push_llc_round(req_op_e op, int unsigned step);
   push_tick(step);
   request(requester, op, line, uid);
   push_watch(requester, protocol_txn(requester, uid));
-  push_finish(holder, requester, uid, 0, 0, what);
+  push_finish(holder, requester, uid, 0, 0, 0, 1'b0, what);
   mig_expect_result(CmdOk, what);
   push_tick(20);
   push_report($sformatf("%s (command %0d, window shown %0d)", what, pushed, mesh.llc_closed_from));
@@ -513,6 +586,7 @@ task automatic run_push_test(input string name, output bit found);
   case (name)
     "push_filter_read_shared": test_push_filter_read_shared();
     "push_filter_read_unique": test_push_filter_read_unique();
+    "push_filter_close": test_push_filter_close();
     "push_flush_writeback": test_push_flush_writeback();
     "push_flush_writeback_held": test_push_flush_writeback_held();
     "push_llc_read": test_push_llc_read();
