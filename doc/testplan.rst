@@ -1696,6 +1696,62 @@ observation port.
        After the flush, memory must hold the version that core 1 wrote back,
        and once the domain is resident again, or after the MIGRATE, a read
        from core 3 must return it.
+   * - ``push_filter_read_shared``, ``push_filter_read_unique``
+     - filter column 1 of chunk 0 is full at offset 0, so each filter MIGRATE
+       of column 0 into column 1 displaces the entry of line X (offset 0),
+       which core 1 holds in M. The mesh stop keeps back data-out credits
+       until the block holds none. In 41 rounds core 0 sends RD_SHARED (or
+       RD_UNIQUE) of X 0 to 40 cycles after the window shows on the
+       observation port, so its order check falls before or after the push
+       of X's entry. The credits come back after the window, and core 1
+       answers its BACK_INV 120 cycles later. The rounds run without a reset,
+       because core 0's new entry of X lands in column 0 again. Besides the
+       reference model's holder and data checks and the order monitor, a
+       round fails without a BACK_INV of X, with a first pass before the
+       credits' return, with a grant while a BACK_INV of X is unanswered or a
+       BACK_INV of X between the grant and its COMP_ACK, or unless core 0 is
+       granted E (M for RD_UNIQUE) with core 1's version. A later read from
+       core 3 must return that version. The sweep fails unless some rounds
+       issued the first pass twice (turned back) and some once.
+   * - ``push_filter_close``
+     - the same filter MIGRATE with the block's data-out credits free. In 41
+       rounds core 0 sends RD_SHARED or RD_UNIQUE of X 0 to 40 cycles after
+       the command, so its first pass issues before the close slot, and its
+       snoop of core 1 and its later passes wait across the window, or the
+       pass is turned back by the closed block. The mesh stop holds the
+       completion-in link for 40 cycles after each grant. A round fails with
+       a BACK_INV of X between the grant and its COMP_ACK, without a BACK_INV
+       of X, or unless core 0 is granted M for RD_UNIQUE, and S for RD_SHARED
+       when the grant came before the first BACK_INV (E after it), with core
+       1's version. The sweep fails unless some reads were granted before the
+       window's end and some after it.
+   * - ``push_flush_writeback``, ``push_flush_writeback_held``
+     - core 1 holds X (offset 6) in M and core 2 holds Y, a line of the same
+       row, in E. A first round finds the cycle *b* of the flush's BACK_INV of
+       X after FLUSH_DOMAIN of domain 1 is pushed. In 41 more rounds core 1
+       sends WRITEBACK of X *b* - 36 to *b* + 4 cycles after the command, and
+       core 0 sends RD_SHARED of Y in the same cycle, so the write-back's
+       check and its pass fall before, around and after the flush's push of
+       X. In ``push_flush_writeback_held`` core 1's data-in beats wait at the
+       mesh stop for 16 cycles after WB_PULL or after a DATA answer. Core 1
+       answers each BACK_INV 120 cycles after it arrives, and the domain is
+       set up again after each flush. Besides the order monitor, a round
+       fails with WB_DONE while a BACK_INV of X sent before the write-back's
+       first pass is unanswered, with ERROR for the write-back or a second
+       WB_PULL, with a read of Y that does not end with ERROR, or unless the
+       flush completes with ``CmdOk`` and memory then holds the version that
+       core 1 wrote back. The sweep fails unless some rounds issued the
+       write-back's pass twice and some once.
+   * - ``push_llc_read``
+     - domain 1 owns LLC columns 0 and 1 and filter column 0 of chunk 0, and
+       core 1 holds X (offset 0) in M. In 41 rounds an LLC MIGRATE moves
+       column 0 into column 1 or back, and core 0 sends RD_SHARED or
+       RD_UNIQUE of X 0 to 40 cycles after the command, so its first pass
+       falls before or after the close slot. An LLC window displaces no
+       filter entry, so any BACK_INV of X fails. Core 0 must be granted S
+       (M for RD_UNIQUE) with core 1's version, a later read from core 3 must
+       return it, and the sweep fails unless some reads were granted before
+       the window's end and some after it.
    * - ``all_hit_random_windows``
      - four domains of 64 lines each (two logical chunks, 16 offsets, two
        tags), each line owned by one core of its domain, read, modified and
@@ -1706,6 +1762,14 @@ observation port.
        take one cycle and memory 20. After 2,000 cycles, four windows of
        4,000 cycles must each count 3,500 first lookups on the observation
        port, with no memory read. It runs at three seeds on each build.
+
+The ports show neither the push of a back-invalidation entry nor a pass that
+is turned back. The push tests therefore count a round as turned back when
+the request made two passes before its grant or completion, and they place a
+push only by its BACK_INV, which follows it by a few cycles when no tracker
+holds the line. Whether a push one cycle before a first pass sets the flag
+cannot be told apart at the ports, so these tests check only that either
+outcome keeps the order.
 
 Coverage
 --------
