@@ -241,7 +241,7 @@ task automatic push_filter_round(req_op_e op, int unsigned offset, int unsigned 
   what =
       $sformatf("%s of %s, %0d cycles into the filter window", req_str(op), addr_str(line), step);
 
-  // Holder takes X with the block's last two data-out credits
+  // Give the holder X with the block's last two data-out credits
   mesh.out_keep[LinkDout] = mesh.out_limit[LinkDout] - 2;
   wait_idle(2000);
   mesh.out_keep[LinkDout] = mesh.out_limit[LinkDout];
@@ -252,7 +252,7 @@ task automatic push_filter_round(req_op_e op, int unsigned offset, int unsigned 
               "%s: the block holds no data-out credit (%0d)", what, mesh.out_held[LinkDout]));
   cores[holder].hold_back_inv = 1'b1;
 
-  // Window, then the request
+  // Open the window, then send the request
   mig_set_budget(1, 16);
   push_command(CmdMigrate, 1'b1, 1, 0, 0, 0, 0, 1, error);
   expect_true(!error, "filter MIGRATE pushed");
@@ -263,7 +263,7 @@ task automatic push_filter_round(req_op_e op, int unsigned offset, int unsigned 
   request(requester, op, line, uid);
   push_watch(requester, protocol_txn(requester, uid));
 
-  // Credits back after the commit
+  // Return the credits after the commit
   while (mesh.sf_closed_prev) push_tick(1);
   released = tb_cycle;
   mesh.out_keep[LinkDout] = mesh.out_limit[LinkDout] - 2;
@@ -272,13 +272,13 @@ task automatic push_filter_round(req_op_e op, int unsigned offset, int unsigned 
   push_tick(20);
   push_report($sformatf("%s (window shown %0d, credits back %0d)", what, shown, released));
 
-  // Entry displaced, request served after it
+  // Check the displacement and the request's service after it
   push_classify();
   expect_true(recheck_binvs.size() > 0, $sformatf("%s: BACK_INV of the displaced entry sent", what
               ));
   if (recheck_credit == 0 || recheck_passes.size() == 0 || recheck_passes[0] < released)
     tb_error($sformatf("scenario: %s: no check in the window or no first pass after it", what));
-  // The displaced entry leaves no other holder
+  // Expect no other holder, since the entry was displaced
   push_expect_grant(requester, uid, op == ReqRdShared ? MesiE : MesiM, line, version, what);
   recheck_read_back(3, line, what);
   wait_idle(5000);
@@ -339,7 +339,7 @@ task automatic push_close_round(req_op_e op, int unsigned step);
   push_tick(20);
   push_report($sformatf("%s (command %0d, window shown %0d)", what, pushed, mesh.sf_closed_from));
 
-  // Granted S beside core 1 before the displacement, or E after it
+  // Expect S beside core 1 before the displacement, or E after it
   if (recheck_grant < mesh.sf_closed_from + MigSfHold) push_granted_in_window++;
   else push_granted_after++;
   if (op == ReqRdShared)
@@ -408,7 +408,7 @@ task automatic push_flush_round(int step, int unsigned lead, int unsigned beat_h
   );
   setup_domain(1, 0, 0, 1, 0, std_lchunks);
 
-  // Writer holds X in M, core 2 holds Y
+  // Give the writer X in M and core 2 Y
   push_take_line(writer, 0, 3, line, what);
   written = cores[writer].cache[line].version;
   do_request(2, ReqRdShared, other, done);
@@ -418,7 +418,7 @@ task automatic push_flush_round(int step, int unsigned lead, int unsigned beat_h
   cores[writer].hold_back_inv = 1'b1;
   push_watch_line(line);
 
-  // Command, then the write-back and the read
+  // Push the command, then send the write-back and the read
   push_command(CmdFlushDomain, 1'b0, 1, 0, 0, 0, 0, 0, error);
   expect_true(!error, "FLUSH_DOMAIN pushed");
   pushed = tb_cycle;
@@ -446,7 +446,7 @@ task automatic push_flush_round(int step, int unsigned lead, int unsigned beat_h
   push_report(what);
   binv_delay = recheck_binvs.size() > 0 ? recheck_binvs[0] - pushed : 0;
 
-  // Write-back written, read refused, memory up to date
+  // Check the write-back, the refused read and memory
   if (step >= 0) begin
     push_classify();
     done = cores[writer].done_log[uid];
@@ -555,7 +555,7 @@ task automatic push_llc_round(req_op_e op, int unsigned step);
   if (recheck_grant < mesh.llc_closed_from + MigLlcHold) push_granted_in_window++;
   else push_granted_after++;
 
-  // Core 1 keeps a copy after SNP_SHARED and loses it to SNP_INV
+  // Expect core 1 to keep a copy after SNP_SHARED and lose it to SNP_INV
   push_expect_grant(requester, uid, op == ReqRdShared ? MesiS : MesiM, line, version, what);
   recheck_read_back(3, line, what);
   void'(cores[holder].drop(line));
