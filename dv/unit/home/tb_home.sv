@@ -2,7 +2,9 @@
 
 module tb_home #(
     parameter bit TurnOnly  = 1'b0,
-    parameter bit SlotsOnly = 1'b0
+    parameter bit SlotsOnly = 1'b0,
+    parameter bit PushOnly  = 1'b0,
+    parameter bit PushTwice = 1'b0
 );
   import rl_pkg::*;
 
@@ -114,6 +116,9 @@ module tb_home #(
   logic                                             binv_query_hit;
   logic                                             binv_freed;
   logic                                             binv_line_busy;
+  logic                                             home_query_hit;
+  logic                                             home_freed;
+  line_addr_t                                       home_line_addr;
   logic                                             mig_push_valid;
   line_addr_t                                       mig_push_addr;
   logic          [Cfg.NumTrackers-1:0]              tracker_active;
@@ -171,11 +176,11 @@ module tb_home #(
       .binv_op_ready_o  (binv_op_ready),
       .binv_op_i        (binv_op),
       .binv_query_addr_o(binv_query_addr),
-      .binv_query_hit_i (binv_query_hit),
-      .binv_freed_i     (binv_freed),
+      .binv_query_hit_i (home_query_hit),
+      .binv_freed_i     (home_freed),
       .mig_push_valid_i (mig_push_valid),
       .mig_push_addr_i  (mig_push_addr),
-      .binv_line_addr_i (line_probe),
+      .binv_line_addr_i (home_line_addr),
       .binv_line_busy_o (binv_line_busy),
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
@@ -687,10 +692,11 @@ module tb_home #(
 
   // One migration push of a line in a set cycle, which the check counts in that cycle
   int         mig_push_at;
+  int         mig_push_again;
   line_addr_t mig_push_line;
   int         line_queries;
 
-  assign mig_push_valid = (cycle == mig_push_at);
+  assign mig_push_valid = (cycle == mig_push_at) || (cycle == mig_push_again);
   assign mig_push_addr  = mig_push_line;
 
   // Keep the pushed entry in slot 2 until the test frees it
@@ -739,6 +745,142 @@ module tb_home #(
         binv_query_hit = 1'b1;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Back-invalidation buffer of the push cases
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int         cycle;
+    home_id_t   home_id;
+    core_id_t   core;
+    line_addr_t addr;
+  } backinv_t;
+
+  typedef struct {
+    int       cycle;
+    pipe_op_t op;
+  } issued_pass_t;
+
+  typedef struct {
+    int         cycle;
+    line_addr_t addr;
+    bit         hit;
+  } line_check_t;
+
+  core_id_t     binv_target;
+  logic         buffer_reserve_free;
+  logic         buffer_op_valid;
+  backinv_t     backinv_offered    [$];
+  backinv_t     backinv_answered   [$];
+  issued_pass_t issued_log         [$];
+  line_check_t  check_log          [$];
+  int           tracker_last_active[Cfg.NumTrackers];
+
+  if (PushOnly || PushTwice) begin : gen_buffer
+    binv_push_t                    push_entry;
+    logic                          snp_valid_out;
+    logic                          snp_ready_in;
+    mesh_snp_t                     snp_out;
+    logic       [MaxBinvWidth-1:0] push_id_unused;
+    logic                          avail_unused;
+    logic                          rsp_ready_unused;
+    pipe_op_t                      op_unused;
+    line_t                         lbuf_unused;
+    logic                          wr_valid_unused;
+    mem_wr_req_t                   wr_unused;
+    bit                            offer_logged;
+
+    // Push the line for the listed core, as a migration displaces its filter entry
+    assign push_entry = '{
+            addr: mig_push_addr,
+            domain: domain_id_t'(1),
+            sharers: sharers_t'(1) << binv_target,
+            reserve: 1'b1
+        };
+
+    rl_binv_buf #(
+        .Cfg(Cfg)
+    ) u_binv_buf (
+        .clk_i               (clk),
+        .rst_ni              (rst_n),
+        .push_valid_i        (1'b0),
+        .push_i              ('0),
+        .push_id_o           (push_id_unused),
+        .binv_avail_o        (avail_unused),
+        .mig_push_valid_i    (mig_push_valid),
+        .mig_push_i          (push_entry),
+        .reserve_free_o      (buffer_reserve_free),
+        .snp_valid_o         (snp_valid_out),
+        .snp_ready_i         (snp_ready_in),
+        .snp_o               (snp_out),
+        .rsp_valid_i         (rsp_valid && rsp.home_id[HomeIdBinvBit]),
+        .rsp_ready_o         (rsp_ready_unused),
+        .rsp_i               (rsp),
+        .din_valid_i         (1'b0),
+        .din_i               (din),
+        .op_valid_o          (buffer_op_valid),
+        .op_ready_i          (1'b0),
+        .op_o                (op_unused),
+        .lbuf_rd_en_i        (1'b0),
+        .lbuf_rd_id_i        ('0),
+        .lbuf_rd_data_o      (lbuf_unused),
+        .result_valid_i      (1'b0),
+        .result_i            (result),
+        .commit_i            (commit),
+        .wr_valid_o          (wr_valid_unused),
+        .wr_ready_i          (1'b1),
+        .wr_o                (wr_unused),
+        .query_addr_i        (binv_query_addr),
+        .query_hit_o         (home_query_hit),
+        .freed_o             (home_freed),
+        .tracker_query_addr_o(home_line_addr),
+        .tracker_query_hit_i (binv_line_busy)
+    );
+
+    // Answer each BACK_INV from a clean copy and log its offer and its answer
+    always @(posedge clk) begin
+      snp_ready_in <= $urandom_range(0, 3) != 0;
+      if (!rst_n) begin
+        offer_logged = 1'b0;
+      end else begin
+        if (snp_valid_out && !offer_logged) begin
+          backinv_offered.push_back('{cycle, snp_out.home_id, snp_out.core, snp_out.addr});
+          offer_logged = 1'b1;
+        end
+        if (snp_valid_out && snp_ready_in) begin
+          check(snp_out.op == SnpBackInv && !core_wb[snp_out.core][line_index(snp_out.addr)] &&
+                core_state[snp_out.core][line_index(snp_out.addr)] != MesiM, $sformatf(
+                "BACK_INV of line %0d to core %0d, which would answer with data", line_index(
+                snp_out.addr), snp_out.core));
+          core_state[snp_out.core][line_index(snp_out.addr)] = MesiI;
+          answer(snp_out.core, snp_out.home_id, RspNoCopy, 1'b0);
+          offer_logged = 1'b0;
+        end
+        if (rsp_valid && rsp.home_id[HomeIdBinvBit]) begin
+          backinv_answered.push_back('{cycle, rsp.home_id, rsp.core, '0});
+        end
+      end
+    end
+
+    // Log the passes, the order checks and the trackers' activity
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (op_valid && op_ready) issued_log.push_back('{cycle, op});
+        if (binv_query_addr != '0) check_log.push_back('{cycle, binv_query_addr, home_query_hit});
+        for (int t = 0; t < Cfg.NumTrackers; t++) begin
+          if (tracker_active[t]) tracker_last_active[t] = cycle;
+        end
+        check(!buffer_op_valid, "back-invalidation buffer offers a dirty-data pass");
+      end
+    end
+  end else begin : gen_stand_in
+    assign home_query_hit = binv_query_hit;
+    assign home_freed = binv_freed;
+    assign home_line_addr = line_probe;
+    assign buffer_reserve_free = 1'b1;
+    assign buffer_op_valid = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -807,6 +949,7 @@ module tb_home #(
 
   mesh_cmp_out_t cmp_link [$];
   bit            cmp_hold;
+  bit            links_steady;
   int            txn_sent [Cores] [256];
 
   // Act on a completion as it leaves on the link
@@ -893,13 +1036,13 @@ module tb_home #(
       // Send the head of the completion link before taking the home's flit, so that a flit waits
       // in the queue for a cycle at least, as in the mesh port
       cmp_sent <= 1'b0;
-      if (cmp_link.size() != 0 && !cmp_hold && $urandom_range(0, 3) != 0) begin
+      if (cmp_link.size() != 0 && !cmp_hold && (links_steady || $urandom_range(0, 3) != 0)) begin
         complete(cmp_link.pop_front());
       end
       if (cmp_valid && cmp_ready) begin
         cmp_link.push_back(cmp);
       end
-      cmp_ready <= (cmp_link.size() < CmpLinkDepth) && ($urandom_range(0, 3) != 0);
+      cmp_ready <= (cmp_link.size() < CmpLinkDepth) && (links_steady || $urandom_range(0, 3) != 0);
 
       // Forwarded lines and read hits
       if (fwd_valid && fwd_ready) begin
@@ -2037,6 +2180,323 @@ module tb_home #(
     end
   endtask
 
+  // Cycles from a request on the link to its check's answer, and from the answer to the first
+  // pass's grant, measured for each kind by its calibration case with the port open. The gap of
+  // the other cases adds a few cycles at the port and steps off the migration slot.
+  int push_check_delay[2];
+  int push_grant_delay[2];
+  int push_gap        [2];
+  int push_cases;
+
+  // A push in cycle c or earlier is seen by the check answered in cycle c. One in cycles c + 1 to
+  // g - 2 flags the pass granted in cycle g, and one in g - 1 or later finds that pass in flight.
+  function automatic bit push_flags(input int push, input int checked, input int granted);
+    return push > checked && push <= granted - 2;
+  endfunction
+
+  function automatic string push_outcome(input bit held, input bit flagged);
+    return held ? "held back" : (flagged ? "issued with the flag" : "issued without the flag");
+  endfunction
+
+  // Push the request's line at the given cycles from its check's answer, with the first pass
+  // granted a set gap after the answer, and check every pass, check and BACK_INV of the line
+  // against the turn-back rule. The calibration case pushes nothing and measures the delays.
+  task automatic run_push(input string name, input req_op_e request_op, input int offsets[$],
+                          input bit calibrate);
+    int           kind;
+    int           core;
+    int           index;
+    txn_id_t      txn;
+    int           sent;
+    int           planned_check;
+    int           checked;
+    int           grant_at;
+    int           waited;
+    int           issue_start;
+    int           result_start;
+    int           check_start;
+    int           offer_start;
+    int           answer_start;
+    int           push_cycle     [$];
+    issued_pass_t passes         [$];
+    res_status_e  statuses       [$];
+    line_check_t  line_checks    [$];
+    backinv_t     offers         [$];
+    int           answers        [$];
+    int           pass_check     [$];
+    home_id_t     tracker;
+    int           final_pass;
+    int           first_push;
+    bit           expect_held;
+    bit           expect_flag;
+    bit           seen_held;
+    bit           seen_flag;
+    bit           busy;
+
+    kind = (request_op == ReqWriteback) ? 1 : 0;
+    core = kind ? 4 : 2;
+    binv_target = core_id_t'(kind ? 5 : 3);
+    index = 1 + push_cases % 60;
+    push_cases++;
+
+    // Give a read an LLC hit without a filter entry, and a write-back its owner's modified line
+    for (int other = 0; other < Cores; other++) core_state[other][index] = MesiI;
+    llc_dirty[index] = 1'b0;
+    sf_valid[index]  = 1'b0;
+    if (kind == 1) begin
+      llc_valid[index] = 1'b0;
+      hold_modified(core, index, 32'h7A00_0000);
+    end else begin
+      llc_valid[index] = 1'b1;
+      llc_data[index]  = golden[index];
+    end
+
+    // Send the request in slot 0 with the port held and the links steady
+    issue_start = issued_log.size();
+    result_start = seen_results.size();
+    check_start = check_log.size();
+    offer_start = backinv_offered.size();
+    answer_start = backinv_answered.size();
+    mig_push_line = line_addr(index);
+    links_steady = 1'b1;
+    credit_open = 1'b1;
+    issue_from = calibrate ? 0 : 32'h7fff_ffff;
+    @(negedge clk);
+    while (frame != 3'd0) @(negedge clk);
+    send_request(core, request_op, index, 1, txn);
+    sent = -1;
+    waited = 0;
+    while (sent < 0 && waited < 100) begin
+      @(negedge clk);
+      if (req_valid && req.core == core_id_t'(core) && req.txn == txn) sent = cycle;
+      waited++;
+    end
+    check(sent >= 0, $sformatf("%s: request never on the link", name));
+
+    // Plan the check, the pushes and the grant
+    if (!calibrate) begin
+      planned_check = sent + push_check_delay[kind];
+      grant_at = planned_check + push_gap[kind];
+      foreach (offsets[k]) begin
+        push_cycle.push_back(planned_check + offsets[k]);
+        check(push_cycle[k] > cycle, $sformatf("%s: push cycle %0d already past", name,
+                                               push_cycle[k]));
+      end
+      mig_push_at = push_cycle[0];
+      mig_push_again = (push_cycle.size() > 1) ? push_cycle[1] : -1;
+      issue_from = grant_at;
+    end
+
+    // Find the check's answer
+    waited = 0;
+    while (binv_query_addr != line_addr(index) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    checked = cycle;
+    if (calibrate) begin
+      push_check_delay[kind] = checked - sent;
+    end else begin
+      check(checked == planned_check, $sformatf("%s: check answered in cycle %0d, planned %0d",
+                                                name, checked, planned_check));
+    end
+
+    // Wait until the request is done, its tracker idle and every entry answered and free
+    waited = 0;
+    busy = 1'b1;
+    while (busy && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+      busy = !txn_done[core][txn] || !buffer_reserve_free ||
+          (backinv_answered.size() - answer_start < offsets.size());
+      for (int t = 0; t < Cfg.NumTrackers; t++) begin
+        if (tracker_active[t] && tracker_addr[t] == line_addr(index)) busy = 1'b1;
+      end
+    end
+    check(!busy, $sformatf("%s: request or entries not finished after %0d cycles", name,
+                           waited));
+    repeat (4) @(negedge clk);
+    mig_push_at = -1;
+    mig_push_again = -1;
+    issue_from = 0;
+    credit_open = 1'b0;
+    links_steady = 1'b0;
+
+    // Gather the request's passes and results and the line's checks and BACK_INVs
+    for (int k = issue_start; k < issued_log.size(); k++) begin
+      if (issued_log[k].op.core == core_id_t'(core) && issued_log[k].op.txn == txn &&
+          issued_log[k].op.kind inside {PopRead, PopWriteback}) begin
+        passes.push_back(issued_log[k]);
+      end
+    end
+    for (int k = result_start; k < seen_results.size(); k++) begin
+      if (seen_results[k].op.core == core_id_t'(core) && seen_results[k].op.txn == txn &&
+          seen_results[k].op.kind inside {PopRead, PopWriteback}) begin
+        statuses.push_back(seen_results[k].status);
+      end
+    end
+    for (int k = check_start; k < check_log.size(); k++) begin
+      if (check_log[k].addr == line_addr(index)) line_checks.push_back(check_log[k]);
+    end
+    for (int k = offer_start; k < backinv_offered.size(); k++) begin
+      if (backinv_offered[k].addr == line_addr(index)) offers.push_back(backinv_offered[k]);
+    end
+    foreach (offers[k]) begin
+      answers.push_back(-1);
+      for (int a = answer_start; a < backinv_answered.size(); a++) begin
+        if (answers[k] < 0 && backinv_answered[a].home_id == offers[k].home_id &&
+            backinv_answered[a].cycle > offers[k].cycle) begin
+          answers[k] = backinv_answered[a].cycle;
+        end
+      end
+    end
+    check(passes.size() >= 1 && passes.size() == statuses.size(), $sformatf(
+          "%s: %0d passes and %0d results", name, passes.size(), statuses.size()));
+    check(!txn_error[core][txn], $sformatf("%s: error completion", name));
+    if (kind == 1) begin
+      check(llc_valid[index] && llc_data[index] == golden[index], $sformatf(
+            "%s: written-back data not in the LLC", name));
+    end
+
+    if (calibrate) begin
+      push_grant_delay[kind] = passes.size() != 0 ? passes[0].cycle - checked : 0;
+      push_gap[kind] = push_grant_delay[kind] + (kind == 1 ? 2 : 3);
+      while (3'(int'(frame) + checked + push_gap[kind] - cycle) == 3'd7) push_gap[kind]++;
+      $display("[%0d] %s: check %0d cycles after the request, first grant %0d after the check, gap %0d",
+               cycle, name, push_check_delay[kind], push_grant_delay[kind], push_gap[kind]);
+      check(push_check_delay[kind] >= 3 && passes.size() == 1 && offers.size() == 0, $sformatf(
+            "%s: %0d passes and %0d BACK_INVs, check %0d cycles after the request", name,
+            passes.size(), offers.size(), push_check_delay[kind]));
+      return;
+    end
+
+    // Expect one BACK_INV for each push, to the listed core, the second after the first's answer
+    check(offers.size() == offsets.size(), $sformatf("%s: %0d BACK_INVs for %0d pushes", name,
+                                                     offers.size(), offsets.size()));
+    foreach (offers[k]) begin
+      check(offers[k].core == binv_target && answers[k] >= 0, $sformatf(
+            "%s: BACK_INV %0d to core %0d, answered in cycle %0d", name, k, offers[k].core,
+            answers[k]));
+      if (k > 0) begin
+        check(offers[k].cycle > answers[k-1], $sformatf(
+              "%s: second BACK_INV in cycle %0d before the first's answer in cycle %0d", name,
+              offers[k].cycle, answers[k-1]));
+      end
+    end
+    if (passes.size() == 0 || passes.size() != statuses.size() || offers.size() != offsets.size())
+      return;
+    tracker = passes[0].op.id;
+    final_pass = passes.size() - 1;
+
+    // Expect every check to see an entry pushed by its cycle and not yet answered
+    foreach (line_checks[q]) begin
+      foreach (push_cycle[k]) begin
+        if (push_cycle[k] <= line_checks[q].cycle && line_checks[q].cycle <= answers[k]) begin
+          check(line_checks[q].hit, $sformatf(
+                "%s: check in cycle %0d missed the entry pushed in cycle %0d", name,
+                line_checks[q].cycle, push_cycle[k]));
+        end
+      end
+    end
+
+    // Expect each pass to follow a passed check and carry the flag exactly when a push fell
+    // between that check and the second cycle before its grant, and only the last pass to stand
+    foreach (passes[n]) begin
+      pass_check.push_back(-1);
+      foreach (line_checks[q]) begin
+        if (line_checks[q].cycle < passes[n].cycle) pass_check[n] = q;
+      end
+      if (pass_check[n] < 0) begin
+        check(1'b0, $sformatf("%s: pass %0d granted without a check", name, n));
+        continue;
+      end
+      check(!line_checks[pass_check[n]].hit, $sformatf(
+            "%s: pass %0d granted after a check that found an entry", name, n));
+      expect_flag = 1'b0;
+      foreach (push_cycle[k]) begin
+        if (push_flags(push_cycle[k], line_checks[pass_check[n]].cycle, passes[n].cycle))
+          expect_flag = 1'b1;
+      end
+      check(passes[n].op.recheck == expect_flag, $sformatf(
+            "%s: pass %0d checked in cycle %0d and granted in cycle %0d carries flag %0d",
+            name, n, line_checks[pass_check[n]].cycle, passes[n].cycle, passes[n].op.recheck));
+      check((statuses[n] == ResRecheck) == (n != final_pass), $sformatf(
+            "%s: pass %0d of %0d returned %s", name, n, passes.size(), statuses[n].name()));
+    end
+
+    // Expect the entries seen by the last pass's check to be answered before it, and the others
+    // to send only after the tracker has finished
+    if (pass_check[final_pass] >= 0) begin
+      foreach (push_cycle[k]) begin
+        if (push_cycle[k] <= line_checks[pass_check[final_pass]].cycle) begin
+          check(answers[k] < line_checks[pass_check[final_pass]].cycle, $sformatf(
+                "%s: last pass checked in cycle %0d before the answer of the entry pushed in cycle %0d",
+                name, line_checks[pass_check[final_pass]].cycle, push_cycle[k]));
+        end else if (push_cycle[k] >= passes[final_pass].cycle - 1) begin
+          check(offers[k].cycle > tracker_last_active[tracker], $sformatf(
+                "%s: BACK_INV of the entry pushed in cycle %0d offered in cycle %0d, tracker %0d active until cycle %0d",
+                name, push_cycle[k], offers[k].cycle, tracker, tracker_last_active[tracker]));
+        end
+      end
+    end
+
+    // Compare the first pass with the outcome that the earliest push calls for
+    first_push = push_cycle[0];
+    foreach (push_cycle[k]) if (push_cycle[k] < first_push) first_push = push_cycle[k];
+    expect_held = first_push <= checked;
+    expect_flag = !expect_held && push_flags(first_push, checked, grant_at);
+    seen_held = line_checks.size() != 0 && line_checks[0].hit;
+    seen_flag = !seen_held && passes[0].op.recheck;
+    check(seen_held == expect_held && seen_flag == expect_flag, $sformatf(
+          "%s: first pass %s, expected %s", name, push_outcome(seen_held, seen_flag),
+          push_outcome(expect_held, expect_flag)));
+    if (!seen_held) begin
+      check(passes[0].cycle == grant_at, $sformatf("%s: first pass granted in cycle %0d, planned %0d",
+                                                   name, passes[0].cycle, grant_at));
+    end
+    $display("[%0d] %s: check %0d, grant %0d, pushes %0d%s, first pass %s, %0d passes, BACK_INV %0d%s, tracker done %0d",
+             cycle, name, checked, grant_at, push_cycle[0],
+             push_cycle.size() > 1 ? $sformatf(" and %0d", push_cycle[1]) : "",
+             push_outcome(seen_held, seen_flag), passes.size(), offers[0].cycle,
+             offers.size() > 1 ? $sformatf(" and %0d", offers[1].cycle) : "",
+             tracker_last_active[tracker]);
+  endtask
+
+  function automatic string signed_text(input int value);
+    return (value < 0) ? $sformatf("%0d", value) : $sformatf("+%0d", value);
+  endfunction
+
+  // Sweep one push from two cycles before the check's answer to three cycles after the first
+  // pass's grant, or push the line twice, for a read and a write-back
+  task automatic run_push_cases(input bit twice);
+    string   kinds[2];
+    req_op_e ops  [2];
+    int      gap;
+    int      none [$];
+
+    kinds = '{"read", "write-back"};
+    ops   = '{ReqRdShared, ReqWriteback};
+    for (int kind = 0; kind < 2; kind++) begin
+      $display("[%0d] Migration pushes of a %s's line around its check and first grant", cycle,
+               kinds[kind]);
+      run_push({kinds[kind], " calibration"}, ops[kind], none, 1'b1);
+      gap = push_gap[kind];
+      if (!twice) begin
+        for (int offset = -2; offset <= gap + 3; offset++) begin
+          run_push($sformatf("%s push at check %s (grant %s)", kinds[kind], signed_text(offset),
+                             signed_text(offset - gap)), ops[kind], '{offset}, 1'b0);
+        end
+      end else begin
+        run_push({kinds[kind], " pushes at check +0 and +2"}, ops[kind], '{0, 2}, 1'b0);
+        run_push({kinds[kind], " pushes at check +1 and grant -1"}, ops[kind], '{1, gap - 1},
+                 1'b0);
+        run_push({kinds[kind], " pushes at grant -2 and grant +0"}, ops[kind], '{gap - 2, gap},
+                 1'b0);
+        run_push({kinds[kind], " pushes at grant -1 and grant +1"}, ops[kind], '{gap - 1, gap + 1},
+                 1'b0);
+      end
+    end
+  endtask
 
   initial begin
     txn_id_t txn;
@@ -2069,6 +2529,8 @@ module tb_home #(
     credit_shut   = 1'b0;
     issue_from    = 0;
     mig_push_at   = -1;
+    mig_push_again = -1;
+    links_steady  = 1'b0;
     mig_push_line = '1;
     line_queries  = 0;
     backlog_check = 1'b0;
@@ -2126,6 +2588,16 @@ module tb_home #(
         $fatal(1, "FAIL %0d checks failed", errors);
       end
       $display("PASS tb_home_turn after %0d cycles", cycle);
+      $finish;
+    end
+
+    if (PushOnly || PushTwice) begin
+      run_push_cases(PushTwice);
+      if (errors != 0) begin
+        $fatal(1, "FAIL %0d checks failed", errors);
+      end
+      $display("PASS %s after %0d cycles", PushTwice ? "tb_home_push_twice" : "tb_home_push",
+               cycle);
       $finish;
     end
 

@@ -11,5 +11,6 @@ rtl/rl_home_resv.sv
 rtl/rl_home_lbuf.sv
 rtl/rl_home_tracker.sv
 rtl/rl_home.sv
+rtl/rl_binv_buf.sv
 dv/unit/home/tb_home.sv
 dv/unit/home_slots/tb_home_slots.sv
