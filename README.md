@@ -243,6 +243,7 @@ there.
 | Issue | Reason |
 |---|---|
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,463 (large) and 3,452 (small) lookups (`all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
+| Second entry of a line fails the buffer's assertion | In `unit/home_push_twice` (listed as a known failure) seven of the eight cases with two migration pushes of one line fail the assertion of `rl_binv_buf` that no entry sends while another entry of its line is open. The assertion's record of a sent entry clears one cycle after the entry is free, so the second entry, which sends in the first cycle after the first entry is free, still sees it as open. Every BACK_INV of the second entry was offered after the answer to the first, and the testbench's own checks of those cases pass. The Verilator run stops at the first failure, so it runs only the first case. |
 | Synthesis and layout not run on this tree | The trackers (turn-back flag and line hold), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
 | Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
