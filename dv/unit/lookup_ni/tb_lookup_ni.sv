@@ -82,14 +82,16 @@ module tb_lookup_ni;
       .a_line_o          (a_line)
   );
 
-  // Count what the checker compared
+  // Count what the checker compared, and A's first passes turned back by their flag
   int unsigned hits;
   int unsigned lines;
+  int unsigned turned_back;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (a_hit[0]) hits++;
       if (a_line[0]) lines++;
+      if (u_harness.a_stage_q[5] && u_harness.result[0].action.status == ResRecheck) turned_back++;
     end
   end
 
@@ -168,6 +170,7 @@ module tb_lookup_ni;
     op.core = $urandom_range(Cfg.NumCores - 1);
     op.txn = $urandom;
     op.first = $urandom_range(1);
+    op.recheck = $urandom_range(3) == 0;
     op.books_data = 1'b1;
     op.books_room = pass_books_room(op.kind, op.req);
     op.dirty = 1'($urandom_range(1));
@@ -289,6 +292,7 @@ module tb_lookup_ni;
     setup_op   = '0;
     hits       = 0;
     lines      = 0;
+    turned_back = 0;
 
     for (int round = 0; round < Rounds; round++) begin
       // Reset and set the tables
@@ -304,12 +308,13 @@ module tb_lookup_ni;
 
       // Run traffic for the whole round with the checker on
       repeat (RoundCycles) @(posedge clk);
-      $display("tb_lookup_ni: round %0d, %0d hits and %0d lines of A compared", round, hits,
-               lines);
+      $display("tb_lookup_ni: round %0d, %0d hits and %0d lines of A compared, %0d passes of A turned back",
+               round, hits, lines, turned_back);
     end
 
-    if (hits < MinHits || lines == 0) begin
-      $error("tb_lookup_ni: too few hits (%0d) or lines (%0d) of A compared", hits, lines);
+    if (hits < MinHits || lines == 0 || turned_back == 0) begin
+      $error("tb_lookup_ni: too few hits (%0d), lines (%0d) or turned-back passes (%0d) of A",
+             hits, lines, turned_back);
     end else begin
       $display("PASS");
     end
