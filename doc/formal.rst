@@ -507,7 +507,9 @@ trackers start at most one a cycle, on a line that no other active tracker
 holds, and are the same in both copies, because the filter's tracker checks
 expect that. The checker stays on for the whole of each of the 20 rounds of
 2,000 cycles, and the testbench fails when fewer than 200 hits of A or no
-line of A were compared.
+line of A were compared. One pass in four carries the ``recheck`` bit, so
+about one in eight is a flagged first pass, and the testbench also fails when
+no pass of A was turned back with ``ResRecheck``.
 
 Constant window
 ~~~~~~~~~~~~~~~

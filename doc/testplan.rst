@@ -1707,6 +1707,55 @@ observation port.
        4,000 cycles must each count 3,500 first lookups on the observation
        port, with no memory read. It runs at three seeds on each build.
 
+Turn-back unit tops
+-------------------
+
+``unit/home_push`` and ``unit/home_push_twice`` run the home engine with the
+back-invalidation buffer itself in place of the stand-in, and check the
+turn-back rule of the microarchitecture (Trackers) at exact cycles. The
+testbench makes the buffer's migration pushes. Each push lists one core that
+holds no copy and answers its BACK_INV with no data, so no dirty-data pass is
+made. A read finds its line in the LLC without a filter entry, and a
+write-back comes from the line's exclusive owner. Each case sends its request
+in slot 0 with the completion links steady, so that its check is answered in
+a planned cycle *c*, and opens the issue port in a planned cycle *g*. A
+calibration case of each kind measures the delays, and *g* is then 3 cycles
+(read) or 2 cycles (write-back) after the earliest grant, moved off the
+migration slot.
+
+``unit/home_push`` pushes the line once in every cycle from *c* - 2 to
+*g* + 3. ``unit/home_push_twice`` pushes it twice, at *c* and *c* + 2, at
+*c* + 1 and *g* - 1, at *g* - 2 and *g*, and at *g* - 1 and *g* + 1. Every
+case fails on any of the following:
+
+* a check of the line that misses an entry pushed in its cycle or before and
+  not yet answered, or a pass granted after a check that found an entry
+* a pass whose flag is not set exactly when a push fell in the cycles from
+  its check + 1 to its grant - 2
+* a pass before the last that is not turned back with ``ResRecheck``, or a
+  last pass that is
+* a last pass checked before the answer of an entry pushed by that check's
+  cycle, or a BACK_INV offered while the tracker is active for an entry
+  pushed in the cycle before the last pass's grant or later
+* a first pass whose outcome differs from the one below for the earliest
+  push, or one not held back that is not granted in cycle *g*
+* a push without exactly one BACK_INV to the listed core, a second entry's
+  BACK_INV before the answer to the first, an error completion, or a
+  written-back line missing from the LLC
+
+.. list-table:: First pass by the cycle of the earliest push
+   :header-rows: 1
+
+   * - Push
+     - First pass
+   * - *c* or earlier
+     - held back until the entry is answered
+   * - *c* + 1 to *g* - 2
+     - issued with the flag and turned back, then held back
+   * - *g* - 1 or later
+     - issued without the flag, with the entry's BACK_INV after the
+       tracker's retirement
+
 Coverage
 --------
 
