@@ -690,7 +690,7 @@ module tb_home #(
   logic       binv_busy[BinvSlots];
   line_addr_t binv_line[BinvSlots];
 
-  // One migration push of a line in a set cycle, which the check counts in that cycle
+  // Up to two migration pushes of a line in set cycles, which the check counts in their cycle
   int         mig_push_at;
   int         mig_push_again;
   line_addr_t mig_push_line;
