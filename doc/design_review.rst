@@ -1114,7 +1114,8 @@ bound at 4 trackers and K = 3 (proved by pdr in under 2 minutes). Rows R1 to
 R6 are its findings, and the fixes below are the design that is built. The
 grant bound is now proved unbounded at 3 and 4 trackers and the slot bound
 at 3 trackers (``issue_grants_t3``, ``issue_grants_t4``, ``issue_slots_t3``),
-and the slot bound at 4 trackers (``issue_slots_t4``) is undecided (Formal
+and the slot bound at 4 trackers (``issue_slots_t4``) was undecided in its
+one run, made before the arbiter's pick was restructured for timing (Formal
 proofs guide). The
 top-level tests that the rows name (``hold_turn_kept``, ``all_hit_mix``,
 ``all_hit_mix_din_loop``, ``all_hit_mix_two_domains``,
@@ -1419,7 +1420,8 @@ flag from the cycle after its passed check until its first issue, for pushes
 up to the second cycle before the grant. The pass carries the flag, the
 decode gives a flagged first pass ``ResRecheck`` ahead of every other status
 with no action, and the tracker goes back to ``PhaseCheck`` and waits behind
-the entry. ``holds_line_o`` is unchanged. ``rl_llc_top`` checks in simulation
+the entry. ``holds_line_o`` is kept, except that a flagged first pass in
+flight does not hold the line (below). ``rl_llc_top`` checks in simulation
 that a first pass that is not turned back had no busy entry of its line in
 the cycle before its issue.
 
@@ -1444,11 +1446,14 @@ new assertion and the order monitor fail ``flush_request_storm`` and
 ``flush_under_traffic`` on both builds, and ``flush_error_before_binv``
 passes at its seed either way. The flush times did not change (4,840 cycles
 large, 4,140 small, ``flush_request_storm``). No test makes the window case
-of B1 or the delayed beats of B2 at the top level. A flagged first pass
-still holds its line while it is in flight, so an entry pushed two or more
-cycles before the grant that has already sent part of its round waits up to
-five cycles under it, and the buffer's assertion of row O2 then fails the
-run although no grant or data is involved. No run above showed it.
+of B1 or the delayed beats of B2 at the top level. As first built, a flagged
+first pass still held its line while it was in flight, so an entry pushed two
+or more cycles before the grant that had already sent part of its round
+waited under it, and the buffer's assertion of row O2 failed a run of
+``flush_under_traffic`` on the large build although no grant or data was
+involved. The flag now stays with its pass until the result and is not set
+in the grant cycle, and a flagged pass in flight does not hold its line
+(Microarchitecture, Trackers).
 Synthesis, layout,
 ``make formal`` and ``make mutants`` were not run.
 
@@ -1460,8 +1465,10 @@ WRITEBACK requests of randomly chosen lines from four domains. With reads and
 write-backs taking turns in the cycles that could book (row W1), some of its
 4,000-cycle windows had fewer than 3,500 lookups. The cause was found with
 prints of the arbiter, the trackers and the request queue in a copy of the
-RTL, and a cap on waiting reads was tried before the fix. Both were measured
-in Verilator at the seeds of the test and at further seeds, on both builds.
+RTL. Two changes were tried: a cap on waiting reads (row X2) and then reads
+first in every cycle that could book (row X1), which was merged and later
+taken back (row X3). Both were measured in Verilator at the seeds of the test
+and at further seeds, on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1484,14 +1491,16 @@ in Verilator at the seeds of the test and at further seeds, on both builds.
        12 write-backs. The worst windows were 3,461 lookups (large) and
        3,456 (small).
      - target missed
-     - A cycle that could book goes to an allowed read, and the cycle after
-       a booking to the other passes, so both backlogs give R W R W R W R in
-       every frame. At the same seed the reads waiting to issue fell to 8 at
-       most and the write-backs waiting rose to 12 at least, and no slot was
-       idle. The rule after a back-invalidation pass is kept.
-     - ``all_hit_random_windows`` (3,500 lookups in every window at three
-       seeds on each build), ``all_hit_mix``, ``unit/home`` (8 reads and 6
-       write-backs in 16 cycles with both backlogs)
+     - Tried and taken back (row X3). A cycle that could book went to an
+       allowed read, and the cycle after a booking to the other passes, so
+       both backlogs gave R W R W R W R in every frame. At the same seed the
+       reads waiting to issue fell to 8 at most, the write-backs waiting rose
+       to 12 at least, and no slot was idle. The rule after a
+       back-invalidation pass was kept.
+     - ``all_hit_random_windows``, a known failure again since the change
+       was taken back. With the change it counted 3,500 lookups in every
+       window at three seeds on each build, and ``unit/home`` checked 8 reads
+       and 6 write-backs in 16 cycles with both backlogs.
    * - X2
      - A request queue that gives a read of the shared pool no tracker
        while C trackers hold reads before their first pass (and lets one in

@@ -10,16 +10,17 @@ has no macro.
 
 You run every proof with::
 
-   make formal BUILD_DIR=build FORMAL_JOBS=3 FORMAL_LIMIT=1800
+   make formal BUILD_DIR=build FORMAL_JOBS=3 FORMAL_LIMIT=3600
 
 The target runs ``FORMAL_JOBS`` jobs at a time (3 by default) and prints a
 line when a job starts, a progress line with the step or frame that it has
 reached every minute, and its result and time when it ends. Each job writes
 its folder and log to ``build/formal/`` and gets a wall-clock limit of
 ``FORMAL_LIMIT`` seconds (600 by default), after which it is stopped. The
-command above raises the limit to 1,800 seconds, as CI does, because on a
-loaded machine the constant-window proof has taken 14 minutes 43 seconds and
-the lookup-path proof 9 minutes, which the default limit can cut short. The
+command above raises the limit to 3,600 seconds, as CI does, because the
+issue arbiter's slot proof takes about 25 minutes alone and longer beside the
+tests, and on a loaded machine the constant-window proof has taken 14 minutes
+43 seconds and the lookup-path proof 9 minutes. The
 target fails when any job ends in anything but a pass, so a failed, undecided
 or timed-out proof, a limit reached and a job that cannot run all fail it.
 The last lines give the count of passed and failed jobs and each job's
@@ -34,10 +35,11 @@ Every checker is written twice. The proof form, under ``FORMAL``, is one
 clocked expression per property, because the proof tool reads no sequences or
 implications. The simulation form is a concurrent assertion. The top-level
 testbench compiles the checkers and ``dv/formal/rl_formal_bind.sv``, which
-binds them into ``rl_migrate`` and ``rl_llc_top`` of the large and small
-builds. The lookup-path checker compares two copies, so its simulation form
-runs in a unit testbench of its own instead. The ownership harness also
-asserts its map, line and engine invariants itself, in the proof only.
+binds them into ``rl_migrate``, ``rl_repl``, ``rl_home_issue`` and
+``rl_llc_top`` of the large and small builds. The lookup-path checker compares
+two copies, so its simulation form runs in a unit testbench of its own
+instead. The ownership harness also asserts its map, line and engine
+invariants itself, in the proof only.
 
 Proofs
 ------
@@ -122,21 +124,28 @@ Proofs
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
-to 50, with the limit raised to 2,700 seconds so that every job could end.
-The run took 24 minutes 13 seconds. The two ownership rows are from a later
-run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
-``FORMAL_SBY`` naming them, at a load average of 30 to 35. The
-constant-window proof took 2 minutes 54 seconds in an earlier
-run and 14 minutes 43 seconds in this one, so at this load it passes only
-with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The three rows of the issue arbiter are from runs of
-``dv/formal/run_formal.py`` on those jobs alone, one job at a time, at a load
-average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
-arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, close
-to the 1,800 s limit of CI (the register copies and the kept-back matrix
-enlarge its model). Without the copy invariants below it took 29 minutes 42
-seconds at a higher load and 48 minutes 21 seconds at this one. A step is one clock cycle from reset, or from the start state in
-the ownership and lookup-path jobs.
+to 50, with the limit raised to 2,700 seconds so that every job could end. The
+run took 24 minutes 13 seconds. The two ownership rows are from a later run of
+those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_SBY`` naming them, at a load average of 30 to 35. The constant-window
+proof took 2 minutes 54 seconds in an earlier run and 14 minutes 43 seconds in
+this one, so at this load it passes only with the raised limit. The rows of
+the lookup-path and victim-pick proofs keep their own figures. The three rows
+of the issue arbiter are from runs of ``dv/formal/run_formal.py`` on those
+jobs alone, one job at a time, at a load average of 2 to 10. The slot proof
+took 6 minutes 31 seconds before the arbiter's pick was restructured, and it
+now takes 25 minutes 12 seconds, within CI's limit when run alone (the
+register copies and the kept-back matrix enlarge its model). Its time beside
+the tests of a CI run has not been measured. Without the copy invariants below
+it took 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds at
+this one. On this tree, whose package differs from that run's only in the
+pass's ``recheck`` field and a status that the arbiter does not read, two runs
+of ``make formal`` with ``FORMAL_JOBS=1`` and ``FORMAL_SBY`` naming the jobs
+passed them at a load average of 29 to 49: the grant jobs in 5 s (3 trackers)
+and 23 s (4 trackers), and the slot job in 12 minutes 22 seconds (6 minutes 47
+seconds of processor time). The slot proof's time therefore moves by a factor
+of two between runs. A step is one clock cycle from reset, or from the start
+state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -415,7 +424,7 @@ it, steps 0 to 5 took 10 to 18 s each, step 6 took 1 min 1 s, step 7
 ``induction`` run, at a load average of 30 to 35, steps 8 and 9 took
 9 min 51 s and 9 min 13 s, so a tenth step would double the time of the job.
 The depth of ``equal`` is therefore the largest that finishes in about 15
-minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=1800``, beside the test
+minutes, so that CI (``FORMAL_JOBS=2``, ``FORMAL_LIMIT=3600``, beside the test
 suite) keeps a margin. It takes in the first pass of A, which can hit, fill or
 evict a valid line in either array (step 6), the next pass of A, which the
 issue hold keeps two cycles behind it (step 8), a pass of B between them in
@@ -957,13 +966,18 @@ The reduced size leaves out the full tracker count (48) and K = 47, and
 domains above 2. The pass fields that the arbiter does not read (address,
 core, transaction and flags) are free. The harness reads the arbiter's ports
 and, through hierarchical names, its waiting, age, overtake, urgent, hold and
-registered pass-kind registers. It assumes that a grant answers the request
-of the same cycle, so a registered request stage in the arbiter needs the
-harness's history registers moved by one cycle.
+registered pass-kind registers, the copies of its grant, hold and tracker
+domains, and its kept-back matrix (``keeps_q``). It assumes that a grant
+answers the request of the same cycle, so a registered request stage in the
+arbiter needs the harness's history registers moved by one cycle.
 
 The bounds are carried by invariants of the arbiter's state and of the
-checker's own counters. Each is asserted, so each is proved too, and the
-checker asserts them in simulation as well.
+checker's own counters. Each is asserted in the grant jobs, so each is proved
+there. The checker asserts its invariants in simulation as well. The arbiter
+copies are stated in the harness only, and in simulation the arbiter's own
+assertions compare the grant and hold copies with their registers, each
+asking pass's domain with its copy, and the kept passes with a serial
+reference.
 
 .. list-table::
    :header-rows: 1
@@ -1042,22 +1056,178 @@ bound therefore needs the model checker to find the rest.
      - 4
      - slot bound, as ``issue_slots_t3``
      - abc pdr
-     - undecided after 25 minutes, outside CI
+     - undecided after 25 minutes, before the arbiter's restructure,
+       outside CI
 
 The first three jobs run in ``make formal``. Their run times are in the
 table of `Proofs`_. The slot jobs are run with the define
-``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
-asserts only the slot bound. This is sound because the grant job of the same
-size proves the invariants in every reachable state of the same harness.
+``RL_FV_ISSUE_SLOTS``, under which the checker and the harness assume the
+invariants and the arbiter copies and assert only the slot bound. This is
+sound because the grant job of the same size proves them in every reachable
+state of the same harness.
 ``make formal-issue`` runs ``issue_slots_t4`` with a limit of 3,600 seconds.
-A run of the same job by sby alone, on 1 core, reached frame 9 in 25 minutes
-without a result and was stopped, so the slot bound at 4 trackers is not
-proved. ``issue_slots_t3`` took 3 minutes 40 seconds alone. The same job at 5 trackers
-was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
-seconds alone, and that job is not in the project. A bounded check of the slot
-bound alone, run by sby at 2 trackers, passed 40 steps.
+A run of the same job by sby alone, on 1 core and on the arbiter before its
+pick was restructured, reached frame 9 in 25 minutes without a result and was
+stopped, so the slot bound at 4 trackers is not proved. The job has not been
+run on the restructured arbiter. The same job at 5 trackers was not run.
+Before the restructure, k-induction of the grant bound at 5 trackers took 1
+minute 45 seconds alone, and a bounded check of the slot bound alone, run by
+sby at 2 trackers, passed 40 steps. Neither job is in the project.
 
 The bounds at 48 trackers rest on the derivation in the interface
 specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
 ``rl_home_issue`` and in ``rl_check_issue``, which every top-level simulation
 runs.
+
+Issue arbiter equivalence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pick of ``rl_home_issue`` was restructured for timing: the trackers load
+their booking flags with the pass kind, the searches run on the passes' own
+ages, the keep-back terms and copies of the grant and hold are registered, and
+``can_book_i`` is one bit. ``rl_fv_issue_equiv`` proves that the restructured
+arbiter grants exactly as the arbiter of commit 091cc33 did. It drives both
+with the same free inputs and asserts in every cycle, the reset cycle
+included, that ``issue_gnt_o``, ``binv_op_ready_o``, ``op_valid_o``, ``op_o``
+and ``book_o`` are equal. ``op_o`` is compared in full, also in cycles in
+which no pass is valid.
+
+You run the proof with::
+
+   make formal-equiv FORMAL_JOBS=1
+
+The earlier arbiter is never a file of the project. The target first runs
+``dv/formal/prev_issue.py``, which reads ``rtl/rl_home_issue.sv`` at
+``FORMAL_EQUIV_COMMIT`` (091cc33 by default) from the repository's history
+and writes it as module ``rl_home_issue_prev`` to ``build/formal/equiv/``.
+The jobs take that file from the environment variable ``RL_FV_PREV_ISSUE``,
+which the target sets, so a job started without it cannot run and fails. The
+target needs a clone that holds the commit, which is why it runs outside CI
+and ``make formal`` leaves its jobs out. The target then runs the jobs as
+``make formal`` does, with a limit of ``FORMAL_EQUIV_LIMIT`` seconds (1,800
+by default). Each k-induction job runs two solver processes.
+
+The harness takes the assumptions of `Issue arbiter wait bound`_, except
+that a domain may take every value of its field instead of the three below 3.
+It adds three more:
+
+* every bit of the earlier arbiter's per-tracker ``can_book_i`` is the one
+  bit of the later arbiter, as ``rl_home`` drove it before the restructure,
+* ``books_room`` is the decode of the pass kind and request
+  (``pass_books_room``), as the tracker loads it. ``books_data`` already is
+  one of the assumptions.
+* no tracker and no back-invalidation pass asks in the reset cycle, because
+  their reset states do not ask. Without it the harness's history, which has
+  no reset, would give the two arbiters' age matrices different fresh flags in
+  that cycle.
+
+The proof is by k-induction, and it closes because the harness asserts
+invariants that relate the two arbiters' registers. Each is proved with the
+outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - Port history
+     - Both arbiters' waiting, grant and back-invalidation registers match
+       what the ports showed in the cycle before, and so do the registered
+       kinds of the later arbiter's waiting passes.
+   * - Later arbiter's copies
+     - The copies of the grant, the hold and each tracker's domain and the
+       kept-back matrix are as `Issue arbiter wait bound`_ states them.
+   * - Shared registers
+     - The hold, both age matrices, the registered kinds, ``counted_q``, the
+       preference flags, ``booked_last``, ``binv_turn``, ``last_read`` and
+       ``binv_after_read`` are equal in both. The overtake counts and urgent
+       flags are equal for every waiting pass, and each preferred domain is
+       equal while its flag is set.
+
+Two registers may hold different values in the two arbiters, and no output
+reads them while they do. The later arbiter compares a tracker's domain of
+the cycle before with the hold, so the overtake count of a tracker that does
+not ask can differ, and a pass clears its count in its first cycle. The
+earlier arbiter registers the domain of the first ready pass as the preferred
+domain, and the later one registers the OR of the ready passes' domains. The
+two are equal when the ready passes are of one domain, which is the only case
+in which the flag is set and the domain is read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - T
+     - Engine
+     - Result
+     - Run time
+   * - ``issue_equiv_t3.sby``
+     - 3
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+     - 1 min 16 s
+   * - ``issue_equiv_t4.sby``
+     - 4
+     - smtbmc (yices), k-induction of depth 4
+     - proved unbounded
+     - 4 min 15 s
+   * - ``issue_equiv_cover.sby``
+     - 3
+     - smtbmc (yices), cover to depth 16
+     - all seven reached, at steps 1 to 4
+     - 5 s
+
+The run times are from one ``make formal-equiv FORMAL_JOBS=1`` run at a
+load average of 72 on the shared machine of eight cores.
+
+The cover job shows that the comparison is not vacuous. It reaches a grant
+of an urgent pass, a booking, a back-invalidation grant ahead of an older
+waiting tracker pass, a fresh pass kept back beside a grant, a pass blocked
+by an urgent one beside a grant, and an allowed pass of each kind passed over
+by the domain preference.
+
+The harness was also run against four copies of the restructured arbiter
+with one planted fault each, bounded to 14 steps by sby alone, and it failed
+on each. The faults and the first failures were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - First failure
+   * - Fresh passes ordered by falling tracker index in ``ahead``
+     - ``op_o``, step 1
+   * - The registered grant not taken out of the kept-back rows
+     - grant and ``op_o``, step 4
+   * - The single-domain test of the ready reads dropped
+     - the reads' preference flag, step 2
+   * - The back-invalidation term dropped from the read turn
+     - ``op_o``, step 3
+
+The faults were applied to copies in the build folder and are not in the
+project.
+
+With the define ``RL_FV_EQUIV_ROOM_FREE`` the harness drops the room decode
+and keeps only the assumptions of the wait bound harness, under which a pass
+that is neither a read, an upgrade, a fill nor a write-back may book room or
+not. Copies of both jobs with that define on their read line, run by sby
+alone, passed too (1 minute 30 seconds at 3 trackers and 3 minutes 31
+seconds at 4).
+
+A copy of the job at 5 trackers, run by sby alone, passed in 7 minutes 43
+seconds, and that job is not in the project. The proof covers 3 and 4
+trackers (and 5 in that run) with K = T - 1, every domain value and the small
+build's other sizes. It does not cover 48 trackers, and the earlier
+arbiter's per-tracker credits with bits that differ, which no tracker drives
+since the restructure. Because the outputs are equal in every reachable
+state, the bounds that `Issue arbiter wait bound`_ proves for the
+restructured arbiter hold for the earlier one at the same sizes, and what
+was proved of the earlier arbiter at these sizes holds for the restructured
+one.
+
+The equivalence checker was also tried on the same pair at 3 trackers, with
+each arbiter in a wrapper that holds the free inputs to the same rules by
+construction, since that checker takes no assumptions. From reset and with
+free registers it gave no answer within its 1,200 s budget, because it found
+no relation between the registers, so the step is run by the model checker. ``tools/README.rst`` gives the run and its
+verdict. The wrapper is not in the project.
