@@ -2596,8 +2596,8 @@ module tb_home #(
       if (errors != 0) begin
         $fatal(1, "FAIL %0d checks failed", errors);
       end
-      $display("PASS %s after %0d cycles", PushTwice ? "tb_home_push_twice" : "tb_home_push",
-               cycle);
+      if (PushTwice) $display("PASS tb_home_push_twice after %0d cycles", cycle);
+      else $display("PASS tb_home_push after %0d cycles", cycle);
       $finish;
     end
 
