@@ -380,8 +380,8 @@ clock tree (see `Port delays and the clock tree`_) and the setup margin (see
 `The flow settings`_). The tag pipeline, filter and data array ran at their
 layout configuration. The units ran two at a time with ``PNR_CORES=3``, the
 tag pipelines and filters one after another, on a shared machine. ``make
-pnr-report`` judged all 10 as passing. The tag pipeline's decode has changed
-since, so its rows are not those of this tree (see `What was not run`_).
+pnr-report`` judged all 10 as passing. The tag pipeline and the filter were
+laid out again on this tree (see `Units laid out on this tree`_).
 
 Slack is in ps, area in um2 and run time in minutes for all steps of the
 unit. The cell counts are those of the synthesized netlist and of the routed
@@ -666,6 +666,170 @@ are shorter, because the machine was less loaded.
 The tag pipeline contains the filter and the data array, so these two also
 pass inside it. They were laid out alone as well, to see their own figures.
 
+Units laid out on this tree
+---------------------------
+
+The units whose RTL changed after their last layout (``rl_home``,
+``rl_binv_buf``, and ``rl_tag_pipe`` and ``rl_snoop_filter`` with the new field
+of the pass and the decode's turn-back) were laid out on both builds with
+``make pnr`` on commit f83cd31. Its synthesized RTL is that of this tree,
+whose later RTL changes are in simulation-only assertions. The flow and
+settings are those of the units above, the tag pipeline and filter at their
+layout configuration. The units ran two or three at a time with
+``PNR_CORES=2``, beside a CI run and synthesis, on a machine whose load
+average stood between 14 and 72 on 8 cores, so the run times are long.
+``make pnr-report`` judged all eight as passing. Every net is routed, the
+router left no DRC violation, no setup, hold, recovery or removal slack is
+negative at either corner, and each routed netlist was proved equal to the
+unit's RTL. The small ``rl_home``, which missed setup by 114.0 ps at WC on
+commit 565417d, now meets it with 211.8 ps, since the restructured issue
+arbiter takes the urgent terms, the trackers' fresh flags and the data-out
+credits off its pick.
+
+.. list-table:: Units laid out on commit f83cd31, measured by ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells, synthesized
+     - Cells, routed
+     - Macros
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Recovery WC
+     - Removal WC
+     - Recovery BC
+     - Removal BC
+     - Minutes
+   * - ``rl_binv_buf``
+     - small
+     - 50,669
+     - 57,913
+     - 8
+     - 9,656.3
+     - 337.5
+     - 32.3
+     - 752.8
+     - 20.2
+     - 1,457.3
+     - 177.3
+     - 1,756.2
+     - 122.9
+     - 24.1
+   * - ``rl_home``
+     - small
+     - 141,224
+     - 171,947
+     - 16
+     - 25,426.9
+     - 211.8
+     - 49.2
+     - 673.8
+     - 19.6
+     - 698.4
+     - 228.6
+     - 1,403.3
+     - 156.7
+     - 61.4
+   * - ``rl_snoop_filter``
+     - small
+     - 70,915
+     - 94,552
+     - 28
+     - 18,684.9
+     - 155.2
+     - 53.4
+     - 671.5
+     - 19.6
+     - 1,219.5
+     - 156.2
+     - 1,653.6
+     - 114.1
+     - 8.0
+   * - ``rl_tag_pipe``
+     - small
+     - 179,960
+     - 251,013
+     - 196
+     - 147,057.1
+     - 471.3
+     - 23.7
+     - 818.0
+     - 16.4
+     - 893.4
+     - 204.5
+     - 1,482.7
+     - 126.2
+     - 17.3
+   * - ``rl_binv_buf``
+     - large
+     - 66,751
+     - 77,214
+     - 8
+     - 12,609.3
+     - 381.6
+     - 48.9
+     - 777.6
+     - 20.1
+     - 1,065.7
+     - 96.0
+     - 1,572.0
+     - 91.4
+     - 34.3
+   * - ``rl_home``
+     - large
+     - 159,352
+     - 191,352
+     - 16
+     - 27,712.0
+     - 265.6
+     - 44.4
+     - 682.4
+     - 19.9
+     - 749.4
+     - 250.3
+     - 1,390.4
+     - 176.1
+     - 50.9
+   * - ``rl_snoop_filter``
+     - large
+     - 84,003
+     - 110,404
+     - 40
+     - 24,824.8
+     - 147.5
+     - 40.8
+     - 656.3
+     - 18.7
+     - 1,206.1
+     - 83.5
+     - 1,592.3
+     - 90.5
+     - 15.5
+   * - ``rl_tag_pipe``
+     - large
+     - 206,196
+     - 270,653
+     - 208
+     - 154,292.2
+     - 464.4
+     - 21.9
+     - 846.4
+     - 16.6
+     - 879.5
+     - 277.6
+     - 1,478.5
+     - 162.3
+     - 20.5
+
+The number of timed reset pins was 2,199 and 6,039 (``rl_binv_buf``, small
+and large), 15,392 and 16,216 (``rl_home``), 1,426 and 3,346
+(``rl_snoop_filter``) and 4,599 and 8,236 (``rl_tag_pipe``). These rows
+replace those of the same units in the tables above and below.
+
 Units changed in this release
 -----------------------------
 
@@ -673,18 +837,15 @@ Units changed in this release
 with the same flow and settings as the units above. ``rl_mesh_port`` and
 ``rl_regs`` ran on commit 90fa3c1 and ``rl_binv_buf`` and ``rl_home`` on
 commit 565417d. The RTL of ``rl_mesh_port`` and ``rl_regs`` is that of this
-tree. ``rl_binv_buf`` and ``rl_home`` changed later (the line hold through
-sleeps, the turn-back of a first pass behind a migration entry, the second
-entry of a line and the restructured issue arbiter), and were not laid out
-again. Every net is routed, the router left no DRC violation, and each routed
-netlist was proved equal to its RTL. Every figure passes except the setup
-slack of the small ``rl_home`` at WC, which misses by 114.0 ps on a path from
-a tracker's ``request`` register through the issue arbiter to the output
-``op_o``, whose 900 ps output delay leaves the unit about 2.1 ns. The unit's
-own synthesis had estimated 32 ps to spare. Its earlier layout on commit
+tree. ``rl_binv_buf`` and ``rl_home`` changed later and were laid out again
+(see `Units laid out on this tree`_), so their rows below are history. Every
+net is routed, the router left no DRC violation, and each routed netlist was
+proved equal to its RTL. Every figure passed except the setup slack of the
+small ``rl_home`` at WC, which missed by 114.0 ps on a path from a tracker's
+``request`` register through the issue arbiter to the output ``op_o``, whose
+900 ps output delay leaves the unit about 2.1 ns. Its earlier layout on commit
 08b51a8, with the arbiter's fresh term still decoded from the phase, missed by
-134.7 ps. ``make pnr-report`` fails on the small ``rl_home`` for this reason
-alone.
+134.7 ps.
 
 .. list-table:: Units changed in this release, measured by ``make pnr``
    :header-rows: 1
@@ -1031,15 +1192,15 @@ What was not run
   budgets from its neighbours, so a path between units is timed only by
   ``make synth``. Counting them from a register of median latency assumes
   that the neighbours' registers see about the same clock latency.
-* ``rl_home`` and ``rl_binv_buf`` have not been laid out with this tree's
-  RTL, and neither has ``rl_tag_pipe``, whose decode gained the turn-back of
-  a first pass after commit 1feca6b. ``rl_snoop_filter`` takes the pass type,
-  which has gained a field since that commit.
+* The units other than ``rl_home``, ``rl_binv_buf``, ``rl_tag_pipe`` and
+  ``rl_snoop_filter`` were laid out on earlier commits whose RTL of those
+  units is that of this tree. The data array, laid out alone on commit
+  1feca6b, is also inside the tag pipeline laid out on this tree.
 * The synthesis of every unit in ``make pnr`` on commit 1feca6b read the
   constraints without a constraint warning, and its ``reset.rpt`` gave 1,897.8
   ps to 2,055.8 ps of recovery slack from ``rst_ni`` at the slow corner.
-  ``make synth`` of the whole block timed the reset on commit 565417d, not on
-  this tree (see Synthesis).
+  ``make synth`` of the whole block timed the reset on commit f83cd31, whose
+  synthesized RTL is that of this tree (see Synthesis).
 * The reset tree is the one that ``repair_design`` builds for slew and load.
   No balanced tree was tried, so the long chains of the tag pipelines are
   left as they are while recovery is met.
