@@ -22,11 +22,10 @@ first pass until its completion has left on the link, sleeps for a filter way
 or a free back-invalidation entry included, and a first pass whose line got a
 migration entry after the tracker's buffer check is turned back to the check.
 The command registers keep only their fields, and the release of the reset is
-timed in synthesis and in every unit layout. The synthesis figures below come
-from commit 565417d and the layout figures from that and earlier commits, all
-before the last changes to the trackers, the issue arbiter, the pipeline
-decode and the back-invalidation buffer. Neither synthesis nor layout has run
-on this tree (known issues). Every data loss and hang that a test has shown
+timed in synthesis and in every unit layout. Both builds meet the 3.0 ns clock
+in `make synth` on this tree's RTL, and every unit layout passes, the units
+changed last (`rl_home`, `rl_binv_buf`, `rl_tag_pipe`, `rl_snoop_filter`) laid
+out again on this tree's RTL. Every data loss and hang that a test has shown
 was mended or its change taken back (design review), and the one listed known
 failure is a lookup rate below its target. A line or sharer list whose entry
 has an uncorrectable error can be lost when its block is released or flushed,
@@ -191,21 +190,17 @@ of the team's tools are in `tools/`.
 ## Measured results
 
 Each figure below was printed by the make target named beside it, on both
-builds unless the row says otherwise. The `make test` figures of the rows for
-`all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`, `flush_request_storm`,
-`hold_turn_kept` and `reservation_hold` come from the Verilator runs of
-`.ci/run` on a clean clone of commit 0337d26, before the merge that holds a
-sleeping tracker's line, the turn-back of a first pass behind a migration
-entry and the restructured issue arbiter. The other `make test` and the `make
-coverage` figures come from `.ci/run` on commit 0811846, before the trackers'
-completion wait and registered issue flags, and were not read again from the
-later run. The `make formal` and `make mutants` figures come from commits
-before that merge, which changed `rl_home_tracker`, `rl_binv_buf`,
-`rl_pipe_decode` and `rl_llc_top`, except that the three proofs of the issue
-arbiter in `make formal` were run again on this tree and passed. The synthesis
-and layout rows name their commits. The netlist, macro-model and
-protocol-model rows come from earlier commits of the release, as each row
-says.
+builds unless the row says otherwise. `.ci/run` on a clean clone of commit
+f83cd31, whose synthesized RTL is that of this tree, with an empty home folder
+passed with 523 checks and no failure, in 4,215 s on a machine loaded by
+layout runs. In its log the figures of the rows for read-hit latency, the two
+window hold times, `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`,
+`flush_request_storm` and coverage are those of the table. The other `make
+test` figures come from `.ci/run` on commits 0337d26 and 0811846, before the
+last changes to the trackers and the issue arbiter, and were not compared
+with the later log. The synthesis, netlist and layout rows name their commits.
+The macro-model and protocol-model rows come from earlier commits of the
+release, as each row says.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
@@ -231,12 +226,12 @@ says.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | large met: 162.4 ps in the static report, 11 ps in the layout estimate. Small not met: -33.4 ps in the static report on 2 endpoints, 56 ps in the layout estimate (known issue). Both on commit 565417d, before the merge that holds a sleeping tracker's line and the restructured issue arbiter, not run on this tree | `make synth` |
-| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | both checks passed on both builds on commit 99ec6e9, not run on this tree | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by 16 of the 17 units of both builds on the RTL before the merge that holds a sleeping tracker's line and the restructured issue arbiter (not run on this tree), every routed netlist proved equal. The small `rl_home` routes with no DRC violation and is proved equal, but misses setup by 114.0 ps at WC (known issue). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.3% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code) | `make coverage`, from the data of `make test` |
+| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit f83cd31, whose synthesized RTL is that of this tree: small 27.7 ps in the static report and 74 ps in the layout estimate, large 33.0 ps and 16 ps, no failing endpoint. Both margins are small (see Synthesis) | `make synth` |
+| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit f83cd31 | `make netlist` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home`, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` ran on commit f83cd31 (the small `rl_home` with 211.8 ps of setup slack at WC, the least of the eight 147.5 ps), the others on earlier commits whose RTL of those units is that of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.4% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit f83cd31 | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, on commit e6575e3 | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, in `.ci/run` on commit f83cd31. The rows drawn later for the line hold, the turn-back and the buffer's second entry (m41 to m47) were each killed in a run of that row alone | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
@@ -251,14 +246,12 @@ listed there.
 | Issue | Reason |
 |---|---|
 | All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,461 (large, seed 97) and 3,456 (small, seed 96) lookups in the simulator on this tree, and 3,463 and 3,452 on commit ed6506b (`make test`, `all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
-| Synthesis and layout not run on this tree | The trackers (turn-back flag, line hold and registered booking flags), the issue arbiter (restructured pick), the pipeline decode (turn-back status) and the back-invalidation buffer (second entry of a line) changed after the last `make synth` and `make pnr` runs on commit 565417d, so `rl_home`, `rl_tag_pipe` and `rl_binv_buf` have not been laid out and neither build has been synthesized on this RTL. Their figures below are those of 565417d. The large `rl_tag_pipe` alone was laid out on an intermediate commit with the line hold and decode change but without the turn-back, and passed. |
-| Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. The restructured arbiter of this tree takes the urgent terms off its oldest-pass searches, and whether this tree meets the clock is not known until `make synth` runs on it. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and it has not been run on the restructured arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`). See Formal proofs. |
 | Long issue slot proof | CI gives each proof a limit of 3,600 s (`.ci/run`), because `issue_slots_t3` of the restructured arbiter ran 25 minutes 12 seconds alone on a quiet machine. Before the arbiter's copy invariants were added to its harness, it took 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds on the quiet machine. On this tree it passed in 12 minutes 22 seconds (6 minutes 47 seconds of processor time) at a load average of 29 to 49. The register copies and the kept-back matrix of the restructured arbiter enlarge its model (6 minutes 31 seconds before). Its time in CI, beside the tests, has not been measured, and a proof that reaches the limit fails `make formal`. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
-| Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers (up to 37 in a tag pipeline). The small `rl_home` misses setup by 114.0 ps at WC on a path from a tracker's `request` through the issue arbiter to its output `op_o` (its layout on commit 08b51a8 missed by 134.7 ps). See Layout. |
+| Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers (up to 37 in a tag pipeline). See Layout. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
@@ -268,4 +261,4 @@ listed there.
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
 | Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`, which is a known failure (above). |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. None of them but `make formal-equiv` was run on this tree. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make formal-equiv` and `make pnr` of the four units changed last were run (see Measured results); `make model` and `make formal-issue` were not. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
