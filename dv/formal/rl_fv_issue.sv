@@ -114,24 +114,42 @@ module rl_fv_issue
     end
   end
 
-  // Check that the port history matches the arbiter's own registers
+  // Compare the port history with the arbiter's own registers
+  logic ports_ok;
+
   always_comb begin
-    if (rst_ni) begin
-      assert (waiting_q == dut.waiting_q && granted_q == dut.gnt_q);
-      assert (binv_waiting_q == dut.binv_waiting_q && binv_taken_q == dut.binv_gnt_q);
-      for (int t = 0; t < T; t++) begin
-        if (waiting_q[t]) begin
-          assert (op_q[t].books_data == dut.is_read_q[t]);
-          assert (op_q[t].books_room == dut.books_room_q[t]);
+    ports_ok = waiting_q == dut.waiting_q && granted_q == dut.gnt_q
+        && binv_waiting_q == dut.binv_waiting_q && binv_taken_q == dut.binv_gnt_q;
+    for (int t = 0; t < T; t++) begin
+      if (waiting_q[t] && (op_q[t].books_data != dut.is_read_q[t]
+                           || op_q[t].books_room != dut.books_room_q[t]))
+        ports_ok = 1'b0;
+    end
+  end
+
+  // Restate the arbiter's age order, which it asserts under FORMAL, so that the slot job can
+  // take it as given
+  logic ages_ok;
+
+  always_comb begin
+    ages_ok = 1'b1;
+    for (int i = 0; i < T; i++) begin
+      for (int j = 0; j < T; j++) begin
+        if (i != j && dut.waiting_q[i] && dut.waiting_q[j]) begin
+          if (dut.older_q[i][j] == dut.older_q[j][i]) ages_ok = 1'b0;
+          for (int k = 0; k < T; k++) begin
+            if (k != i && k != j && dut.waiting_q[k] && dut.older_q[i][j] && dut.older_q[j][k]
+                && !dut.older_q[i][k])
+              ages_ok = 1'b0;
+          end
         end
       end
     end
   end
 
   // Relate the arbiter's register copies and its kept-back matrix to the port history, as the
-  // cycle before set them. The grant jobs prove these, and the slot job takes them as given, as
-  // it takes the checker's invariants.
-  // The arbiter keeps four copies of each, and a wider or narrower copy vector fails here
+  // cycle before set them. The arbiter keeps four copies of each, and a wider or narrower copy
+  // vector fails here.
   localparam int unsigned ArbiterCopies = 4;
 
   logic [T-1:0] asked_q;
@@ -160,10 +178,12 @@ module rl_fv_issue
     end
   end
 
+  // Prove the three checks in the grant jobs and take them as given in the slot job, as the
+  // checker does with its invariants
 `ifdef RL_FV_ISSUE_SLOTS
-  always_comb if (rst_ni) assume (copies_ok);
+  always_comb if (rst_ni) assume (ports_ok && ages_ok && copies_ok);
 `else
-  always_comb if (rst_ni) assert (copies_ok);
+  always_comb if (rst_ni) assert (ports_ok && ages_ok && copies_ok);
 `endif
 
   // Constrain the back-invalidation pass. The buffer keeps its pass until it is taken, offers none
