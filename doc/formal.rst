@@ -106,19 +106,31 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 24 s
+     - 22 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 4 s
-   * - ``issue_slots_t3.sby``
-     - issue arbiter slot bound, 3 trackers
+     - 5 s
+   * - ``issue_slots_t3_0.sby``
+     - issue arbiter slot bound of tracker 0, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 25 min 12 s
+     - 5 min 52 s
+   * - ``issue_slots_t3_1.sby``
+     - issue arbiter slot bound of tracker 1, 3 trackers
+     - ``rl_fv_issue``, ``rl_check_issue``
+     - abc pdr
+     - proved unbounded, with the invariants of ``issue_grants_t3``
+     - 2 min 2 s
+   * - ``issue_slots_t3_2.sby``
+     - issue arbiter slot bound of tracker 2, 3 trackers
+     - ``rl_fv_issue``, ``rl_check_issue``
+     - abc pdr
+     - proved unbounded, with the invariants of ``issue_grants_t3``
+     - 7 min 50 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -129,14 +141,16 @@ run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
 constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The three rows of the issue arbiter are from runs of
-``dv/formal/run_formal.py`` on those jobs alone, one job at a time, at a load
-average of 2 to 10. The slot proof took 6 minutes 31 seconds before the
-arbiter's pick was restructured, and it now takes 25 minutes 12 seconds, close
-to the 1,800 s limit of CI (the register copies and the kept-back matrix
-enlarge its model). Without the copy invariants below it took 29 minutes 42
-seconds at a higher load and 48 minutes 21 seconds at this one. A step is one clock cycle from reset, or from the start state in
-the ownership and lookup-path jobs.
+own figures. The five rows of the issue arbiter are from one run of
+``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs
+alone, at a load average of 16 to 23, which took 16 minutes 15 seconds.
+Before the slot bound at 3 trackers was split into one job per tracker (see
+`Issue arbiter wait bound`_), it was one job, which took 6 minutes 31 seconds
+before the arbiter's pick was restructured and 25 minutes 12 seconds after it,
+at a load average of 2 to 10. Without the copy invariants below, it took 29
+minutes 42 seconds at a higher load and 48 minutes 21 seconds at that one. A
+step is one clock cycle from reset, or from the start state in the ownership
+and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -970,7 +984,8 @@ checker asserts them in simulation as well.
      - Statement
    * - Age order
      - The ages of the waiting passes are antisymmetric and transitive (the
-       assertions under ``FORMAL`` at the end of ``rl_home_issue``).
+       assertions under ``FORMAL`` at the end of ``rl_home_issue``, restated
+       in ``rl_fv_issue``).
    * - Port history
      - The arbiter's waiting passes, held domain, grant and
        back-invalidation registers and the registered kinds of its waiting
@@ -1030,28 +1045,84 @@ bound therefore needs the model checker to find the rest.
      - grant bound and every invariant above
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-   * - ``issue_slots_t3.sby``
+   * - ``issue_slots_t3_0.sby``, ``issue_slots_t3_1.sby``,
+       ``issue_slots_t3_2.sby``
      - 3
-     - slot bound, with the invariants that ``issue_grants_t3`` proves
-       taken as assumptions
+     - slot bound of tracker 0, 1 and 2, with the invariants that
+       ``issue_grants_t3`` proves taken as assumptions
      - abc pdr
      - proved unbounded
    * - ``issue_slots_t4.sby``
      - 4
-     - slot bound, as ``issue_slots_t3``
+     - slot bound of every tracker, as the jobs at 3 trackers
      - abc pdr
      - undecided after 25 minutes, outside CI
 
-The first three jobs run in ``make formal``. Their run times are in the
+The first five jobs run in ``make formal``. Their run times are in the
 table of `Proofs`_. The slot jobs are run with the define
 ``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
-asserts only the slot bound. This is sound because the grant job of the same
-size proves the invariants in every reachable state of the same harness.
-``make formal-issue`` runs ``issue_slots_t4`` with a limit of 3,600 seconds.
-A run of the same job by sby alone, on 1 core, reached frame 9 in 25 minutes
-without a result and was stopped, so the slot bound at 4 trackers is not
-proved. ``issue_slots_t3`` took 3 minutes 40 seconds alone. The same job at 5 trackers
-was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
+asserts only the slot bound, and the harness assumes its own checks (port
+history, age order and arbiter copies). This is sound because the grant job of
+the same size asserts all of them and proves them in every reachable state of
+the same harness. Every other assertion of the slot jobs then holds by
+assumption, so the model checker works on the slot bound alone.
+
+The harness parameter ``FvSlotTracker`` names the tracker whose slot bound the
+job asserts, and a negative value, the default, asserts the bound of every
+tracker. The three jobs at 3 trackers together assert the bound of every
+tracker, which is the property of the single job that they replace, under the
+same assumptions. The split was chosen because each job is a shorter run of
+the model checker and CI runs two jobs at a time. It saves no processor time.
+The jobs of trackers 0 and 2 took 2 minutes 49 seconds and 4 minutes 36
+seconds of it, and the single job 9 minutes 29 seconds. With the bound lowered
+to 2 slots, a bounded check of each of the three jobs fails at step 5, so each
+job's assertion can be reached under its assumptions.
+
+Before the split, the following were tried on the single job at 3 trackers,
+at a load average of 40 to 85. Times are wall-clock times, and a run that was
+stopped did not reach a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Result
+   * - k-induction (smtbmc with yices, depth 4) of the slot bound, with the
+       invariants assumed
+     - the induction step fails in 2 seconds. Its start state has every
+       count at the limit of its invariant and T - 1 late slots, 13 slots in
+       all, and it adds a slot.
+   * - k-induction with one of six further bounds on the late slots asserted
+       beside the slot bound (against the younger and older grants, the
+       first cycle and the back-invalidation grants, and a bound of 1)
+     - the induction step fails for each, so none was kept
+   * - abc ``scorr`` and ``dc2`` before pdr (377 latches reduced to 312,
+       7,269 AND gates to 5,372)
+     - stopped after 10 minutes. pdr's anytime schedule had timed out the
+       slot bound and started over 12 times, at frame 8 at most.
+   * - the same, with the anytime schedule off
+     - stopped at frame 8 after 3 minutes, a frame that the unchanged job
+       reaches in 9 seconds
+   * - the harness's own checks assumed, as now
+     - stopped at frame 12 after 23 minutes
+   * - the same, with the anytime schedule off (``abc pdr -l``, which
+       toggles the option that sby sets)
+     - stopped at frame 10 after 15 minutes
+   * - the unchanged job, with ``abc pdr -T 5`` (pdr did not stop at the
+       limit)
+     - proved in 17 minutes 2 seconds, at a load average of about 44
+   * - the split, with the harness's own checks assumed, trackers 0 and 2,
+       two jobs at a time
+     - proved in 6 minutes 13 seconds and 8 minutes 2 seconds
+
+The ``scorr``, anytime and ``-T`` options were not kept. A bounded check that
+no tracker reaches 12 slots, with abc bmc3, reached step 15 in 3 minutes and
+was stopped, so the largest slot count that can be reached is not known.
+
+A run of ``issue_slots_t4`` by sby alone, on 1 core, reached frame 9 in 25
+minutes without a result and was stopped, so the slot bound at 4 trackers is
+not proved. The slot job at 4 trackers was not split or run again. The slot
+job at 5 trackers was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
 seconds alone, and that job is not in the project. A bounded check of the slot
 bound alone, run by sby at 2 trackers, passed 40 steps.
 
