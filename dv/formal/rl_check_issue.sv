@@ -5,8 +5,6 @@ module rl_check_issue
 #(
     parameter int unsigned Trackers = 4,
     parameter int unsigned UrgentAfter = Trackers - 1,
-    // Tracker whose slot bound the slot job asserts, every tracker when negative
-    parameter int SlotTracker = -1,
     localparam int unsigned OvertakeWidth = $clog2(UrgentAfter + 2)
 ) (
     input logic clk_i,
@@ -335,11 +333,7 @@ module rl_check_issue
   // Proof form: one clocked expression each. The slot job assumes the invariants, which the
   // other job proves.
 `ifdef RL_FV_ISSUE_SLOTS
-  if (SlotTracker < 0) begin : gen_slots
-    assert property (@(posedge clk_i) !rst_ni || slot_ok == '1);
-  end else begin : gen_slot
-    assert property (@(posedge clk_i) !rst_ni || slot_ok[SlotTracker]);
-  end
+  assert property (@(posedge clk_i) !rst_ni || slot_ok == '1);
   always_comb begin
     if (rst_ni) begin
       assume (grant_ok == '1 && history_ok == '1 && overtake_ok == '1 && count_ok == '1);

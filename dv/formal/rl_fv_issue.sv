@@ -3,9 +3,8 @@
 module rl_fv_issue
   import rl_pkg::*;
 #(
-    parameter int unsigned FvTrackers    = 4,
-    parameter int unsigned FvDomains     = 3,
-    parameter int          FvSlotTracker = -1
+    parameter int unsigned FvTrackers = 4,
+    parameter int unsigned FvDomains  = 3
 ) (
     input logic                      clk_i,
     input logic                      rst_ni,
@@ -179,7 +178,7 @@ module rl_fv_issue
     end
   end
 
-  // Prove the three checks in the grant jobs and take them as given in the slot jobs, as the
+  // Prove the three checks in the grant jobs and take them as given in the slot job, as the
   // checker does with its invariants
 `ifdef RL_FV_ISSUE_SLOTS
   always_comb if (rst_ni) assume (ports_ok && ages_ok && copies_ok);
@@ -201,8 +200,7 @@ module rl_fv_issue
 
   // Check the bounds and their invariants against the arbiter's state
   rl_check_issue #(
-      .Trackers   (T),
-      .SlotTracker(FvSlotTracker)
+      .Trackers(T)
   ) u_check (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D RL_FV_ISSUE_SLOTS --top rl_fv_issue -G FvTrackers=3 -G FvSlotTracker=1 rl_pkg.sv rl_onehot_pkg.sv rl_onehot_mux.sv rl_home_issue.sv rl_check_issue.sv rl_fv_issue.sv
+read_slang -D FORMAL -D SYNTHESIS -D RL_FV_ISSUE_SLOTS --top rl_fv_issue -G FvTrackers=3 rl_pkg.sv rl_onehot_pkg.sv rl_onehot_mux.sv rl_home_issue.sv rl_check_issue.sv rl_fv_issue.sv
 prep -top rl_fv_issue
 
 [files]
