@@ -106,31 +106,19 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 22 s
+     - 23 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 5 s
-   * - ``issue_slots_t3_0.sby``
-     - issue arbiter slot bound of tracker 0, 3 trackers
+     - 7 s
+   * - ``issue_slots_t3.sby``
+     - issue arbiter slot bound, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 5 min 52 s
-   * - ``issue_slots_t3_1.sby``
-     - issue arbiter slot bound of tracker 1, 3 trackers
-     - ``rl_fv_issue``, ``rl_check_issue``
-     - abc pdr
-     - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 2 min 2 s
-   * - ``issue_slots_t3_2.sby``
-     - issue arbiter slot bound of tracker 2, 3 trackers
-     - ``rl_fv_issue``, ``rl_check_issue``
-     - abc pdr
-     - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 7 min 50 s
+     - 12 min 18 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -141,16 +129,15 @@ run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
 constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The five rows of the issue arbiter are from one run of
+own figures. The three rows of the issue arbiter are from one run of
 ``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs
-alone, at a load average of 16 to 23, which took 16 minutes 15 seconds.
-Before the slot bound at 3 trackers was split into one job per tracker (see
-`Issue arbiter wait bound`_), it was one job, which took 6 minutes 31 seconds
-before the arbiter's pick was restructured and 25 minutes 12 seconds after it,
-at a load average of 2 to 10. Without the copy invariants below, it took 29
-minutes 42 seconds at a higher load and 48 minutes 21 seconds at that one. A
-step is one clock cycle from reset, or from the start state in the ownership
-and lookup-path jobs.
+alone, at a load average of 7 to 19, which took 12 minutes 50 seconds. The slot
+proof took 6 minutes 31 seconds before the arbiter's pick was restructured and
+25 minutes 12 seconds after it, at a load average of 2 to 10, before its
+harness took its own checks as given (see `Issue arbiter wait bound`_).
+Without the copy invariants below, it took 29 minutes 42 seconds at a higher
+load and 48 minutes 21 seconds at that one. A step is one clock cycle from
+reset, or from the start state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -1045,20 +1032,19 @@ bound therefore needs the model checker to find the rest.
      - grant bound and every invariant above
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-   * - ``issue_slots_t3_0.sby``, ``issue_slots_t3_1.sby``,
-       ``issue_slots_t3_2.sby``
+   * - ``issue_slots_t3.sby``
      - 3
-     - slot bound of tracker 0, 1 and 2, with the invariants that
-       ``issue_grants_t3`` proves taken as assumptions
+     - slot bound, with the invariants that ``issue_grants_t3`` proves
+       taken as assumptions
      - abc pdr
      - proved unbounded
    * - ``issue_slots_t4.sby``
      - 4
-     - slot bound of every tracker, as the jobs at 3 trackers
+     - slot bound, as ``issue_slots_t3``
      - abc pdr
      - undecided after 25 minutes, outside CI
 
-The first five jobs run in ``make formal``. Their run times are in the
+The first three jobs run in ``make formal``. Their run times are in the
 table of `Proofs`_. The slot jobs are run with the define
 ``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
 asserts only the slot bound, and the harness assumes its own checks (port
@@ -1067,20 +1053,9 @@ the same size asserts all of them and proves them in every reachable state of
 the same harness. Every other assertion of the slot jobs then holds by
 assumption, so the model checker works on the slot bound alone.
 
-The harness parameter ``FvSlotTracker`` names the tracker whose slot bound the
-job asserts, and a negative value, the default, asserts the bound of every
-tracker. The three jobs at 3 trackers together assert the bound of every
-tracker, which is the property of the single job that they replace, under the
-same assumptions. The split was chosen because each job is a shorter run of
-the model checker and CI runs two jobs at a time. It saves no processor time.
-The jobs of trackers 0 and 2 took 2 minutes 49 seconds and 4 minutes 36
-seconds of it, and the single job 9 minutes 29 seconds. With the bound lowered
-to 2 slots, a bounded check of each of the three jobs fails at step 5, so each
-job's assertion can be reached under its assumptions.
-
-Before the split, the following were tried on the single job at 3 trackers,
-at a load average of 40 to 85. Times are wall-clock times, and a run that was
-stopped did not reach a result.
+The following were tried on the slot job at 3 trackers, at a load average
+of 40 to 85 unless a row gives another. Times are wall-clock times, and a run
+that was stopped did not reach a result.
 
 .. list-table::
    :header-rows: 1
@@ -1104,18 +1079,26 @@ stopped did not reach a result.
      - stopped at frame 8 after 3 minutes, a frame that the unchanged job
        reaches in 9 seconds
    * - the harness's own checks assumed, as now
-     - stopped at frame 12 after 23 minutes
+     - stopped at frame 12 after 23 minutes, and proved in 8 minutes 20
+       seconds (8 minutes 14 seconds of processor time) in a later run at a
+       load average of 10 to 18
    * - the same, with the anytime schedule off (``abc pdr -l``, which
        toggles the option that sby sets)
      - stopped at frame 10 after 15 minutes
    * - the unchanged job, with ``abc pdr -T 5`` (pdr did not stop at the
        limit)
      - proved in 17 minutes 2 seconds, at a load average of about 44
-   * - the split, with the harness's own checks assumed, trackers 0 and 2,
-       two jobs at a time
-     - proved in 6 minutes 13 seconds and 8 minutes 2 seconds
+   * - the slot bound split into one job per tracker, each asserting one
+       tracker's bound, with the harness's own checks assumed
+     - proved in 6 minutes 13 seconds and 8 minutes 2 seconds for trackers
+       0 and 2, run two at a time. In a later run of all three, one at a
+       time at a load average of 16 to 23, they took 5 minutes 52 seconds, 2
+       minutes 2 seconds and 7 minutes 50 seconds.
 
-The ``scorr``, anytime and ``-T`` options were not kept. A bounded check that
+Only the harness's own checks taken as given were kept. The split was not
+kept, because its longest job took about as long as the single job and the
+three jobs took twice as long in all. The ``scorr``, anytime and ``-T``
+options were not kept either. A bounded check that
 no tracker reaches 12 slots, with abc bmc3, reached step 15 in 3 minutes and
 was stopped, so the largest slot count that can be reached is not known.
 

@@ -247,7 +247,7 @@ there.
 | Clock of the small build | `make synth` on commit 565417d meets 3.0 ns on the large build (162.4 ps in the static report, 11 ps in the layout estimate), but the small build misses it by 33.4 ps in the static report on two bits of one tracker's phase (56 ps in the layout estimate). The path runs from the arbiter's `urgent_q` through the oldest-pass search and the grant. Commit 9aed64e, before the trackers' completion-sent wait and with the reset untimed, met the clock on both builds (193.8 ps and 140.5 ps). See Synthesis. |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. See Formal proofs. |
-| Issue slot proofs' run times vary with load | The slot bound at 3 trackers is proved by three jobs, `issue_slots_t3_0` to `issue_slots_t3_2`, one for each tracker's bound. Run one at a time at a load average of 16 to 23, they took 5 minutes 52 seconds, 2 minutes 2 seconds and 7 minutes 50 seconds, against CI's limit of 3,600 s for each job. The model checker's run time varies widely with load and between runs, and the single job that they replace took between 17 and 48 minutes in the recorded runs. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
+| Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
 | Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers (up to 37 in a tag pipeline). The small `rl_home` misses setup by 114.0 ps at WC on a path from a tracker's `request` through the issue arbiter to its output `op_o` (its layout on commit 08b51a8 missed by 134.7 ps). See Layout. |
