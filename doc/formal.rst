@@ -108,44 +108,38 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 24 s
+     - 23 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 4 s
+     - 7 s
    * - ``issue_slots_t3.sby``
      - issue arbiter slot bound, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 25 min 12 s
+     - 12 min 18 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
-to 50, with the limit raised to 2,700 seconds so that every job could end. The
-run took 24 minutes 13 seconds. The two ownership rows are from a later run of
-those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
-``FORMAL_SBY`` naming them, at a load average of 30 to 35. The constant-window
-proof took 2 minutes 54 seconds in an earlier run and 14 minutes 43 seconds in
-this one, so at this load it passes only with the raised limit. The rows of
-the lookup-path and victim-pick proofs keep their own figures. The three rows
-of the issue arbiter are from runs of ``dv/formal/run_formal.py`` on those
-jobs alone, one job at a time, at a load average of 2 to 10. The slot proof
-took 6 minutes 31 seconds before the arbiter's pick was restructured, and it
-now takes 25 minutes 12 seconds, within CI's limit when run alone (the
-register copies and the kept-back matrix enlarge its model). Its time beside
-the tests of a CI run has not been measured. Without the copy invariants below
-it took 29 minutes 42 seconds at a higher load and 48 minutes 21 seconds at
-this one. On this tree, whose package differs from that run's only in the
-pass's ``recheck`` field and a status that the arbiter does not read, two runs
-of ``make formal`` with ``FORMAL_JOBS=1`` and ``FORMAL_SBY`` naming the jobs
-passed them at a load average of 29 to 49: the grant jobs in 5 s (3 trackers)
-and 23 s (4 trackers), and the slot job in 12 minutes 22 seconds (6 minutes 47
-seconds of processor time). The slot proof's time therefore moves by a factor
-of two between runs. A step is one clock cycle from reset, or from the start
-state in the ownership and lookup-path jobs.
+to 50, with the limit raised to 2,700 seconds so that every job could end.
+The run took 24 minutes 13 seconds. The two ownership rows are from a later
+run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_SBY`` naming them, at a load average of 30 to 35. The
+constant-window proof took 2 minutes 54 seconds in an earlier
+run and 14 minutes 43 seconds in this one, so at this load it passes only
+with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
+own figures. The three rows of the issue arbiter are from one run of
+``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs
+alone, at a load average of 7 to 19, which took 12 minutes 50 seconds. The slot
+proof took 6 minutes 31 seconds before the arbiter's pick was restructured and
+25 minutes 12 seconds after it, at a load average of 2 to 10, before its
+harness took its own checks as given (see `Issue arbiter wait bound`_).
+Without the copy invariants below, it took 29 minutes 42 seconds at a higher
+load and 48 minutes 21 seconds at that one. A step is one clock cycle from
+reset, or from the start state in the ownership and lookup-path jobs.
 
 The ownership proof is also proved unbounded by its ``induction`` task, as
 described in `Block ownership`_, but ``make formal`` runs its bounded task,
@@ -986,7 +980,8 @@ reference.
      - Statement
    * - Age order
      - The ages of the waiting passes are antisymmetric and transitive (the
-       assertions under ``FORMAL`` at the end of ``rl_home_issue``).
+       assertions under ``FORMAL`` at the end of ``rl_home_issue``, restated
+       in ``rl_fv_issue``).
    * - Port history
      - The arbiter's waiting passes, held domain, grant and
        back-invalidation registers and the registered kinds of its waiting
@@ -1061,18 +1056,68 @@ bound therefore needs the model checker to find the rest.
 
 The first three jobs run in ``make formal``. Their run times are in the
 table of `Proofs`_. The slot jobs are run with the define
-``RL_FV_ISSUE_SLOTS``, under which the checker and the harness assume the
-invariants and the arbiter copies and assert only the slot bound. This is
-sound because the grant job of the same size proves them in every reachable
-state of the same harness.
-``make formal-issue`` runs ``issue_slots_t4`` with a limit of 3,600 seconds.
-A run of the same job by sby alone, on 1 core and on the arbiter before its
-pick was restructured, reached frame 9 in 25 minutes without a result and was
-stopped, so the slot bound at 4 trackers is not proved. The job has not been
-run on the restructured arbiter. The same job at 5 trackers was not run.
-Before the restructure, k-induction of the grant bound at 5 trackers took 1
-minute 45 seconds alone, and a bounded check of the slot bound alone, run by
-sby at 2 trackers, passed 40 steps. Neither job is in the project.
+``RL_FV_ISSUE_SLOTS``, under which the checker assumes the invariants and
+asserts only the slot bound, and the harness assumes its own checks (port
+history, age order and arbiter copies). This is sound because the grant job of
+the same size asserts all of them and proves them in every reachable state of
+the same harness. Every other assertion of the slot jobs then holds by
+assumption, so the model checker works on the slot bound alone.
+
+The following were tried on the slot job at 3 trackers, at a load average
+of 40 to 85 unless a row gives another. Times are wall-clock times, and a run
+that was stopped did not reach a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Result
+   * - k-induction (smtbmc with yices, depth 4) of the slot bound, with the
+       invariants assumed
+     - the induction step fails in 2 seconds. Its start state has every
+       count at the limit of its invariant and T - 1 late slots, 13 slots in
+       all, and it adds a slot.
+   * - k-induction with one of six further bounds on the late slots asserted
+       beside the slot bound (against the younger and older grants, the
+       first cycle and the back-invalidation grants, and a bound of 1)
+     - the induction step fails for each, so none was kept
+   * - abc ``scorr`` and ``dc2`` before pdr (377 latches reduced to 312,
+       7,269 AND gates to 5,372)
+     - stopped after 10 minutes. pdr's anytime schedule had timed out the
+       slot bound and started over 12 times, at frame 8 at most.
+   * - the same, with the anytime schedule off
+     - stopped at frame 8 after 3 minutes, a frame that the unchanged job
+       reaches in 9 seconds
+   * - the harness's own checks assumed, as now
+     - stopped at frame 12 after 23 minutes, and proved in 8 minutes 20
+       seconds (8 minutes 14 seconds of processor time) in a later run at a
+       load average of 10 to 18
+   * - the same, with the anytime schedule off (``abc pdr -l``, which
+       toggles the option that sby sets)
+     - stopped at frame 10 after 15 minutes
+   * - the unchanged job, with ``abc pdr -T 5`` (pdr did not stop at the
+       limit)
+     - proved in 17 minutes 2 seconds, at a load average of about 44
+   * - the slot bound split into one job per tracker, each asserting one
+       tracker's bound, with the harness's own checks assumed
+     - proved in 6 minutes 13 seconds and 8 minutes 2 seconds for trackers
+       0 and 2, run two at a time. In a later run of all three, one at a
+       time at a load average of 16 to 23, they took 5 minutes 52 seconds, 2
+       minutes 2 seconds and 7 minutes 50 seconds.
+
+Only the harness's own checks taken as given were kept. The split was not
+kept, because its longest job took about as long as the single job and the
+three jobs took twice as long in all. The ``scorr``, anytime and ``-T``
+options were not kept either. A bounded check that
+no tracker reaches 12 slots, with abc bmc3, reached step 15 in 3 minutes and
+was stopped, so the largest slot count that can be reached is not known.
+
+A run of ``issue_slots_t4`` by sby alone, on 1 core, reached frame 9 in 25
+minutes without a result and was stopped, so the slot bound at 4 trackers is
+not proved. The slot job at 4 trackers was not split or run again. The slot
+job at 5 trackers was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
+seconds alone, and that job is not in the project. A bounded check of the slot
+bound alone, run by sby at 2 trackers, passed 40 steps.
 
 The bounds at 48 trackers rest on the derivation in the interface
 specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
