@@ -230,7 +230,7 @@ release, as each row says.
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit f83cd31 | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home`, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` ran on commit f83cd31 (the small `rl_home` with 211.8 ps of setup slack at WC, the least of the eight 147.5 ps), the others on earlier commits whose RTL of those units is that of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.4% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit f83cd31 | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 225 of 229 runs passed in the simulator on commit a060bed, and the 4 then listed known failures failed as listed; not run on this tree | `make test-macros` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of the listed known failure `all_hit_random_windows` failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, in `.ci/run` on commit f83cd31. The rows drawn later for the line hold, the turn-back and the buffer's second entry (m41 to m47) were each killed in a run of that row alone | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
@@ -261,4 +261,4 @@ listed there.
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
 | Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`, which is a known failure (above). |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make formal-equiv` and `make pnr` of the four units changed last were run (see Measured results); `make model` and `make formal-issue` were not. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make test-macros`, `make formal-equiv` and `make pnr` of the four units changed last were run (see Measured results); `make model` and `make formal-issue` were not. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
