@@ -191,9 +191,10 @@ of the team's tools are in `tools/`.
 
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. `.ci/run` on a clean clone of commit
-f83cd31, whose synthesized RTL is that of this tree, with an empty home folder
-passed with 523 checks and no failure, in 4,215 s on a machine loaded by
-layout runs. In its log the figures of the rows for read-hit latency, the two
+b630ca7, whose files other than this README are those of this tree, with an
+empty home folder passed with 555 checks and no failure in 2,451 s, and on
+commit f83cd31, whose synthesized RTL is that of this tree, with 523 checks in
+4,215 s on a machine loaded by layout runs. In the log of the second the figures of the rows for read-hit latency, the two
 window hold times, `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`,
 `flush_request_storm` and coverage are those of the table. The other `make
 test` figures come from `.ci/run` on commits 0337d26 and 0811846, before the
@@ -231,7 +232,7 @@ release, as each row says.
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home`, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` ran on commit f83cd31 (the small `rl_home` with 211.8 ps of setup slack at WC, the least of the eight 147.5 ps), the others on earlier commits whose RTL of those units is that of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.4% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit f83cd31 | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of the listed known failure `all_hit_random_windows` failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 30 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 34 live rows, 6 more retired as line-gone, in `.ci/run` on commit f83cd31. The rows drawn later for the line hold, the turn-back and the buffer's second entry (m41 to m47) were each killed in a run of that row alone | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 37 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 41 live rows, 6 more retired as line-gone, in `.ci/run` on commit b630ca7 | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
