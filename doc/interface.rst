@@ -1701,7 +1701,7 @@ reference model must accept both.
        request that sent its snoops before the close. It keeps their outcome
        and is granted after the commit. The BACK_INV round of its line's
        displaced entry follows its completion and goes to the cores that the
-       entry listed at the close, the requester included.
+       entry listed at the close.
    * - a request of another domain during a window
      - not affected, because only the migrating domain owns the two blocks
    * - a register-port table access against a migration
