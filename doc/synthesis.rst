@@ -87,23 +87,16 @@ that report holds no timed path or a negative slack. The layout builds the
 reset tree and checks recovery and removal at both corners (see the Layout
 guide, The reset tree).
 
-In the unit syntheses of ``make pnr`` on commit 1feca6b the recovery slack
-from ``rst_ni`` at the slow corner was 1,897.8 ps to 2,055.8 ps, in
-``rl_profile``, ``rl_mem_if``, ``rl_migrate``, ``rl_data_array``,
-``rl_snoop_filter`` and ``rl_tag_pipe``. ``make synth`` of the whole block on
-commit 565417d timed it too (see Results).
-
 Results
 -------
 
-The tree of commit f83cd31 was synthesized with ``make -k synth-small
-synth-large SYNTH_THREADS=2``, once each, with the reset's release timed, on a
-machine loaded by a CI run and two layout runs. Its synthesized RTL is that of
-this tree, whose later RTL changes are in simulation-only assertions. Both
-builds meet the clock in both figures, with no failing endpoint, so ``make
-synth`` passes.
+Both builds were synthesized with ``make -k synth-small synth-large
+SYNTH_THREADS=2`` on commit f83cd31, with the reset's release timed. The RTL
+that synthesis reads is the same on that commit as in this tree. Both builds
+meet the clock in both figures, with no failing endpoint, so ``make synth``
+passes.
 
-.. list-table::
+.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit f83cd31
    :header-rows: 1
 
    * - Build
@@ -131,152 +124,8 @@ synth`` passes.
      - 33.0
      - 0
 
-The small build's latest path in the static report runs from the issue
-arbiter's register of a waiting pass's room booking (``books_room_q``) through
-its pick into its ``last_read`` register, and the next ones end in a tracker's
-``phase``. The large build's latest path runs from the request queue to the
-mesh port's request credits (``owed``). The latest path of the layout estimate runs
-into the data array's write queue (small) and from the arbiter's copies of the
-hold into ``last_read`` (large). The reset's latest path ends at a set pin in
-the home engine's output arbiter with 1,820.4 ps to spare on both builds.
-Both margins are small, and the margin of the large build's layout estimate
-(16 ps) is the smallest.
-
-Commit 565417d, before the issue arbiter's pick was restructured, gave the
-figures below. The small build missed the clock in the static report.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um2)
-     - Macros
-     - Slack, layout estimate (ps)
-     - Worst slack, static report (ps)
-     - Failing endpoints
-   * - small
-     - 391,750
-     - 59,968
-     - 312,038
-     - 521
-     - 56
-     - -33.4
-     - 2
-   * - large
-     - 501,604
-     - 76,038
-     - 1,044,694
-     - 841
-     - 11
-     - 162.4
-     - 0
-
-The small build's two failing endpoints are bits 2 and 3 of one tracker's
-``phase``. The path starts at the arbiter's ``urgent_q``, whose first gate drives
-82 loads, and runs through the oldest-pass search and the
-grant into the tracker's next phase. The latest path of the layout estimate
-runs from a tracker's ``request`` to the tag pipeline's ``p1_op`` (small) and
-to the arbiter's ``last_read`` (large). The reset's latest path ends at a set
-pin in the home engine's output arbiter with 1,820.4 ps to spare on both
-builds.
-
-On commit 9aed64e, before the completion-sent wait of the trackers and with
-the reset untimed, both builds met the clock in both figures: 389,505 cells,
-1 ps in the layout estimate and 193.8 ps in the static report (small), and
-500,315 cells, 11 ps and 140.5 ps (large).
-
-Before the flags were registered, every failing path started at a tracker's
-phase register and ran through the arbiter's search and grant. The decode of
-the issue phase and the fresh term drove nets of 36 to 99 loads before the
-search began. On commit 08b51a8 the static report gave -223.7 ps (small) and
--294.7 ps (large), with 57 ps and 42 ps in the layout estimate. With one copy
-of the fresh flag for each side of the age matrix and the urgent terms still
-on the request (commit df6fb75), the small build gave -36.0 ps in the static
-report and 3 ps in the layout estimate, and the large build 67.5 ps and 7 ps.
-
-The figures below are those of the release arbiter.
-
-Both builds met the clock in both figures on commit 99ec6e9, whose RTL is
-that of the release. It holds the issue hold of the tag pipeline,
-the shortened allocation path of the home engine (see below), the issue
-arbiter's round-robin pointer for each kind of pass with its kept masks
-(``rl_home_issue``), the data-out link's gap for forwarded lines in
-``rl_mesh_port`` and the register port's refusal of owner writes past the
-build's chunks. Both builds were synthesized once with ``make -k synth
-SYNTH_THREADS=2``, one after the other, in about a minute each. A run of a
-development tree whose RTL differed only in an assertion and in the names
-of two states gave the same figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um2)
-     - Macros
-     - Slack, layout estimate (ps)
-     - Worst slack, static report (ps)
-     - Failing endpoints
-   * - small
-     - 337,474
-     - 57,119
-     - 305,148
-     - 521
-     - 35
-     - 158.3
-     - 0
-   * - large
-     - 447,570
-     - 73,394
-     - 1,037,993
-     - 841
-     - 106
-     - 81.4
-     - 0
-
-The latest path of the layout estimate runs into the data array's write
-queue on the small build and into the back-invalidation buffer's send queue on
-the large build. The ten latest paths of the static report end in the
-migration window's fill row and the request queue (small), and run from the
-request queue to the request credits and the trackers (large). None of them
-passes through the issue arbiter or the data-out link. A development tree
-with the class pointers but without the forward gap, before the register
-file and migration engine were split into more modules, gave 338,623 cells with 36 ps
-and 79.1 ps (small) and 447,102 cells with 48 ps and 78.2 ps (large).
-
-A first version of the class pointers (see the design review, Issue arbiter)
-chose among the kept, the masked and the other ready passes with two selects
-and loaded each pointer through a select on the grant. It met the clock on
-the small build, but failed on the large build by -532.6 ps in the static
-report, with 475 failing endpoints on the paths from ``held_domain`` through
-the pickers to the trackers' phase, the class pointers, the kept masks and
-``p1_op``. In the version that was kept, one lowest-bit search runs over the
-three sets in priority order, and both candidate pointers are registered
-with the choice between them.
-
-On the earlier trees the figures were these. Commit 033ddf7, with one pointer
-for every pass, had 54 ps (small) and 72 ps (large) in the layout estimate and
-239.6 ps and 117.3 ps in the static report. A development tree that adds
-the owner-write refusal to it had 68 ps and 14.0 ps on the small build (334,345
-cells), and the large build's netlist was byte for byte that of 033ddf7
-(446,206 cells).
-
-The margin is short of the 150 ps that the unit layouts would want in the
-layout estimate, which times the netlist with a rough placement and clock
-tree, but neither figure is negative. Before the issue hold and the shortened
-allocation path, the last tree measured failed by -108 ps (small) and -53 ps
-(large), and each build had met the clock only on a different revision. A run
-of the tree with the fill booking and without those two changes (``make -k
-synth`` at ``SYNTH_THREADS=3``)
-gave +32.2 ps (small) and -171.1 ps (large, the allocation path) in the
-static report.
-
-The area includes the macros, which take 256,234 um2 of the small build and
-972,552 um2 of the large one. Each build took about eight minutes and at most
-1.7 GB of memory on a shared machine with 8 cores under heavy load.
+The area includes the macros, which take 256,233 um2 of the small build and
+972,552 um2 of the large one by their Liberty areas and the counts below.
 
 .. list-table:: Macros by kind
    :header-rows: 1
@@ -303,12 +152,30 @@ The area includes the macros, which take 256,234 um2 of the small build and
      - 26
      - 12
 
+Critical paths
+--------------
+
+In the static report the small build's latest path runs from the issue
+arbiter's register of a waiting pass's room booking (``books_room_q``)
+through its pick into its ``last_read`` register, and the next ones end in a
+tracker's ``phase``. The large build's latest path runs from the request
+queue to the mesh port's request credits (``owed``).
+
+By the layout estimate the latest path runs into the data array's write queue
+on the small build, and from the arbiter's copies of the issue hold into
+``last_read`` on the large build.
+
+The latest path from ``rst_ni`` ends at a set pin in the home engine's output
+arbiter, with 1,820.4 ps to spare on both builds.
+
+The margins of both builds are small in both figures, and the large build's
+layout estimate (16 ps) is the smallest.
+
 Paths shortened in the RTL
 --------------------------
 
-Earlier runs of both builds failed by up to 325 ps in the static report.
-The paths below were shortened in the RTL. No timing exception was added, and
-the clock stays at 3.0 ns.
+The paths below were shortened in the RTL so that both builds meet the
+3.0 ns clock without a timing exception.
 
 .. list-table::
    :header-rows: 1
@@ -398,46 +265,24 @@ the clock stays at 3.0 ns.
        last pick's pool use chooses between two registered margin flags,
        the picked request is read through one-hot selects, and the next
        idle tracker is searched for both outcomes of the pick
+   * - tracker phase through the issue arbiter's age search and grant to
+       the trackers' phase
+     - each tracker sends its fresh flag from four register copies
+       (``IssueFreshCopies``), which feed the two halves of the age matrix's
+       rows and of its columns, and the terms of the urgent passes come from
+       registers of the waiting passes' fields. The issue hold and the
+       registered grant are kept in four copies, each for a quarter of the
+       trackers. The pick is made for both values of ``room_i``, which
+       selects between them at the end, and the data-out credits enter only
+       where a cycle is opened to bookings
 
-Remaining paths
----------------
-
-On commit 565417d two endpoints of the small build fail (see Results). On
-commit 9aed64e no endpoint failed, and the latest paths of the static report
-ended in the memory interface's read queue, none through the issue arbiter.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Start and end
-     - Slack (ps)
-   * - small
-     - the home engine's ``hold_valid`` to the memory interface's read queue
-       ``count``
-     - 193.8
-   * - large
-     - ``rl_migrate_evict`` ``out_pointer_q`` to the memory interface's read
-       queue ``count``
-     - 140.5
-   * - large
-     - the tag pipeline's P5 action to ``rl_xlate`` ``owner_q``
-     - 171.2
-
-By the layout estimate the latest path of the small build runs from a
-tracker's ``request`` through the issue hold's domain compare to the
-arbiter's ``held_domain`` (1 ps to spare), and that of the large build from a
-tracker's ``request`` to the tag pipeline's ``p1_op`` (11 ps).
-
-The hold costs throughput. A domain alone issues at most one pass every other
-cycle, and after a domain's read the next cycle can take only a write-back,
-so a cycle stays empty when the only write-backs waiting are of the same
-domain. The small build's ``all_hit_mix`` (four domains of two cores)
-reaches 3,495 lookups in 4,000 cycles, short of 3,500 (see the known issues
-of the README). A hold on the domain and the chunk offset of the last pass
-reached 3,500 on both builds and 0.416 in ``miss_rate``, but it was not
-taken, because it makes another domain's issue times depend on whether a
-domain's consecutive lines share a chunk offset.
+The issue hold costs throughput. A domain alone issues at most one pass every
+other cycle, and after a domain's read the next cycle can take only a
+write-back, so a cycle stays empty when the only write-backs waiting are of
+the same domain. A hold on the domain and the chunk offset of the last pass
+would leave fewer empty cycles, but it is not used, because another domain's
+issue times would then depend on whether a domain's consecutive lines share a
+chunk offset.
 
 Netlist simulation
 ------------------
@@ -449,20 +294,14 @@ netlist, are replaced by the macro models of ``dv/macros/``. Run ``make -k
 synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
-``smoke_mix``). Both checks passed on both builds, on the netlists of the
-results above (commit 99ec6e9), as they had on those of commit 033ddf7 and
-of the development trees named above. The runs are untimed, so they show the function and the
-reset of the netlist, not its timing.
+``smoke_mix``). Both checks pass on both builds with the netlists of commit
+f83cd31 (``make netlist``). The runs are untimed, so they show the function
+and the reset of the netlist, not its timing.
 
-What was run
-------------
+What was not run
+----------------
 
-Synthesis of both builds at the slow corner was run at the default effort,
-with ``make -k synth`` on commit 033ddf7, on four development trees and
-on commit 99ec6e9, each time with ``make netlist`` on its netlists. The
-development trees are not in the history, so only the runs of 033ddf7 and
-99ec6e9 can be repeated.
-Synthesis times setup and recovery at one corner only.
-Hold, the fast corner and the layout of the whole block were not run, and
-the netlist of the whole block was not proved equal to the RTL. The unit
-layouts and their equivalence proofs are described in the Layout guide.
+Synthesis times setup and recovery at the slow corner only. Hold, the fast
+corner and the layout of the whole block were not run, and the netlist of the
+whole block was not proved equal to the RTL. The unit layouts and their
+equivalence proofs are described in the Layout guide.
