@@ -429,7 +429,7 @@ load and on the number of units laid out beside it.
      - 98.8
      - 0
      - proved
-     - 1.7
+     - 1.0
    * - ``rl_regs``
      - small
      - 2182522
@@ -444,7 +444,7 @@ load and on the number of units laid out beside it.
      - 115.8
      - 0
      - proved
-     - 2.3
+     - 1.4
    * - ``rl_mem_if``
      - small
      - 1feca6b
@@ -579,7 +579,7 @@ load and on the number of units laid out beside it.
      - 109.0
      - 0
      - proved
-     - 2.7
+     - 1.7
    * - ``rl_migrate``
      - large
      - 1feca6b
