@@ -241,7 +241,7 @@ release, as each row says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The tests named in the first two rows below are
+of time, still fails CI. The test named in the first row below is
 listed there.
 
 | Issue | Reason |
@@ -252,7 +252,7 @@ listed there.
 | Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. In `.ci/run` on commit f83cd31, before that change, it passed in 18 minutes 56 seconds beside the tests. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
-| Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers (up to 37 in a tag pipeline). See Layout. |
+| Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers. See Layout. |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
@@ -261,5 +261,5 @@ listed there.
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
-| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`, which is a known failure (above). |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make test-macros`, `make formal-equiv` and `make pnr` of the four units changed last were run (see Measured results); `make model` and `make formal-issue` were not. The large tag pipeline's first layout attempt ran partly from its global-routing database, after the disk filled while its routed database was written (see Layout). |
+| Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`. |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make test-macros`, `make formal-equiv` and `make pnr` of the four units changed last were run (see Measured results); `make model` and `make formal-issue` were not. |
