@@ -530,7 +530,9 @@ task automatic test_window_takes_queued_write();
     ticket = 0;
     released_at = 0;
     while (ticket == 0 || released_at == 0) begin
-      if (tb_cycle + QueueOthersLead >= release_at) queue_hold_others();
+      // Hold the other domains only until their release. The target's beats can leave before
+      // CMD_CTRL is written, and a hold set after that would never be lifted.
+      if (released_at == 0 && tb_cycle + QueueOthersLead >= release_at) queue_hold_others();
       if (ticket == 0 && tb_cycle >= ctrl_at) begin
         ctrl_sent = tb_cycle;
         apb.push(1'b1, RegCmdCtrl, cmd_ctrl_value(CmdMigrate, 1'b0, 1'b0, 1, 0, 0));
