@@ -201,16 +201,14 @@ module rl_home_issue
   localparam int unsigned RoomCases = 2;
 
   logic [ Trackers-1:0]               is_read;
-  logic [ Trackers-1:0]               is_writeback;
   logic [ Trackers-1:0]               books_room;
   logic [RoomCases-1:0][Trackers-1:0] room_case;
   logic [ Trackers-1:0]               res_ok;
 
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      is_read[t]      = issue_op_i[t].books_data;
-      is_writeback[t] = issue_op_i[t].kind == PopWriteback;
-      books_room[t]   = issue_op_i[t].books_room;
+      is_read[t]    = issue_op_i[t].books_data;
+      books_room[t] = issue_op_i[t].books_room;
       for (int r = 0; r < RoomCases; r++) begin
         room_case[r][t] = r == 1 || !books_room[t];
       end
@@ -473,7 +471,6 @@ module rl_home_issue
     logic [Trackers-1:0] grant_read;
     logic [Trackers-1:0] grant_other;
     logic                reads_waiting;
-    logic                writebacks_waiting;
     logic                others_ready;
     logic                read_turn;
 
@@ -490,16 +487,17 @@ module rl_home_issue
     assign binv_open_case[r] = binv_op_valid_i && !binv_held && !binv_kept
         && ((binv_behind & block_case[r]) == '0);
 
-    // Give a cycle that could book to the other passes when the last tracker pass was a read
-    // and a write-back waits, or when a back-invalidation pass has issued since that read and
-    // another pass is ready. Slot 7 never books, so reads alone would leave write-backs three
-    // slots in seven, and reads and back-invalidation passes of other domains would alternate
-    // with no cycle for a fill, snoop-data or filter-update pass.
+    // Give every cycle that could book to a read. Reads can use only every other cycle and the
+    // other passes any cycle, so taking turns here would let reads that wait for a booking fill
+    // the trackers, and the cycles between bookings would then find no pass to issue. The
+    // cycles between bookings still go to the other passes, and the urgent passes bound their
+    // wait. After a read and a back-invalidation pass, the cycle goes to the other passes when
+    // one is ready, or reads and back-invalidation passes of other domains would alternate with
+    // no cycle for a fill, snoop-data or filter-update pass.
     assign other_set = candidate & ~is_read & room_case[r];
     assign reads_waiting = ((read_set & unblocked_case[r]) != '0);
-    assign writebacks_waiting = ((other_set & is_writeback & unblocked_case[r]) != '0);
     assign others_ready = ((other_set & unblocked_case[r]) != '0);
-    assign read_turn = !last_read || !(writebacks_waiting || (binv_after_read && others_ready));
+    assign read_turn = !last_read || !(binv_after_read && others_ready);
     assign booking_open_case[r] = can_book_i && reads_waiting && !booked_last && read_turn;
 
     // Grant the oldest preferred allowed pass of the cycle's kind, or the oldest allowed one

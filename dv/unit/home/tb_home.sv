@@ -545,7 +545,7 @@ module tb_home #(
   endtask
 
   // Issue order with both backlogs, from the arbiter rule
-  bit last_issue_read;
+  bit read_last_cycle;
   bit backlog_check;
   bit backlog_one_domain;
   int backlog_cycle;
@@ -561,10 +561,10 @@ module tb_home #(
       bit read;
       bit expect_read;
 
-      // Expect a write-back after a read, and a read after anything else
+      // Expect a write-back in the cycle after a read, and a read in any other cycle
       issued = op_valid && op_ready;
       read = op.kind inside {PopRead, PopUpgrade};
-      expect_read = !last_issue_read;
+      expect_read = !read_last_cycle;
       if (backlog_cycle < 0) backlog_cycle = 0;
       if (frame == 3'd7) begin
         if (issued) begin
@@ -595,8 +595,8 @@ module tb_home #(
       end
       backlog_cycle++;
     end
-    if (rst_n && op_valid && op_ready) begin
-      last_issue_read = op.kind inside {PopRead, PopUpgrade};
+    if (rst_n) begin
+      read_last_cycle = op_valid && op_ready && op.kind inside {PopRead, PopUpgrade};
     end
   end
 
@@ -1433,22 +1433,25 @@ module tb_home #(
     end
   endtask
 
-  // Read and write-back backlogs, released in slot 0 and watched for 16 cycles. Reads and
-  // write-backs of two domains alternate in every request slot, and one domain's passes take every
-  // other cycle, because no two passes of one domain issue in adjacent cycles.
+  // Read and write-back backlogs, released in slot 0 and watched for 16 cycles. A read takes
+  // every request slot whose cycle before issued no read, and a write-back of the other domain
+  // takes the slot after it. One domain's passes take every other cycle, because no two passes
+  // of one domain issue in adjacent cycles, so its reads take all of them.
   task automatic run_backlog(input bit one_domain);
     txn_id_t backlog_read      [BacklogDepth];
     txn_id_t backlog_writeback [BacklogDepth];
     int      issued_reads;
     int      issued_writebacks;
     int      count;
-    int      expect_each;
+    int      expect_reads;
+    int      expect_writebacks;
 
-    expect_each = one_domain ? 4 : 7;
+    expect_reads = 8;
+    expect_writebacks = one_domain ? 0 : 6;
     if (one_domain) begin
-      $display("[%0d] Read and write-back backlogs of one domain: 8 passes in 16 cycles", cycle);
+      $display("[%0d] Read and write-back backlogs of one domain: 8 reads in 16 cycles", cycle);
     end else begin
-      $display("[%0d] Read and write-back backlogs of two domains: 14 passes in 16 cycles, in turn",
+      $display("[%0d] Read and write-back backlogs of two domains: 14 passes in 16 cycles, 8 reads",
                cycle);
     end
     reservation = '0;
@@ -1511,13 +1514,14 @@ module tb_home #(
     credit_open   = 1'b0;
     $display("[%0d] backlog window %s: %0d passes, %0d reads, %0d write-backs", cycle,
              backlog_order, backlog_passes, backlog_reads, backlog_writebacks);
-    check(backlog_passes == 2 * expect_each && backlog_reads == expect_each
-          && backlog_writebacks == expect_each, $sformatf(
-          "backlog: %0d passes (%0d reads, %0d write-backs) in 16 cycles, expected %0d of each",
+    check(backlog_passes == expect_reads + expect_writebacks && backlog_reads == expect_reads
+          && backlog_writebacks == expect_writebacks, $sformatf(
+          "backlog: %0d passes (%0d reads, %0d write-backs) in 16 cycles, expected %0d and %0d",
           backlog_passes,
           backlog_reads,
           backlog_writebacks,
-          expect_each
+          expect_reads,
+          expect_writebacks
           ));
     check(backlog_mismatches == 0, $sformatf(
           "backlog: %0d cycles differ from the arbiter rule", backlog_mismatches));
