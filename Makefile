@@ -122,15 +122,18 @@ formal-issue:
 FORMAL_ISSUE_LIMIT ?= 3600
 
 # The issue arbiter against the one of FORMAL_EQUIV_COMMIT, which is read from the history at run
-# time, outside CI because a shallow clone may not hold that commit
+# time, outside CI because a shallow clone may not hold that commit. The changes of each file in
+# FORMAL_EQUIV_RULE are applied to the earlier arbiter, so that a booking rule changed since that
+# commit is the same on both sides.
 FORMAL_EQUIV_SBY    = $(sort $(wildcard dv/formal/issue_equiv_*.sby))
 FORMAL_EQUIV_COMMIT ?= 091cc33
+FORMAL_EQUIV_RULE   ?=
 FORMAL_EQUIV_LIMIT  ?= 1800
 FORMAL_EQUIV_DIR     = $(abspath $(BUILD_DIR))/formal/equiv
 
 formal-equiv:
 	$(PYTHON) dv/formal/prev_issue.py --commit $(FORMAL_EQUIV_COMMIT) \
-	  --out $(FORMAL_EQUIV_DIR)/rl_home_issue_prev.sv
+	  --out $(FORMAL_EQUIV_DIR)/rl_home_issue_prev.sv $(FORMAL_EQUIV_RULE:%=--rule %)
 	RL_FV_PREV_ISSUE=$(FORMAL_EQUIV_DIR)/rl_home_issue_prev.sv \
 	  $(PYTHON) dv/formal/run_formal.py --build-dir $(FORMAL_EQUIV_DIR) --jobs $(FORMAL_JOBS) \
 	  --limit $(FORMAL_EQUIV_LIMIT) $(FORMAL_EQUIV_SBY)
