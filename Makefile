@@ -127,7 +127,7 @@ FORMAL_ISSUE_LIMIT ?= 3600
 # commit is the same on both sides.
 FORMAL_EQUIV_SBY    = $(sort $(wildcard dv/formal/issue_equiv_*.sby))
 FORMAL_EQUIV_COMMIT ?= 091cc33
-FORMAL_EQUIV_RULE   ?=
+FORMAL_EQUIV_RULE   ?= dv/formal/prev_issue_reads_first.txt
 FORMAL_EQUIV_LIMIT  ?= 1800
 FORMAL_EQUIV_DIR     = $(abspath $(BUILD_DIR))/formal/equiv
 
