@@ -1776,6 +1776,18 @@ observation port.
        port, with no memory read. It runs at three seeds on each build and
        is listed as a known failure, because some windows stay below 3,500
        lookups (README, Known issues).
+   * - ``all_hit_random_full_queue``
+     - the lines, owners, placement, credits and latencies of
+       ``all_hit_random_windows``, with the request queue kept full instead:
+       whenever the mesh stop holds a request credit, a request is waiting
+       for it. Each request picks a random core and then a random line of
+       that core, WRITEBACK if the core holds it modified and RD_UNIQUE if
+       it holds no copy, and the cores' own limits on open requests and
+       write-backs are lifted. The four windows must each count 3,500 first
+       lookups with no memory read. The test also fails if the mesh stop
+       held a request credit at the end of any counted cycle, or if a
+       WB_PULL's first beat waited while the data-in link was free. It
+       prints the requests sent and the first lookups of each kind.
 
 The ports show neither the push of a back-invalidation entry nor a pass that
 is turned back. The push tests therefore count a round as turned back when

@@ -323,6 +323,192 @@ task automatic test_all_hit_random_windows();
   report_hit_latency();
 endtask
 
+// Keep a request waiting at the mesh stop for each request credit it holds and one more, each
+// for a random line of a random core
+function automatic void fault_full_top_up(ref int unsigned queued_reads,
+                                          ref int unsigned queued_writebacks);
+  int unsigned queued;
+  int unsigned per_domain;
+  queued = 0;
+  foreach (cores[core]) queued += cores[core].req_q.size();
+  per_domain = NumCores / 4;
+  for (int unsigned tries = 0; tries < 256 && queued < mesh.req_credits + 1; tries++) begin
+    int unsigned core;
+    int unsigned index;
+    line_addr_t addr;
+    core  = traffic_rng.below(NumCores);
+    index = core / 4 + per_domain * traffic_rng.below(64 / per_domain);
+    addr  = fault_hit_line(core % 4 + 1, index);
+    if (cores[core].state_of(addr) == MesiM && cores[core].can_issue(ReqWriteback, addr)) begin
+      void'(cores[core].issue(ReqWriteback, addr));
+      queued_writebacks++;
+      queued++;
+    end else if (cores[core].holds(addr) == MesiI && cores[core].can_issue(ReqRdUnique, addr)) begin
+      void'(cores[core].issue(ReqRdUnique, addr));
+      queued_reads++;
+      queued++;
+    end
+  end
+endfunction
+
+// All-hit traffic with every request credit in use reaches 7 lookups in 8 cycles in every window
+task automatic test_all_hit_random_full_queue();
+  int unsigned counts[4];
+  int unsigned sent_reads[4];
+  int unsigned sent_writebacks[4];
+  int unsigned first_reads[4];
+  int unsigned first_writebacks[4];
+  int unsigned stretch;
+  int unsigned queued_reads;
+  int unsigned queued_writebacks;
+  int unsigned unused_credit_cycles;
+  int unsigned fewest_in_use;
+  longint unsigned in_use_sum;
+  int unsigned pulls;
+  int unsigned pulls_seen;
+  int unsigned prompt_beats;
+  int unsigned idle_link_pulls;
+  longint unsigned din_starved;
+  int unsigned warm_reads;
+  int unsigned reads;
+  int unsigned below;
+  int uid;
+
+  watchdog_limit = 400000;
+  mesh.out_limit[LinkDout] = SpecMaxOutCredits;
+  mesh.din_credit_delay = 0;
+  mesh.in_credit_delay = 0;
+  memory.latency = 20;
+  partition_chunks = 2;
+  start_block(4);
+  traffic_domains = 4;
+
+  // Lift the testbench's own per-core limits, so that only the block's credits hold requests
+  foreach (cores[core]) begin
+    cores[core].snoop_delay_max = 0;
+    cores[core].keep_log = 1'b0;
+    cores[core].max_txns = 64;
+    cores[core].wb_capacity = 64;
+  end
+
+  // Read, modify and write back every line, so that all are in the LLC
+  for (int unsigned domain = 1; domain <= 4; domain++)
+  for (int unsigned index = 0; index < 64; index++)
+  request(fault_hit_owner(domain, index), ReqRdUnique, fault_hit_line(domain, index), uid);
+  wait_idle(50000);
+  empty_caches();
+  tb_info("256 lines placed in the LLC");
+
+  // Warm up with every request credit in use
+  reads = memory.reads;
+  queued_reads = 0;
+  queued_writebacks = 0;
+  mesh.clear_din_loop();
+  for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
+    fault_full_top_up(queued_reads, queued_writebacks);
+    tick(1);
+  end
+  warm_reads = memory.reads - reads;
+
+  // Count first lookups, requests sent and request credits in use in four windows
+  unused_credit_cycles = 0;
+  fewest_in_use = SpecReqCredits;
+  in_use_sum = 0;
+  pulls_seen = 0;
+  prompt_beats = 0;
+  idle_link_pulls = 0;
+  din_starved = mesh.din_starved;
+  pulls = 0;
+  foreach (cores[core]) pulls += cores[core].pulls;
+  foreach (counts[window]) begin
+    counts[window] = 0;
+    sent_reads[window] = 0;
+    sent_writebacks[window] = 0;
+    first_reads[window] = 0;
+    first_writebacks[window] = 0;
+    stretch = 0;
+    for (int unsigned cycle = 0; cycle < 4000; cycle++) begin
+      int unsigned pulls_now;
+      fault_full_top_up(queued_reads, queued_writebacks);
+      tick(1);
+      if (obs_o.issue_valid && obs_o.issue_first) begin
+        counts[window]++;
+        stretch++;
+        if (obs_o.issue_req == ReqWriteback) first_writebacks[window]++;
+        else first_reads[window]++;
+      end
+      if (mesh.req_valid) begin
+        if (mesh.req_flit.op == ReqWriteback) sent_writebacks[window]++;
+        else sent_reads[window]++;
+      end
+      if (mesh.req_credits > 0) unused_credit_cycles++;
+      if (SpecReqCredits - mesh.req_credits < fewest_in_use)
+        fewest_in_use = SpecReqCredits - mesh.req_credits;
+      in_use_sum += SpecReqCredits - mesh.req_credits;
+
+      // Count the WB_PULLs whose beat 0 went out in the same step, and those that waited while
+      // the data-in link was free
+      pulls_now = 0;
+      foreach (cores[core]) pulls_now += cores[core].pulls;
+      if (pulls_now > pulls) begin
+        pulls_seen += pulls_now - pulls;
+        if (mesh.din_valid && mesh.din_flit.beat == 1'b0) prompt_beats++;
+        if (!mesh.din_valid) idle_link_pulls++;
+      end
+      pulls = pulls_now;
+
+      // Print each 1000 cycles of the window
+      if (cycle % 1000 == 999) begin
+        tb_info($sformatf("window %0d, cycles %0d to %0d: %0d lookups", window, cycle - 999,
+                          cycle, stretch));
+        stretch = 0;
+      end
+    end
+    tb_info($sformatf(
+            "window %0d: %0d lookups in 4000 cycles (%0d reads, %0d write-backs), %0d RD_UNIQUE and %0d WRITEBACK sent",
+            window, counts[window], first_reads[window], first_writebacks[window],
+            sent_reads[window], sent_writebacks[window]));
+  end
+
+  // Report the stimulus as it ran
+  tb_info($sformatf(
+          "request credits in use: at least %0d of %0d, %0d.%02d on average, %0d of 16000 cycles with a credit held by the mesh stop",
+          fewest_in_use, SpecReqCredits, in_use_sum / 16000, (in_use_sum % 16000) * 100 / 16000,
+          unused_credit_cycles));
+  tb_info($sformatf("requests queued after the placement: %0d RD_UNIQUE, %0d WRITEBACK",
+                    queued_reads, queued_writebacks));
+  tb_info($sformatf(
+          "%0d of %0d WB_PULLs had beat 0 on the link in the next cycle, %0d waited with the link free",
+          prompt_beats, pulls_seen, idle_link_pulls));
+  tb_info($sformatf(
+          "data-in credits returned %0d to %0d cycles after their beats, shortest loop %0d cycles, %0d cycles with a beat waiting for a credit",
+          mesh.din_return_min, mesh.din_return_max, mesh.din_loop_min,
+          mesh.din_starved - din_starved));
+  expect_true(unused_credit_cycles == 0, $sformatf(
+              "stimulus: the mesh stop held a request credit in %0d cycles", unused_credit_cycles));
+  expect_true(idle_link_pulls == 0, $sformatf(
+              "stimulus: %0d WB_PULLs waited with the data-in link free", idle_link_pulls));
+  expect_true(mesh.din_returns > 0 && mesh.din_return_min == 2 && mesh.din_return_max == 2,
+              $sformatf("data-in credits returned %0d to %0d cycles after their beats, expected 2",
+                        mesh.din_return_min, mesh.din_return_max));
+  expect_true(memory.reads == reads, $sformatf(
+              "no memory read after the placement (%0d in the warm-up, %0d in the windows)",
+              warm_reads, memory.reads - reads - warm_reads));
+  wait_idle(20000);
+
+  below = 0;
+  foreach (counts[window]) begin
+    $display("MEASURE all_hit_random_full_queue_window%0d_lookups %0d 3500", window,
+             counts[window]);
+    if (counts[window] < 3500) below++;
+  end
+  expect_true(below == 0, $sformatf(
+              "%0d of 4 windows below 3500 lookups (%0d, %0d, %0d, %0d)", below, counts[0],
+              counts[1], counts[2], counts[3]));
+  empty_caches();
+  report_hit_latency();
+endtask
+
 // Wait until some cores hold a number of snoops back
 task automatic fault_wait_held(int unsigned holders[$], int unsigned count, string what);
   longint unsigned start;
@@ -648,6 +834,7 @@ task automatic run_fault_test(input string name, output bit found);
     "binv_after_started_request": test_binv_after_started_request();
     "binv_second_entry": test_binv_second_entry();
     "all_hit_random_windows": test_all_hit_random_windows();
+    "all_hit_random_full_queue": test_all_hit_random_full_queue();
     default: found = 1'b0;
   endcase
 endtask
