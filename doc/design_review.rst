@@ -372,7 +372,7 @@ its RTL was written, and these cases broke the first version of it.
        first only if the last tracker pass was not a read. Frames
        R W R W R W R and W R W R W R W then alternate. Fills and other
        continuation passes still yield to reads, which keeps the miss rate.
-       Dropping the turns was later tried and taken back (rows X1 and X3).
+       The turns were later dropped again (rows X1 and X3).
      - ``all_hit_mix`` (lookups a cycle over 500 frames in steady state,
        passes by kind), both builds. ``unit/home`` holds both backlogs
        over two frames and checks 14 passes in 16 cycles, 7 of each kind,
@@ -1466,9 +1466,9 @@ write-backs taking turns in the cycles that could book (row W1), some of its
 4,000-cycle windows had fewer than 3,500 lookups. The cause was found with
 prints of the arbiter, the trackers and the request queue in a copy of the
 RTL. Two changes were tried: a cap on waiting reads (row X2) and then reads
-first in every cycle that could book (row X1), which was merged and later
-taken back (row X3). Both were measured in Verilator at the seeds of the test
-and at further seeds, on both builds.
+first in every cycle that could book (row X1), which was merged, taken back
+and later merged again (row X3). Both were measured in Verilator at the seeds
+of the test and at further seeds, on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1491,14 +1491,13 @@ and at further seeds, on both builds.
        12 write-backs. The worst windows were 3,461 lookups (large) and
        3,456 (small).
      - target missed
-     - Tried and taken back (row X3). A cycle that could book went to an
-       allowed read, and the cycle after a booking to the other passes, so
-       both backlogs gave R W R W R W R in every frame. At the same seed the
+     - A cycle that could book goes to an allowed read, and the cycle after
+       a booking to the other passes, so both backlogs gave R W R W R W R in
+       every frame. At the same seed the
        reads waiting to issue fell to 8 at most, the write-backs waiting rose
        to 12 at least, and no slot was idle. The rule after a
        back-invalidation pass was kept.
-     - ``all_hit_random_windows``, a known failure again since the change
-       was taken back. With the change it counted 3,500 lookups in every
+     - ``all_hit_random_windows``, which counted 3,500 lookups in every
        window at three seeds on each build, and ``unit/home`` checked 8 reads
        and 6 write-backs in 16 cycles with both backlogs.
    * - X2
@@ -1527,9 +1526,22 @@ windows only.
 The change was then taken back. On the merged tree ``window_takes_queued_write``
 (small build, both simulators) left 24 write-backs of three domains open after
 an LLC window, and its traffic did not drain within 40,000 cycles, while the
-tree without the change passes it. The cause was not traced. The turns are
-restored, and ``all_hit_random_windows`` is listed as a known failure again
-(row X3).
+tree without the change passed it. Prints of the testbench and of the trackers
+traced the hang to the testbench. The test releases domain 1's held lines at a
+cycle aimed from the median delay of the earlier rounds, and it holds the other
+domains' lines from 12 cycles before that release until the target's beats have
+left its core. With reads first, the target's write-back pass came 22 to 43
+cycles after the release instead of 19 or 20. Reads first leaves more of the
+other domains' pulled write-backs waiting, and these are older than domain 1's,
+so they take the cycles after the bookings first. In round 1 (seed 63) the
+release fell at cycle 18956, 20 cycles before CMD_CTRL was due. The loop that
+waits for both events went on holding the other domains in every cycle until
+CMD_CTRL, also after ``queue_release_others`` had let them go at cycle 18970.
+From cycle 18971 the lines of cores 1, 2, 3, 5, 6 and 7 stayed held, and their
+24 pulled write-backs waited in ``PhasePull`` for beats that never came. The
+RTL was not at fault. With the turns the release always came after CMD_CTRL,
+which hid the fault. The loop now holds the other domains only until the
+release, and reads first is merged again.
 
 .. list-table::
    :header-rows: 1
@@ -1541,8 +1553,13 @@ restored, and ``all_hit_random_windows`` is listed as a known failure again
      - Fix
      - Covered by
    * - X3
-     - With every cycle that could book given to a read, write-backs stop
-       issuing after an LLC window in ``window_takes_queued_write``.
-     - hang
-     - None built. The change of row X1 is taken back.
+     - With every cycle that could book given to a read, write-backs stopped
+       issuing after an LLC window in ``window_takes_queued_write``. The
+       testbench held the other domains' data-in lines again after it had
+       released them, whenever the aimed release came before CMD_CTRL.
+     - hang (testbench)
+     - The test holds the other domains only until the release. Reads first
+       is restored as in row X1. The target's pass now comes later after
+       the release, so the test reached its race in 3 of 16 rounds on each
+       build at seed 63, against 15 with the turns.
      - ``window_takes_queued_write``

@@ -1137,6 +1137,12 @@ included, that ``issue_gnt_o``, ``binv_op_ready_o``, ``op_valid_o``, ``op_o``
 and ``book_o`` are equal. ``op_o`` is compared in full, also in cycles in
 which no pass is valid.
 
+The proof was made before every cycle that could book was given to a read
+again (design review, row X3). The arbiter of commit 091cc33 lets reads and
+write-backs take turns in those cycles, so on this tree ``issue_equiv_t3``
+fails in its base case at step 2, where the two arbiters grant different
+passes. It holds for the tree before that change.
+
 You run the proof with::
 
    make formal-equiv FORMAL_JOBS=1

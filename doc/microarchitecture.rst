@@ -249,13 +249,18 @@ in the cycle after one starts and the port offers bookings by credits alone.
 A second assertion in ``rl_mesh_port`` checks that the home keeps this gap.
 
 The issue arbiter is work-conserving: a cycle goes to any
-ready pass when no booking pass can issue in it. When a booking pass and a
-write-back pass are both ready in a cycle that could book, the booking pass
-goes first unless the last tracker pass issued was itself a booking pass, and
-the cycle is then open to every other pass. With reads and write-backs both
-waiting, frames of R W R W R W R and W R W R W R W alternate, 7 of each kind
-in 16 cycles. Fill, snoop-data and filter-update passes still yield to a read
-in such a cycle, because giving it to them delays the misses (the clean-miss
+ready pass when no booking pass can issue in it. A cycle that could book goes
+to a booking pass whenever one is allowed, and the cycle after a booking goes
+to the other passes. With reads and write-backs both waiting, every frame is
+R W R W R W R, 8 reads and 6 write-backs in 16 cycles. One domain alone
+issues its waiting reads before its write-backs, whose wait the overtake count
+below bounds. Reads are served first so that an equal mix drains its reads
+faster than they come, which leaves write-backs in the trackers for the cycles
+between bookings. When the two kinds took turns instead, reads that waited for
+a booking filled the trackers under random all-hit traffic, and the cycle
+after a booking often found no write-back of another domain ready (design
+review, row X1). Fill, snoop-data and filter-update passes also yield to a
+read in such a cycle, because giving it to them delays the misses (the clean-miss
 rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not).
 The back-invalidation buffer alternates with the trackers. A cycle that
 could book is also given to the other passes when the last tracker pass was a
@@ -400,14 +405,10 @@ domain of the pass issued just before. In the all-hit mix this happens after a
 domain's read when only that domain's write-backs are ready (the cycle after a
 read cannot book another read), and the preference avoids most of these cases.
 ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500 lookups in 4,000
-cycles (0.875) on both builds, the same in the simulator and in Verilator. On
-randomly chosen lines the turns fall short. Reads that wait for a booking fill
-the trackers while the request queue holds the write-backs, so the cycle after
-a booking often finds no write-back of another domain ready, and some
-4,000-cycle windows of ``all_hit_random_windows`` count fewer than 3,500
-lookups (a known failure). Reads first in every cycle that could book and a
-cap on waiting reads were both tried and dropped (design review, rows X1 to
-X3). A hold on the domain and the chunk offset of the previous pass was also
+cycles (0.875) on both builds, the same in the simulator and in Verilator, and
+so does every window of ``all_hit_random_windows`` on randomly chosen lines. A
+cap on waiting reads was tried instead of reads first and dropped (design
+review, row X2). A hold on the domain and the chunk offset of the previous pass was also
 built and measured in the simulator and gave the same lookup rate. It was not
 kept, because another domain's issue times would then depend on whether a
 domain's consecutive passes share a chunk offset (design review, row H1).

@@ -1416,8 +1416,9 @@ same time.
        one odd round must have Z's data still queued when W's pass picked the
        way.
 
-The figures below were printed by the simulator and by Verilator, which
-agree, at the suite's seed of each test (63 and 64) and at seeds 5 and 17.
+The figures below were printed by the simulator at the suite's seed of each
+test (63 and 64) and at seeds 5 and 17. Verilator printed the same figures
+for ``window_takes_queued_write`` at seed 63.
 Each count is of 16 rounds, 8 of them even and 8 odd in
 ``allocation_busy_way``.
 
@@ -1432,24 +1433,24 @@ Each count is of 16 rounds, 8 of them even and 8 odd in
    * - ``window_takes_queued_write``
      - rounds with the target's data still queued at the move read
      - 1
-     - 13, 14, 11
-     - 15, 14, 15
+     - 3, 3, 3
+     - 3, 2, 5
    * - ``allocation_busy_way``
      - rounds with Z's data still queued at W's pass, W right behind
      - 1
-     - 7, 8, 6
-     - 8, 6, 7
+     - 8, 8, 8
+     - 8, 6, 6
    * - ``allocation_busy_way``
      - rounds with Z's data still queued at W's pass, W later
      - 1
-     - 5, 7, 6
-     - 6, 5, 6
+     - 5, 4, 6
+     - 6, 3, 5
    * - ``allocation_busy_way``
      - rounds with the five write-back passes in order, in which W took Z's
        way
      - none
-     - 13, 13, 10
-     - 13, 12, 14
+     - 16, 16, 16
+     - 16, 16, 16
 
 Both tests pass on both builds at these seeds, and every line read back its
 latest value and memory held what the reference model expects in every
@@ -1773,9 +1774,7 @@ observation port.
        beat, the data-in credit loop is 3 cycles, snoop answers and COMP_ACK
        take one cycle and memory 20. After 2,000 cycles, four windows of
        4,000 cycles must each count 3,500 first lookups on the observation
-       port, with no memory read. It runs at three seeds on each build and
-       is listed as a known failure, because some windows stay below 3,500
-       lookups (README, Known issues).
+       port, with no memory read. It runs at three seeds on each build.
    * - ``all_hit_random_full_queue``
      - the lines, owners, placement, credits and latencies of
        ``all_hit_random_windows``, with the request queue kept full instead:

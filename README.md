@@ -182,10 +182,12 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make pnr-report` judges the reports that it left) and `make model` runs the
 protocol models (it installs `rumur`). `make formal-issue` runs the issue
 arbiter's slot-bound proof at 4 trackers, which has not been decided (known
-issues). `make formal-equiv` proves the restructured issue arbiter equal to the
+issues). `make formal-equiv` compares the restructured issue arbiter with the
 one before it at 3 and 4 trackers, and it reads the earlier one from the
-repository's history, which a shallow clone may lack. The commands
-of the team's tools are in `tools/`.
+repository's history, which a shallow clone may lack. It fails on this tree,
+because the earlier arbiter takes turns between reads and write-backs in the
+cycles that could book (formal document, section Issue arbiter equivalence).
+The commands of the team's tools are in `tools/`.
 
 ## Measured results
 
@@ -225,7 +227,7 @@ release, as each row says.
 | Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,182 and 1,337 read and write-back pairs, 3,199 and 4,131 pairs of two logical chunks and 362 and 375 pairs of two domains (large and small) | `make test` (`same_set_*`) |
 | Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event; map writes past the count refused after 8 to 15 wait states (a table access) | refused in every case on the small build (8 owner writes after 2 wait states, 8 map writes after 8 to 15, both ends reached), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
-| Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 15 of 16 on both builds, `allocation_busy_way` 8 and 7 on both builds | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
+| Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 3 of 16 on both builds, `allocation_busy_way` 8 and 5 on the large build and 8 and 6 on the small one | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit f83cd31, whose synthesized RTL is that of this tree: small 27.7 ps in the static report and 74 ps in the layout estimate, large 33.0 ps and 16 ps, no failing endpoint. Both margins are small (see Synthesis) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit f83cd31 | `make netlist` |
@@ -241,12 +243,11 @@ release, as each row says.
 A failing test stays in the suite and is listed in
 `dv/tests/known_failures.txt` with the failure that it shows, so CI reports
 it without failing. A listed test that fails in any other way, or runs out
-of time, still fails CI. The test named in the first row below is
-listed there.
+of time, still fails CI. No test is listed there on this tree.
 
 | Issue | Reason |
 |---|---|
-| All-hit rate on random lines | All-hit traffic on randomly chosen lines issues fewer than 3,500 lookups in some 4,000-cycle windows: the worst windows were 3,461 (large, seed 97) and 3,456 (small, seed 96) lookups in the simulator on this tree, and 3,463 and 3,452 on commit ed6506b (`make test`, `all_hit_random_windows`, listed as a known failure). Prints show that reads waiting for their booking fill the trackers while the request queue holds write-backs, so the cycle after a booking often finds no write-back of another domain ready. Giving every cycle that could book to a read reached 3,500 in every window at the test's seeds, but left write-backs waiting for good after an LLC window in `window_takes_queued_write`, so it was taken back, and a cap on waiting reads reached at most 3,495 (design review, rows X1 to X3). |
+| Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so under all-hit traffic write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and it has not been run on the restructured arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`). See Formal proofs. |
 | Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. In `.ci/run` on commit f83cd31, before that change, it passed in 18 minutes 56 seconds beside the tests. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
