@@ -1137,11 +1137,18 @@ included, that ``issue_gnt_o``, ``binv_op_ready_o``, ``op_valid_o``, ``op_o``
 and ``book_o`` are equal. ``op_o`` is compared in full, also in cycles in
 which no pass is valid.
 
-The proof was made before every cycle that could book was given to a read
-again (design review, row X3). The arbiter of commit 091cc33 lets reads and
-write-backs take turns in those cycles, so on this tree ``issue_equiv_t3``
-fails in its base case at step 2, where the two arbiters grant different
-passes. It holds for the tree before that change.
+The arbiter of commit 091cc33 lets reads and write-backs take turns in a
+cycle that could book, where this tree gives every such cycle to a read. The
+target therefore applies the rule files that ``FORMAL_EQUIV_RULE`` names
+(``dv/formal/prev_issue_reads_first.txt`` by default) to the earlier arbiter,
+so that both take the same rule and the proof still shows that the restructure
+kept the behaviour. In a rule file, each change is a run of lines that begin
+with ``-``, the text to find, followed by lines that begin with ``+``, the text
+that replaces it. A blank line or a ``#`` line ends a change, and the rest of
+each marked line is taken exactly, indentation included. A change whose text
+is not found exactly once stops the target with an error. With
+``FORMAL_EQUIV_RULE`` empty, the earlier arbiter is compared as the commit
+holds it, and ``issue_equiv_t3`` then fails at step 3.
 
 You run the proof with::
 

@@ -182,12 +182,11 @@ models, `make synth` synthesizes both builds at the slow corner,
 `make pnr-report` judges the reports that it left) and `make model` runs the
 protocol models (it installs `rumur`). `make formal-issue` runs the issue
 arbiter's slot-bound proof at 4 trackers, which has not been decided (known
-issues). `make formal-equiv` compares the restructured issue arbiter with the
-one before it at 3 and 4 trackers, and it reads the earlier one from the
-repository's history, which a shallow clone may lack. It fails on this tree,
-because the earlier arbiter takes turns between reads and write-backs in the
-cycles that could book (formal document, section Issue arbiter equivalence).
-The commands of the team's tools are in `tools/`.
+issues). `make formal-equiv` proves the restructured issue arbiter equal to the
+one before it at 3 and 4 trackers, with this tree's booking-cycle rule applied
+to the earlier one, and it reads the earlier one from the repository's
+history, which a shallow clone may lack. The commands of the team's tools are
+in `tools/`.
 
 ## Measured results
 
@@ -247,7 +246,7 @@ of time, still fails CI. No test is listed there on this tree.
 
 | Issue | Reason |
 |---|---|
-| Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so under all-hit traffic write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
+| Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so under all-hit traffic write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. One domain alone issues its waiting reads before its write-backs, which wait until they turn urgent after 47 overtakes (the unit bench's one-domain backlog issues 8 reads and no write-back in 16 cycles). In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and it has not been run on the restructured arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`). See Formal proofs. |
 | Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. In `.ci/run` on commit f83cd31, before that change, it passed in 18 minutes 56 seconds beside the tests. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
