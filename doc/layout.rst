@@ -492,19 +492,19 @@ load and on the number of units laid out beside it.
      - 24.1
    * - ``rl_home``
      - small
-     - f83cd31
-     - 171,947
-     - 211.8
-     - 673.8
-     - 49.2
-     - 19.6
-     - 698.4
-     - 1,403.3
-     - 228.6
-     - 156.7
+     - 4cda033
+     - 172,286
+     - 244.9
+     - 690.6
+     - 47.3
+     - 19.5
+     - 644.9
+     - 1,384.7
+     - 173.3
+     - 124.3
      - 0
      - proved
-     - 61.4
+     - 5.9
    * - ``rl_data_array``
      - small
      - 1feca6b
@@ -612,19 +612,19 @@ load and on the number of units laid out beside it.
      - 34.3
    * - ``rl_home``
      - large
-     - f83cd31
-     - 191,352
-     - 265.6
-     - 682.4
-     - 44.4
-     - 19.9
-     - 749.4
-     - 1,390.4
-     - 250.3
-     - 176.1
+     - 4cda033
+     - 187,405
+     - 254.9
+     - 680.3
+     - 34.3
+     - 20.0
+     - 750.2
+     - 1,413.3
+     - 162.6
+     - 123.8
      - 0
      - proved
-     - 50.9
+     - 7.5
    * - ``rl_snoop_filter``
      - large
      - f83cd31

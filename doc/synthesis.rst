@@ -91,12 +91,12 @@ Results
 -------
 
 Both builds were synthesized with ``make -k synth-small synth-large
-SYNTH_THREADS=2`` on commit f83cd31, with the reset's release timed. The RTL
+SYNTH_THREADS=2`` on commit 4cda033, with the reset's release timed. The RTL
 that synthesis reads is the same on that commit as in this tree. Both builds
 meet the clock in both figures, with no failing endpoint, so ``make synth``
 passes.
 
-.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit f83cd31
+.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit 4cda033
    :header-rows: 1
 
    * - Build
@@ -108,20 +108,20 @@ passes.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 412,734
-     - 62,912
-     - 315,359
+     - 411,413
+     - 62,908
+     - 315,233
      - 521
-     - 74
-     - 27.7
+     - 49
+     - 124.0
      - 0
    * - large
-     - 525,178
-     - 79,065
-     - 1,048,004
+     - 526,163
+     - 79,066
+     - 1,048,137
      - 841
-     - 16
-     - 33.0
+     - 3
+     - 86.7
      - 0
 
 The area includes the macros, which take 256,233 um2 of the small build and
@@ -155,21 +155,21 @@ The area includes the macros, which take 256,233 um2 of the small build and
 Critical paths
 --------------
 
-In the static report the small build's latest path runs from the issue
-arbiter's register of a waiting pass's room booking (``books_room_q``)
-through its pick into its ``last_read`` register, and the next ones end in a
-tracker's ``phase``. The large build's latest path runs from the request
-queue to the mesh port's request credits (``owed``).
+In the static report the small build's latest paths run from the issue
+arbiter's copies of the issue hold (``held_domain_copy_q``) through its pick
+into a tracker's ``phase``. The large build's latest path runs from the
+request queue to the mesh port's request credits (``owed``), and the next one
+from the arbiter's waiting flags into its ``last_read`` register.
 
-By the layout estimate the latest path runs into the data array's write queue
-on the small build, and from the arbiter's copies of the issue hold into
-``last_read`` on the large build.
+By the layout estimate the latest path runs from the tag pipeline's P7 data
+into the memory interface's ``note_id_q`` on the small build, and from the tag
+pipeline's ``dout_valid_o`` into the priority mask of the home engine's output
+arbiter on the large build.
 
 The latest path from ``rst_ni`` ends at a set pin in the home engine's output
 arbiter, with 1,820.4 ps to spare on both builds.
 
-The margins of both builds are small in both figures, and the large build's
-layout estimate (16 ps) is the smallest.
+The large build's layout estimate (3 ps) is the smallest margin.
 
 Paths shortened in the RTL
 --------------------------
