@@ -256,10 +256,10 @@ R W R W R W R, 8 reads and 6 write-backs in 16 cycles. One domain alone
 issues its waiting reads before its write-backs, whose wait the overtake count
 below bounds. Reads are served first so that an equal mix drains its reads
 faster than they come, which leaves write-backs in the trackers for the cycles
-between bookings. When the two kinds took turns instead, reads that waited for
-a booking filled the trackers under random all-hit traffic, and the cycle
-after a booking often found no write-back of another domain ready (design
-review, row X1). Fill, snoop-data and filter-update passes also yield to a
+between bookings. If the two kinds took turns, reads that wait for a booking
+would fill the trackers under random all-hit traffic, and the cycle after a
+booking would often find no write-back of another domain ready (design review,
+row X1). Fill, snoop-data and filter-update passes also yield to a
 read in such a cycle, because giving it to them delays the misses (the clean-miss
 rate fell from 0.416 to 0.375 a cycle in ``miss_rate`` when they did not).
 The back-invalidation buffer alternates with the trackers. A cycle that
@@ -406,10 +406,9 @@ domain's read when only that domain's write-backs are ready (the cycle after a
 read cannot book another read), and the preference avoids most of these cases.
 ``all_hit_mix`` and ``all_hit_mix_din_loop`` measure 3,500 lookups in 4,000
 cycles (0.875) on both builds, the same in the simulator and in Verilator, and
-so does every window of ``all_hit_random_windows`` on randomly chosen lines. A
-cap on waiting reads was tried instead of reads first and dropped (design
-review, row X2). A hold on the domain and the chunk offset of the previous pass was also
-built and measured in the simulator and gave the same lookup rate. It was not
+so does every window of ``all_hit_random_windows`` and
+``all_hit_random_full_queue`` on randomly chosen lines. A hold on the domain
+and the chunk offset of the previous pass was also built and measured in the simulator and gave the same lookup rate. It was not
 kept, because another domain's issue times would then depend on whether a
 domain's consecutive passes share a chunk offset (design review, row H1).
 

@@ -15,8 +15,8 @@ every unit and feature of the architecture, the testbench with its reference
 model and hypervisor driver, the formal proofs, the protocol models, the
 synthesis constraints and the unit layout scripts. The arbiter grants each
 kind of tracker pass oldest first and bounds every pass's wait with no
-exception, and in the cycles that could book data-out cycles reads and
-write-backs take turns. Its grant bound is proved at a reduced size and
+exception, and every cycle that could book data-out cycles goes to a read
+when one is allowed. Its grant bound is proved at a reduced size and
 checked by assertions in every simulation. A tracker holds its line from its
 first pass until its completion has left on the link, sleeps for a filter way
 or a free back-invalidation entry included, and a first pass whose line got a
