@@ -295,7 +295,7 @@ synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
 ``smoke_mix``). Both checks pass on both builds with the netlists of commit
-f83cd31 (``make netlist``). The runs are untimed, so they show the function
+4cda033 (``make netlist``). The runs are untimed, so they show the function
 and the reset of the netlist, not its timing.
 
 What was not run

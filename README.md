@@ -229,7 +229,7 @@ release, as each row says.
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 3 of 16 on both builds, `allocation_busy_way` 8 and 5 on the large build and 8 and 6 on the small one | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit 4cda033, whose synthesized RTL is that of this tree: small 124.0 ps in the static report and 49 ps in the layout estimate, large 86.7 ps and 3 ps, no failing endpoint. The large build's layout estimate is a small margin (see Synthesis) | `make synth` |
-| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit f83cd31 | `make netlist` |
+| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 4cda033 | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home` ran on commit 4cda033, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` on commit f83cd31, `rl_mesh_port` and `rl_regs` on commit 2182522 and the others on commit 1feca6b, each with the synthesized RTL of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.4% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit f83cd31 | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of the listed known failure `all_hit_random_windows` failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
