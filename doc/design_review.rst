@@ -1563,3 +1563,18 @@ release, and reads first is merged again.
        the release, so the test reached its race in 3 of 16 rounds on each
        build at seed 63, against 15 with the turns.
      - ``window_takes_queued_write``
+
+A second fresh review read the rule as merged again on the restructured
+arbiter, worked one domain with both backlogs, room-booking passes beside a
+read stream, a flush and a window drain beside other domains' reads, the
+back-invalidation alternation, exhausted data-out credits and the urgent
+terms through it, and recomputed the wait bound's terms (95 grants, 193
+slots, 229, 1,179 and 5,221 cycles). It found no fault in the RTL and the
+terms unchanged, because a read granted in a cycle that could book counts as
+an overtake of every waiting pass that had its resources. It reran
+``issue_grants_t3``, ``issue_grants_t4`` and ``issue_slots_t3``, which passed.
+Its two findings were stale text: the README gave write-backs 6 of 16 cycles
+under all-hit traffic, which holds only while both kinds wait, and the test
+plan's ``hold_turn_kept`` figures came from the arbiter that took turns. Both
+were corrected. It did not run the slot proof at 4 trackers or any test of
+the large build.

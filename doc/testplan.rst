@@ -1045,8 +1045,9 @@ They are the same in the simulator and in Verilator, because the stimulus
 comes from the tests' own generators. The rows of ``hold_address_independent``
 were measured again on commit 99ec6e9, which holds the class pointers and
 kept masks of the issue arbiter, the forwards of the data-out link and the
-booking pass issue term. Those of ``hold_turn_kept`` were measured with the
-arbiter with ages.
+booking pass issue term. Those of ``hold_turn_kept`` were measured in
+Verilator on commit 0fd7555, whose arbiter gives every cycle that could book
+to a read.
 
 .. list-table:: Issue hold figures
    :header-rows: 1
@@ -1076,24 +1077,24 @@ arbiter with ages.
      - first passes of domain 1 checked, and the most passes of other
        trackers while one of them waits
      - 200, 95
-     - 592, 62
-     - 582, 63
+     - 885, 55
+     - 900, 36
    * - ``hold_turn_kept``
      - longest wait of a first pass of domain 1, write-back and read (cycles)
      - 5,221, 1,179
-     - 38, 89
-     - 24, 86
+     - 63, 11
+     - 41, 23
    * - ``hold_turn_kept``
      - first passes that waited through the cycle after a pass of their
        domain, and the longest wait among them
      - 20, 5,221
-     - 431, 89
-     - 439, 86
+     - 234, 63
+     - 355, 41
    * - ``hold_turn_kept``
      - FLUSH_DOMAIN time (cycles)
      - the flush bound
-     - 4,765 of 12,568
-     - 4,145 of 11,490
+     - 4,815 of 12,568
+     - 4,115 of 11,490
    * - ``adjacent_pass_same_set``
      - rounds with A ready beside the fill that replaced it
      - 1
@@ -1284,7 +1285,7 @@ the idle block a miss took 106 cycles (RD_SHARED) and 105 (RD_UNIQUE) and a
 WRITEBACK 27, from the request to its completion. No request of domain 1 went
 over its bound or was left open at the end.
 
-.. list-table:: Longest request of domain 1 beside the hits, seed 90 (seed 5)
+.. list-table:: Longest request of domain 1 beside the hits, seed 90 (seed 5), on commit 0fd7555
    :header-rows: 1
 
    * - Phase
@@ -1295,32 +1296,32 @@ over its bound or was left open at the end.
      - Bound (read, write-back)
    * - read hits
      - large
-     - 188 (189)
-     - 187 (189)
-     - 24 (24)
+     - 187 (187)
+     - 187 (187)
+     - 25 (25)
      - 1,452, 11,535
    * - read hits
      - small
-     - 191 (192)
-     - 191 (193)
-     - 32 (32)
+     - 187 (187)
+     - 191 (191)
+     - 33 (31)
      - 1,452, 11,103
    * - all-hit mix
      - large
-     - 198 (184)
-     - 198 (190)
-     - 73 (83)
+     - 171 (169)
+     - 150 (183)
+     - 124 (146)
      - 1,452, 11,535
    * - all-hit mix
      - small
-     - 192 (189)
-     - 193 (190)
-     - 46 (44)
+     - 155 (175)
+     - 159 (139)
+     - 98 (100)
      - 1,452, 11,103
 
-At seed 90 a request waited at most 55 cycles (large) and 13 (small) for its
-request credit, and the block granted 0.450 requests a cycle over both phases
-on the large build and 0.444 on the small build. Before the arbiter with
+At seed 90 a request waited at most 87 cycles (large) and 15 (small) for its
+request credit, and the block granted 0.459 requests a cycle over both phases
+on the large build and 0.458 on the small build. Before the arbiter with
 ages, the test was also run in the simulator and in Verilator at seeds 2 to
 22 on the small build and 2 to 10 on the large build, and every run passed
 with the same figures in both. The longest read took 234 cycles (small, seed 18) and

@@ -216,7 +216,7 @@ release, as each row says.
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 on both builds | `make test` (`miss_rate`) |
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,840 of 14,160 cycles large, 4,140 of 11,972 small | `make test` (`flush_request_storm`) |
-| Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 63 passes on both builds, write-backs 35 and 26 cycles, reads 87 and 86, and the flush 4,750 of 12,568 cycles large, 4,125 of 11,490 small | `make test` (`hold_turn_kept`) |
+| Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 55 passes large and 36 small, write-backs 63 and 41 cycles, reads 11 and 23, and the flush 4,815 of 12,568 cycles large, 4,115 of 11,490 small | `make test` (`hold_turn_kept`) |
 | A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 28 of 71 fills (large) and 48 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
 | Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (13,752 port events of B and 3,884 timing events of A large, 9,896 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
@@ -227,7 +227,7 @@ release, as each row says.
 | Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event; map writes past the count refused after 8 to 15 wait states (a table access) | refused in every case on the small build (8 owner writes after 2 wait states, 8 map writes after 8 to 15, both ends reached), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 3 of 16 on both builds, `allocation_busy_way` 8 and 5 on the large build and 8 and 6 on the small one | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
-| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 198 cycles large and 193 small, the longest WRITEBACK 83 and 46 | `make test` (`miss_under_hit_stream`) |
+| A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 187 cycles large and 191 small, the longest WRITEBACK 146 and 100 | `make test` (`miss_under_hit_stream`) |
 | Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit 4cda033, whose synthesized RTL is that of this tree: small 124.0 ps in the static report and 49 ps in the layout estimate, large 86.7 ps and 3 ps, no failing endpoint. The large build's layout estimate is a small margin (see Synthesis) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 4cda033 | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home` ran on commit 4cda033, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` on commit f83cd31, `rl_mesh_port` and `rl_regs` on commit 2182522 and the others on commit 1feca6b, each with the synthesized RTL of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
@@ -246,7 +246,7 @@ of time, still fails CI. No test is listed there on this tree.
 
 | Issue | Reason |
 |---|---|
-| Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so under all-hit traffic write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. One domain alone issues its waiting reads before its write-backs, which wait until they turn urgent after 47 overtakes (the unit bench's one-domain backlog issues 8 reads and no write-back in 16 cycles). In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
+| Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so while reads and write-backs both wait, write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. One domain alone issues its waiting reads before its write-backs, which wait until they turn urgent after 47 overtakes (the unit bench's one-domain backlog issues 8 reads and no write-back in 16 cycles). In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and it has not been run on the restructured arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`). See Formal proofs. |
 | Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. In `.ci/run` on commit f83cd31, before that change, it passed in 18 minutes 56 seconds beside the tests. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
@@ -257,7 +257,7 @@ of time, still fails CI. No test is listed there on this tree.
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
 | Isolation limits that remain | Fills do not depend on the shared buffers. These outcomes still depend on other domains, and the interface specification lists them under the limits of isolation: the issue slots of the tag pipeline, which are granted oldest first among every domain's passes within the wait bound, which of a domain's lines survive its own migration window (it depends on whether its fills in flight land before the close, and `window_own_fill_timing` shows both outcomes), a filter victim's need for one of the 16 shared back-invalidation entries, the scrub of a corrected read, which depends on the write queue's room, and the shared tracker pool, which closes while a raised reservation waits for free trackers. |
-| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.450 a cycle (large) and 0.444 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
+| Forwarded fills take read slots | While a memory fill waits for its two data-out link cycles, the mesh port books no read that would take them, so read hits issue less often beside other domains' misses. In `miss_under_hit_stream` at seed 90 the other domains' read grants are 0.459 a cycle (large) and 0.458 (small). The review of the change measured 0.469 and 0.470 without the rule, in Verilator (design review, row G5). The data-out link and its bookings are shared among all domains, as the interface specification's limits of isolation state. |
 | A flush can wait on other domains' cores | A read hit whose filter update was deferred needs one of the 16 shared back-invalidation entries, which other domains' victims hold until their cores answer, and a flush of its domain waits for that update. The interface specification states it, and `flush_deferred_filter_update` measures it. |
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
