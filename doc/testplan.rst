@@ -627,7 +627,7 @@ Flush, credit loop and owner range tests
        line per set (four on the large build). It reports the lookup rate
        without a target and checks that no access misses. The large build
        reached 3,500 first lookups in 4,000 cycles (0.875) and the small
-       build 0.847, in the simulator and in Verilator.
+       build too, in the simulator and in Verilator.
    * - ``owner_write_range``
      - owner writes of both tables. The lowest and highest domains of the
        build and FREE are taken. On the small build, domains 16, 17 and 63
@@ -877,8 +877,9 @@ read back at the end.
        chunk 1 may be issued twice. The moved lines must hit afterwards
        without a memory read.
 
-The figures below are the same in the simulator and in Verilator, because
-the stimulus comes from the tests' own generators.
+The figures below were measured on commit 0fd7555. They are the same in the
+simulator and in Verilator, because the stimulus comes from the tests' own
+generators.
 
 .. list-table:: Same-set figures
    :header-rows: 1
@@ -891,23 +892,23 @@ the stimulus comes from the tests' own generators.
    * - ``same_set_back_to_back``
      - pairs of a read and a write-back, two cycles apart
      - 20
-     - 1,065
-     - 1,188
+     - 847
+     - 882
    * - ``same_set_back_to_back``
      - pairs of a fill and a write-back, two cycles apart
      - 20
-     - 49
-     - 62
+     - 45
+     - 42
    * - ``same_set_folded_chunks``
      - pairs of the two logical chunks, two cycles apart
      - 100
-     - 3,424
-     - 4,135
+     - 3,159
+     - 4,184
    * - ``same_set_two_domains``
      - pairs of A and B, adjacent
      - 100
-     - 359
-     - 393
+     - 347
+     - 351
    * - ``same_set_two_domains``
      - A's requests in its 300 steps, alone and beside B, every outcome
        equal
@@ -1593,8 +1594,8 @@ place.
 
 The first three tests pass because a pass that can place a line books its
 buffer room at issue. ``noninterference_full_buffers`` finds A's 120 steps
-equal alone and beside B on both builds, and 35 of A's 71 fills on the large
-build and 36 on the small build complete while 15 writes are open, in the
+equal alone and beside B on both builds, and 31 of A's 71 fills on the large
+build and 43 on the small build complete while 15 writes are open, in the
 simulator and in Verilator (seed 72). Before B read only its own share of the pool, most of B's reads on
 the large build were served by snoops of B's other cores, and only 8 fills
 met a full buffer there.

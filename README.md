@@ -192,17 +192,11 @@ in `tools/`.
 
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. `.ci/run` on a clean clone of commit
-b630ca7, whose files other than this README are those of this tree, with an
-empty home folder passed with 555 checks and no failure in 2,451 s, and on
-commit f83cd31, whose synthesized RTL is that of this tree, with 523 checks in
-4,215 s on a machine loaded by layout runs. In the log of the second the figures of the rows for read-hit latency, the two
-window hold times, `all_hit_mix`, `all_hit_mix_two_domains`, `miss_rate`,
-`flush_request_storm` and coverage are those of the table. The other `make
-test` figures come from `.ci/run` on commits 0337d26 and 0811846, before the
-last changes to the trackers and the issue arbiter, and were not compared
-with the later log. The synthesis, netlist and layout rows name their commits.
-The macro-model and protocol-model rows come from earlier commits of the
-release, as each row says.
+0fd7555, whose RTL and testbench are those of this tree, with an empty home
+folder passed with 579 checks and no failure in 2,546 s, and the `make test`,
+`make mutants` and `make coverage` figures below come from its log. The
+synthesis, netlist and layout rows name their commits. The macro-model and
+protocol-model rows come from earlier commits, as each row says.
 
 | Target | Requirement | Measured | Target command |
 |---|---|---|---|
@@ -210,20 +204,20 @@ release, as each row says.
 | LLC migration hold time (empty, clean, dirty and destination-full blocks, each under saturating traffic from seven other domains) | one constant, zero spread | 1,296 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | Filter migration hold time, same cases | one constant, zero spread | 528 cycles in every case | `make test` (`mig_window_saturated`, `window_hold`) |
 | All-hit lookups per cycle (four domains, reads and write-backs in equal shares, 4,000 cycles in steady state) | 7 per 8 (0.875) | 0.875 on both builds (3,500 lookups in 4,000 cycles) | `make test` (`all_hit_mix`) |
-| Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.400 small | `make test` (`all_hit_mix`) |
-| All-hit lookups per cycle with two domains, same mix | reported, no target | 0.869 large, 0.850 small | `make test` (`all_hit_mix_two_domains`) |
+| Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.405 small | `make test` (`all_hit_mix`) |
+| All-hit lookups per cycle with two domains, same mix | reported, no target | 0.875 large, 0.875 small | `make test` (`all_hit_mix_two_domains`) |
 | All-hit lookups per cycle from one domain alone | at most 0.5 (issue hold), at least the test plan's floor of 0.5 | 0.500 | `make test` (`hold_single_domain`) |
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 on both builds | `make test` (`miss_rate`) |
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
-| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,840 of 14,160 cycles large, 4,140 of 11,972 small | `make test` (`flush_request_storm`) |
+| FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,800 of 14,160 cycles large, 4,185 of 11,972 small | `make test` (`flush_request_storm`) |
 | Wait of the flushed domain's first passes beside other domains' traffic | at most 95 passes of other trackers, write-backs within 5,221 cycles, reads within 1,179 | at most 55 passes large and 36 small, write-backs 63 and 41 cycles, reads 11 and 23, and the flush 4,815 of 12,568 cycles large, 4,115 of 11,490 small | `make test` (`hold_turn_kept`) |
-| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 28 of 71 fills (large) and 48 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
-| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (13,752 port events of B and 3,884 timing events of A large, 9,896 and 5,760 small) | `make test` (`hold_address_independent`) |
+| A domain's outcomes beside another domain that keeps the write-back buffer full | A's hits, misses, victims and data equal to A's run alone, and at least 10 of A's fills completing with 15 writes open | 120 of 120 steps equal on both builds, with 31 of 71 fills (large) and 43 (small) completed with 15 writes open | `make test` (`noninterference_full_buffers`) |
+| Another domain's view when a domain's consecutive lines share or differ in chunk offset, and in set within a folded chunk | identical at the ports | identical in both pairs of runs (14,420 port events of B and 3,464 timing events of A large, 10,096 and 5,760 small) | `make test` (`hold_address_independent`) |
 | Invalidation of a line that every core holds S, request to grant (UPGRADE, and RD_UNIQUE with data from the LLC), cores answering in the next cycle | within 36 + 2 (k - 1) + d cycles, 97 large (k = 31) and 49 small (k = 7) | 88 and 87 large, 39 and 40 small, with one snoop every other cycle | `make test` (`invalidate_all_sharers`) |
 | A reservation write, PREADY to the request credit of the request that it lets take a tracker (a raise that the free trackers cover, and a lowering) | at most 8 cycles | 6 for a raise and 5 for a lowering on both builds | `make test` (`reservation_change_latency`) |
 | A raise that the free trackers do not cover | waits until enough trackers retire, and no domain takes a tracker beyond its reservation meanwhile | no tracker given until the first CompAck, over 400 cycles later, and the raised domain's read went first, 11 cycles after it | `make test` (`reservation_change_latency`) |
-| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,199) | longest 21 and 45 large, 20 and 50 small | `make test` (`reservation_hold`) |
-| Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 1,182 and 1,337 read and write-back pairs, 3,199 and 4,131 pairs of two logical chunks and 362 and 375 pairs of two domains (large and small) | `make test` (`same_set_*`) |
+| A domain under its reservation while two others exhaust the tracker pool and the other reservations are changed 40 times | every WRITEBACK pulled within its idle wait plus 20 cycles (28), every read issued within the bound derived in the test plan (1,199) | longest 19 and 45 large, 20 and 50 small | `make test` (`reservation_hold`) |
+| Same-set passes in the tag pipeline (one domain two cycles apart, two logical chunks on one chunk, two domains in adjacent cycles, a domain's other block during its own window) | the reference model's checks, read hits at 9 cycles, no two passes of one domain in adjacent cycles, A's outcomes equal alone and beside B | all pass on both builds, with no adjacent pair of one domain's passes, in 847 and 882 read and write-back pairs, 3,159 and 4,184 pairs of two logical chunks and 347 and 351 pairs of two domains (large and small) | `make test` (`same_set_*`) |
 | Owner writes past the build's chunks (small build, LLC chunks 32 to 127 and filter chunks 64 to 127) | refused with PSLVERR after two wait states, no block closed, no entry changed, one `ErrRegister` event; map writes past the count refused after 8 to 15 wait states (a table access) | refused in every case on the small build (8 owner writes after 2 wait states, 8 map writes after 8 to 15, both ends reached), every owner entry as written. The large build's fields name no chunk past its tables | `make test` (`owner_index_range`, `unit/regs`) |
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 3 of 16 on both builds, `allocation_busy_way` 8 and 5 on the large build and 8 and 6 on the small one | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
@@ -231,9 +225,9 @@ release, as each row says.
 | Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on both builds on commit 4cda033, whose synthesized RTL is that of this tree: small 124.0 ps in the static report and 49 ps in the layout estimate, large 86.7 ps and 3 ps, no failing endpoint. The large build's layout estimate is a small margin (see Synthesis) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 4cda033 | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home` ran on commit 4cda033, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` on commit f83cd31, `rl_mesh_port` and `rl_regs` on commit 2182522 and the others on commit 1feca6b, each with the synthesized RTL of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.4% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit f83cd31 | `make coverage`, from the data of `make test` |
-| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of the listed known failure `all_hit_random_windows` failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 37 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 41 live rows, 6 more retired as line-gone, in `.ci/run` on commit b630ca7 | `make mutants` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.5% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit 0fd7555 | `make coverage`, from the data of `make test` |
+| Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of `all_hit_random_windows`, then a listed known failure, failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 37 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 41 live rows, 6 more retired as line-gone, in `.ci/run` on commit 0fd7555 | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
