@@ -264,13 +264,8 @@ function automatic void fault_hit_top_up();
   end
 endfunction
 
-// All-hit traffic on randomly chosen lines reaches 7 lookups in 8 cycles in every window
-task automatic test_all_hit_random_windows();
-  int unsigned counts[4];
-  int unsigned reads;
-  int unsigned below;
-  int uid;
-
+// Start four domains for the random all-hit windows, with prompt credits and answers
+task automatic fault_hit_start();
   watchdog_limit = 400000;
   mesh.out_limit[LinkDout] = SpecMaxOutCredits;
   mesh.din_credit_delay = 0;
@@ -281,14 +276,41 @@ task automatic test_all_hit_random_windows();
   start_block(4);
   traffic_domains = 4;
   foreach (cores[core]) cores[core].keep_log = 1'b0;
+endtask
 
-  // Read, modify and write back every line, so that all are in the LLC
+// Read, modify and write back every line, so that all are in the LLC
+task automatic fault_hit_place();
+  int uid;
   for (int unsigned domain = 1; domain <= 4; domain++)
   for (int unsigned index = 0; index < 64; index++)
   request(fault_hit_owner(domain, index), ReqRdUnique, fault_hit_line(domain, index), uid);
   wait_idle(50000);
   empty_caches();
   tb_info("256 lines placed in the LLC");
+endtask
+
+// Report each window's lookups and expect 3,500 in every one
+task automatic fault_hit_judge(string name, int unsigned counts[4]);
+  int unsigned below;
+  below = 0;
+  foreach (counts[window]) begin
+    $display("MEASURE %s_window%0d_lookups %0d 3500", name, window, counts[window]);
+    if (counts[window] < 3500) below++;
+  end
+  expect_true(below == 0, $sformatf(
+              "%0d of 4 windows below 3500 lookups (%0d, %0d, %0d, %0d)", below, counts[0],
+              counts[1], counts[2], counts[3]));
+  empty_caches();
+  report_hit_latency();
+endtask
+
+// All-hit traffic on randomly chosen lines reaches 7 lookups in 8 cycles in every window
+task automatic test_all_hit_random_windows();
+  int unsigned counts[4];
+  int unsigned reads;
+
+  fault_hit_start();
+  fault_hit_place();
 
   // Warm up with the queue kept full
   reads = memory.reads;
@@ -310,17 +332,7 @@ task automatic test_all_hit_random_windows();
   expect_true(memory.reads == reads, $sformatf("no memory read after the warm-up (%0d)",
                                                memory.reads - reads));
   wait_idle(20000);
-
-  below = 0;
-  foreach (counts[window]) begin
-    $display("MEASURE all_hit_random_window%0d_lookups %0d 3500", window, counts[window]);
-    if (counts[window] < 3500) below++;
-  end
-  expect_true(below == 0, $sformatf(
-              "%0d of 4 windows below 3500 lookups (%0d, %0d, %0d, %0d)", below, counts[0],
-              counts[1], counts[2], counts[3]));
-  empty_caches();
-  report_hit_latency();
+  fault_hit_judge("all_hit_random", counts);
 endtask
 
 // Keep a request waiting at the mesh stop for each request credit it holds and one more, each
@@ -371,33 +383,15 @@ task automatic test_all_hit_random_full_queue();
   longint unsigned din_starved;
   int unsigned warm_reads;
   int unsigned reads;
-  int unsigned below;
-  int uid;
 
-  watchdog_limit = 400000;
-  mesh.out_limit[LinkDout] = SpecMaxOutCredits;
-  mesh.din_credit_delay = 0;
-  mesh.in_credit_delay = 0;
-  memory.latency = 20;
-  partition_chunks = 2;
-  start_block(4);
-  traffic_domains = 4;
+  fault_hit_start();
 
   // Lift the testbench's own per-core limits, so that only the block's credits hold requests
   foreach (cores[core]) begin
-    cores[core].snoop_delay_max = 0;
-    cores[core].keep_log = 1'b0;
     cores[core].max_txns = 64;
     cores[core].wb_capacity = 64;
   end
-
-  // Read, modify and write back every line, so that all are in the LLC
-  for (int unsigned domain = 1; domain <= 4; domain++)
-  for (int unsigned index = 0; index < 64; index++)
-  request(fault_hit_owner(domain, index), ReqRdUnique, fault_hit_line(domain, index), uid);
-  wait_idle(50000);
-  empty_caches();
-  tb_info("256 lines placed in the LLC");
+  fault_hit_place();
 
   // Warm up with every request credit in use
   reads = memory.reads;
@@ -495,18 +489,7 @@ task automatic test_all_hit_random_full_queue();
               "no memory read after the placement (%0d in the warm-up, %0d in the windows)",
               warm_reads, memory.reads - reads - warm_reads));
   wait_idle(20000);
-
-  below = 0;
-  foreach (counts[window]) begin
-    $display("MEASURE all_hit_random_full_queue_window%0d_lookups %0d 3500", window,
-             counts[window]);
-    if (counts[window] < 3500) below++;
-  end
-  expect_true(below == 0, $sformatf(
-              "%0d of 4 windows below 3500 lookups (%0d, %0d, %0d, %0d)", below, counts[0],
-              counts[1], counts[2], counts[3]));
-  empty_caches();
-  report_hit_latency();
+  fault_hit_judge("all_hit_random_full_queue", counts);
 endtask
 
 // Wait until some cores hold a number of snoops back
