@@ -350,7 +350,18 @@ and has room if it books room, it also blocks every younger pass. Its
 data-out credits are left out of that term to keep ``can_book`` off the
 path, so an urgent booking pass that waits for credits blocks every younger
 pass. While an urgent pass is held, younger passes of other domains that take
-none of its resources may issue, which keeps the slot in use.
+none of its resources may issue, which keeps the slot in use. In a cycle after
+a tracker pass in which every urgent pass is held, the room bookings of other
+domains are not kept back either. Under random all-hit traffic the urgent pass
+is often a write-back that an older read of its own domain has just held, and
+the waiting write-backs of the other domains would otherwise leave the slot
+empty. Such a booking can take the last room, but the tracker pass and the
+booking together open at most one interval without room, so the room-booking
+term of the interface specification (FLUSH_DOMAIN) still holds. After a
+back-invalidation pass the urgent passes keep the room bookings back, because
+that pass is not among the grants that the term counts. A held urgent read
+keeps the reads of other domains back, because a booking in the held cycle
+would leave the next cycle to no read.
 
 The passes that each urgent pass keeps back are registered a cycle ahead
 (``keeps_q``), from the ages, domains and kinds of the cycle before, which a
@@ -358,10 +369,17 @@ waiting pass keeps. The only change by the next cycle is the pass granted in
 between, which is taken out with four copies of the registered grant, each
 for 12 of the matrix's rows. A pass that is fresh in the next cycle is behind
 every urgent pass, so its row holds the urgent passes of its domain, and its
-own kind is added when it asks. Hardware: the 2,256 age bits, 48
-back-invalidation age bits, 48 six-bit counters, 48 urgent flags, the 2,256
-bits of ``keeps_q`` off its diagonal, 48 six-bit domain copies and four
-48-bit copies of the registered grant.
+own kind is added when it asks. Whether every urgent pass is held is found
+from registers as well. A cycle ahead, each tracker registers whether every
+urgent pass is of its domain (``urgent_of_domain_q``). The hold of the next
+cycle is of the granted tracker's domain, so the copies of the registered
+grant select the flag, and a cycle after a back-invalidation pass or without
+a grant finds none. The pass granted in between belongs to the held domain,
+so it may stay among the urgent passes that the flags compare. Hardware: the
+2,256 age bits, 48 back-invalidation age bits, 48 six-bit counters, 48
+urgent flags, the 2,256 bits of ``keeps_q`` off its diagonal, 48 six-bit
+domain copies, four 48-bit copies of the registered grant and the 48
+``urgent_of_domain_q`` flags.
 
 ``room`` arrives late in the cycle, so the arbiter makes its pick once for
 each value of ``room`` and selects between the two results at the end. The

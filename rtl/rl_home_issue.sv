@@ -279,7 +279,9 @@ module rl_home_issue
 
   // Keep back the passes that an urgent pass competes with, in every cycle: the younger passes
   // of its own domain, so that only an older pass can hold it, the younger bookings when it
-  // books, and the younger room bookings when it books room
+  // books, and the younger room bookings when it books room. In a cycle after a tracker pass
+  // in which every urgent pass is held, the other domains' room bookings may go: the tracker
+  // pass's slot and this one open at most one interval without room between them.
   logic [Trackers-1:0] urgent;
   logic [Trackers-1:0] kept;
   logic [Trackers-1:0] kept_waiting;
@@ -323,6 +325,35 @@ module rl_home_issue
   assign urgent_read = ((urgent & is_read_q) != '0);
   assign urgent_room = ((urgent & books_room_q) != '0);
 
+  // Note a cycle ahead, for each tracker, whether every urgent pass is of its domain. The hold
+  // of the next cycle is of the granted tracker's domain, so the registered grant then selects
+  // whether every urgent pass is held, and no hold is found after a back-invalidation pass. The
+  // pass granted in between is of the held domain, so leaving it in the set changes no outcome.
+  logic       [Trackers-1:0] urgent_asking;
+  domain_id_t                urgent_ones;
+  domain_id_t                urgent_zeros;
+  logic       [Trackers-1:0] urgent_of_domain;
+  logic       [Trackers-1:0] urgent_of_domain_q;
+
+  always_comb begin
+    urgent_asking = urgent_next & issue_req_i;
+    urgent_ones   = '0;
+    urgent_zeros  = '0;
+    for (int t = 0; t < Trackers; t++) begin
+      urgent_ones |= urgent_asking[t] ? issue_op_i[t].domain : '0;
+      urgent_zeros |= urgent_asking[t] ? ~issue_op_i[t].domain : '0;
+    end
+    for (int t = 0; t < Trackers; t++) begin
+      urgent_of_domain[t] = ((urgent_ones & ~issue_op_i[t].domain) == '0)
+          && ((urgent_zeros & issue_op_i[t].domain) == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) urgent_of_domain_q <= '0;
+    else urgent_of_domain_q <= urgent_of_domain;
+  end
+
   // Take the grant out with register copies of gnt_q, each for a quarter of the rows, because
   // one flag would drive about a hundred loads
   (* keep *) logic [Copies-1:0][Trackers-1:0] gnt_copy_q;
@@ -332,11 +363,36 @@ module rl_home_issue
     else gnt_copy_q <= {Copies{issue_gnt_o}};
   end
 
+  // Let the room bookings of other domains go when every urgent pass is held after a tracker
+  // pass
+  logic [Copies-1:0] urgent_all_held;
+
+  always_comb begin
+    for (int c = 0; c < Copies; c++) begin
+      urgent_all_held[c] = ((gnt_copy_q[c] & urgent_of_domain_q) != '0);
+    end
+  end
+
+  // A held pass is no candidate, so the picks take the room bookings of the held domain as
+  // passing too, which keeps its own hold off this term. The preference counts them as kept.
+  // The row of a fresh pass holds only the urgent passes of its own domain, which are held
+  // when it is, so its stale kind may take part in the first term.
+  logic [  Copies-1:0] urgent_room_keeps;
+  logic [Trackers-1:0] keeps_any;
+  logic [Trackers-1:0] kept_fresh;
+  logic [Trackers-1:0] kept_held;
+
+  assign urgent_room_keeps = urgent_room ? ~urgent_all_held : '0;
+
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
-      kept_waiting[t] = ((keeps_q[t] & ~gnt_copy_q[t/RowsPerCopy]) != '0);
-      kept[t] = kept_waiting[t]
-          || (!waiting_q[t] && ((is_read[t] && urgent_read) || (books_room[t] && urgent_room)));
+      keeps_any[t] = ((keeps_q[t] & ~gnt_copy_q[t/RowsPerCopy]) != '0);
+      kept_fresh[t] = !waiting_q[t] && ((is_read[t] && urgent_read)
+          || (books_room[t] && urgent_room_keeps[t/RowsPerCopy]));
+      kept_waiting[t] = keeps_any[t] && !(books_room_q[t] && urgent_all_held[t/RowsPerCopy]);
+      kept[t] = kept_waiting[t] || kept_fresh[t];
+      kept_held[t] = issue_held[t] ? keeps_any[t] || (!waiting_q[t]
+          && ((is_read[t] && urgent_read) || (books_room[t] && urgent_room))) : kept[t];
     end
   end
 
@@ -410,8 +466,8 @@ module rl_home_issue
   // Pick for each value of room_i. Every younger pass is blocked while an urgent pass is neither
   // held nor kept back and has room if it books room. The urgent pass's credits are left out to
   // keep can_book_i off this term, so a booking pass blocks the younger passes while it waits for
-  // credits too. In a held cycle the other domains' passes that take none of its resources can
-  // still go, which keeps the cycle in use without moving the urgent pass back.
+  // credits too. In a held cycle the other domains' passes that are not kept back can still go,
+  // which keeps the cycle in use.
   //
   // A pass ahead of one that is not blocked is not blocked either, so the passes that are not
   // blocked are the oldest ones of any set. The searches therefore run on the passes that are
@@ -559,8 +615,8 @@ module rl_home_issue
   assign issue_grant     = grant_case[room_i];
   assign issue_any       = issue_any_case[room_i];
   assign issue_selected  = selected_case[room_i];
-  assign ready_read      = issue_req_i & is_read & ~kept;
-  assign ready_other     = issue_req_i & ~is_read & ~kept;
+  assign ready_read      = issue_req_i & is_read & ~kept_held;
+  assign ready_other     = issue_req_i & ~is_read & ~kept_held;
 
   // Alternate with the back-invalidation buffer when both wait
   assign binv_selected   = binv_open && (binv_turn || !issue_any);
@@ -686,8 +742,9 @@ module rl_home_issue
   else $error("rl_home_issue: ages of trackers %h do not form one order", age_fault);
 
   // Allow a pass as the reference does: it asks with its resources, its domain did not issue in
-  // the cycle before, no older urgent pass of its domain or of its booking or room kind waits,
-  // and every older urgent pass that is not held or kept back lacks room
+  // the cycle before, no older urgent pass of its domain or of its booking or room kind waits
+  // (a room booking of another domain passes them when a tracker pass set the hold and every
+  // urgent pass is held), and every older urgent pass that is not held or kept back lacks room
   logic [Trackers-1:0] kept_reference;
   logic [Trackers-1:0] blocked_reference;
   logic [Trackers-1:0] allowed_reference;
@@ -697,13 +754,28 @@ module rl_home_issue
   logic [Trackers-1:0] kind_reference;
   logic [Trackers-1:0] grant_reference;
 
+  logic all_held_reference;
+
+  always_comb begin
+    all_held_reference = held_valid && !binv_gnt_q;
+    for (int p = 0; p < Trackers; p++) begin
+      if (urgent[p] && issue_op_i[p].domain != held_domain) all_held_reference = 1'b0;
+    end
+  end
+
+  // Tell whether urgent pass p keeps back pass t
+  function automatic logic keeps_reference(int unsigned p, int unsigned t);
+    logic t_held;
+    t_held = held_valid && issue_op_i[t].domain == held_domain;
+    if (issue_op_i[p].domain == issue_op_i[t].domain || (is_read[p] && is_read[t])) return 1'b1;
+    return books_room[p] && books_room[t] && !(all_held_reference && !t_held);
+  endfunction
+
   always_comb begin
     for (int t = 0; t < Trackers; t++) begin
       kept_reference[t] = 1'b0;
       for (int p = 0; p < Trackers; p++) begin
-        if (p != t && urgent[p] && older[p][t]
-            && (issue_op_i[p].domain == issue_op_i[t].domain || (is_read[p] && is_read[t])
-                || (books_room[p] && books_room[t]))) begin
+        if (p != t && urgent[p] && older[p][t] && keeps_reference(p, t)) begin
           kept_reference[t] = 1'b1;
         end
       end
@@ -752,12 +824,20 @@ module rl_home_issue
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((kept ^ kept_reference) & issue_req_i) == '0)
+                   ((kept_held ^ kept_reference) & issue_req_i) == '0)
   else
     $error(
         "rl_home_issue: kept passes %h, expected %h",
-        kept & issue_req_i,
+        kept_held & issue_req_i,
         kept_reference & issue_req_i
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((kept ^ kept_reference) & issue_req_i & ~issue_held) == '0)
+  else
+    $error(
+        "rl_home_issue: kept passes %h of the domains not held, expected %h",
+        kept & issue_req_i & ~issue_held,
+        kept_reference & issue_req_i & ~issue_held
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni) allowed == allowed_reference)
   else $error("rl_home_issue: allowed passes %h, expected %h", allowed, allowed_reference);
@@ -795,9 +875,7 @@ module rl_home_issue
         if (!urgent[p] || !issue_req_i[p]) continue;
         for (int t = 0; t < Trackers; t++) begin
           if (t == p || !issue_req_i[t] || !older[p][t]) continue;
-          keeps = (issue_op_i[p].domain == issue_op_i[t].domain)
-              || (issue_op_i[p].books_data && issue_op_i[t].books_data)
-              || (issue_op_i[p].books_room && issue_op_i[t].books_room);
+          keeps  = keeps_reference(p, t);
           blocks = keeps || (issue_op_i[p].books_data && !issue_held[p]);
           if (blocks && (!res_ok[p] || kept_back_reference[p]) && !kept_back_reference[t]) begin
             kept_back_reference[t] = 1'b1;
