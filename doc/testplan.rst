@@ -1171,6 +1171,57 @@ the run, and in the third run both updates must issue as filter updates.
 Each run prints how many passes of the waiting pass's own domain issued
 ahead of it.
 
+``unit/home_issue`` drives ``rl_home_issue`` of the small build alone, with no
+home engine around it. The testbench plays the trackers and the
+back-invalidation buffer by the arbiter's input rules: a waiting pass keeps
+asking with its domain and kind, a tracker loads its pass at least a cycle
+before it asks and does not ask in the cycle after its grant, all four fresh
+copies are equal, and no pass books both data-out cycles and room. Each case
+starts after a reset. A pass of domain 1 waits without its resources while
+younger filter updates of its domain are granted 47 times, which makes it
+urgent, and the case then checks the cycle in which that pass is held. The
+migration slot's ``op_ready_i`` gap is driven during these grants and not
+in the checked cycles.
+
+.. list-table:: Cases of ``unit/home_issue``
+   :header-rows: 1
+
+   * - Case
+     - Held pass and what holds it in cycle n + 1
+     - Expected in cycle n + 1
+     - Expected in cycle n + 2
+   * - a
+     - the urgent write-back, after an older read of its domain that is
+       granted in cycle n when credits and room come
+     - a write-back of domain 2 or 3, which book room and wait with room
+     - the urgent write-back
+   * - b
+     - the write-back, after a back-invalidation pass of its domain
+     - no room booking
+     - the urgent write-back
+   * - c
+     - the urgent read, after an older urgent write-back of its domain that
+       is granted in cycle n when room comes
+     - the filter update of domain 4 and no read of domains 2 and 3, with
+       credits
+     - the urgent read, with a booking
+
+An urgent pass keeps back every younger pass of its domain, so case b makes
+the write-back urgent with 46 grants of its domain and a 47th overtake by a
+read of domain 4, granted while the write-back has room. The
+back-invalidation pass is offered beside that read. The overtake is counted
+a cycle late, so the pass issues in cycle n, before the write-back turns
+urgent, and holds it in its first urgent cycle. A case that does not reach
+its held cycle in this way fails.
+
+In every cycle of every case (case d) the testbench checks that at most one
+pass is granted and only to a tracker that asks, that ``op_o`` is the granted
+pass, that ``book_o`` is raised exactly with an issued read and only with
+``can_book_i``, that no two bookings and no two passes of one domain issue in
+adjacent cycles, and that a pass that books room issues only with ``room_i``.
+Each case prints its cycles and grants. Case a fails on an arbiter whose
+held urgent pass keeps back every younger room booking.
+
 Miss latency under hit traffic
 ------------------------------
 
