@@ -900,10 +900,47 @@ the simulator, and ``python3 dv/mutants/run.py --rows m47 --record`` killed
 the row. The back-invalidation buffer is now a CI unit in
 ``dv/mutants/ci.txt``.
 
+Keep-back of held urgent passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The issue arbiter lets other domains' room bookings pass the urgent passes in
+a cycle after a tracker pass in which every urgent pass is held. Its two new
+terms were given rows m48 and m49 by hand, one for the flag that finds such a
+cycle and one for the keep-back term that uses it, and were run with
+``python3 dv/mutants/run.py --rows m48,m49 --jobs 2 --record`` in the
+simulator. These are deliberate test bugs, applied to a copy of the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 12 17 32 18 14
+
+   * - Row
+     - File
+     - Operator
+     - Line
+     - Test
+     - Result
+   * - m48
+     - ``rl_home_issue.sv``
+     - ``invert-value``
+     - ``urgent_all_held[c] = ((gnt_copy_q[c] & urgent_of_domain_q) != '0)``
+     - ``unit/home_issue``
+     - killed, 1 s
+   * - m49
+     - ``rl_home_issue.sv``
+     - ``swap-and-or``
+     - ``kept_waiting[t] = keeps_any[t] && !(books_room_q[t] && ...)``
+     - ``unit/home_issue``
+     - killed, 1 s
+
+m48 leaves the slot after the read empty (case a) and lets a room booking
+pass after a back-invalidation pass (case b). m49 releases the reads of other
+domains in the held cycle of an urgent read (case c).
+
 Current result
 ~~~~~~~~~~~~~~
 
-The table holds 47 rows: 41 live ones and six retired as ``line-gone`` (m06,
+The table holds 49 rows: 43 live ones and six retired as ``line-gone`` (m06,
 m12, m13, m14, m16 and m25). Every row belongs to a CI unit.
 ``make mutants`` with ``JOBS=3`` ended with ``PASS: every CI row was killed or
 waived``. It killed 30 live rows, proved m19, m39 and m40 equivalent, showed
