@@ -918,6 +918,38 @@ module rl_home_issue
       );
   end
 
+  // Count the intervals without room in the wait of each pass that books room: the one open when
+  // it became ready or was last kept back by an older urgent pass, and one for each later fall
+  // of room_i. The room-booking term of the interface specification (FLUSH_DOMAIN) allows one
+  // for each of the (N - 1) + (K + 1) grants and one more.
+  localparam int unsigned RoomIntervalBound = GrantBound + 1;
+
+  logic        room_last;
+  int unsigned room_intervals[Trackers];
+
+  always_ff @(posedge clk_i) begin
+    room_last <= !rst_ni || room_i;
+    for (int t = 0; t < Trackers; t++) begin
+      if (!rst_ni || !issue_req_i[t] || issue_gnt_o[t] || !books_room[t]) begin
+        room_intervals[t] <= 0;
+      end else if (fresh[t] || kept_reference[t]) begin
+        room_intervals[t] <= room_i ? 0 : 1;
+      end else begin
+        room_intervals[t] <= room_intervals[t] + ((room_last && !room_i) ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Trackers; t++) begin : gen_room_bound
+    assert property (@(posedge clk_i) disable iff (!rst_ni) room_intervals[t] <= RoomIntervalBound)
+    else
+      $error(
+          "rl_home_issue: tracker %0d waited through %0d intervals without room",
+          t,
+          room_intervals[t]
+      );
+  end
+
   // verilator lint_on SYNCASYNCNET
 `endif
 
