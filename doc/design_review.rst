@@ -1578,3 +1578,98 @@ under all-hit traffic, which holds only while both kinds wait, and the test
 plan's ``hold_turn_kept`` figures came from the arbiter that took turns. Both
 were corrected. It did not run the slot proof at 4 trackers or any test of
 the large build.
+
+Room bookings beside a held urgent pass
+---------------------------------------
+
+With every cycle that could book given to a read, write-back passes are
+overtaken by reads far more often than when the two kinds took turns, and
+under random all-hit traffic they now turn urgent. Random all-hit traffic
+with every request credit in use (``all_hit_random_full_queue``) still lost a
+lookup in some 4,000-cycle windows: 3,499 or 3,498 instead of 3,500 at a few
+seeds of each build. Prints in the issue arbiter showed one picture at every
+empty slot outside the migration slot. A read of domain D issued in cycle n.
+In cycle n + 1 an urgent write-back pass of D was held, and it kept back every
+younger room booking, so the 21 waiting write-backs of the three other
+domains, with their data in and room, could not issue. The waiting reads were
+all of D, and no read may book in the cycle after a booking, so the slot went
+empty. The urgent pass issued in cycle n + 2.
+
+The change lets the room bookings of other domains go in a cycle after a
+tracker pass in which every urgent pass is held. Such a booking follows a
+tracker grant of the held domain, which is one of the (N - 1) + (K + 1)
+grants of the wait bound, and it can issue only if that grant left room, so
+the two open at most one interval without room and the room-booking term
+(5,221 cycles) stands. After a back-invalidation pass nothing changes,
+because at most one older back-invalidation pass is granted in a pass's wait
+and it is not among those grants, so the term would grow by one interval. A
+held urgent read still keeps the reads of other domains back, because a
+booking in the held cycle leaves the next cycle to no read while the urgent
+read, no longer held, blocks every younger pass.
+
+The first proposal let the other domains' room bookings pass each held urgent
+pass separately. A fresh review, made before the RTL was merged, worked cases
+through it and its prototype (rows Y1 to Y5). Its prototype put the compare
+of each tracker's domain with the held domain into every row's keep-back
+term, and ``make synth`` of the small build ended at -227 ps. The rule that is
+built asks instead whether every urgent pass is held, which each tracker
+registers a cycle ahead for its own domain. It allows a subset of the grants
+of the first proposal, so the review's bound argument covers it. When urgent
+passes of two domains wait and one of them is held, nothing is relaxed, and
+the slot can still stay empty in that case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - The proof checker's own keep-back model (``rl_check_issue``) kept the
+       old rule, so it counted the relaxed slots as held and the grant proofs
+       showed a weaker statement than the arbiter's.
+     - verification gap
+     - The checker's keep-back term follows the new rule, from its own port
+       history.
+     - ``issue_grants_t3``, ``issue_grants_t4``, ``issue_slots_t3``
+   * - Y2
+     - ``make formal-equiv`` compares the arbiter with an earlier one under
+       rule files, and it failed at step 4 on the change.
+     - verification gap
+     - A further rule file applies the same change to the earlier arbiter.
+     - ``make formal-equiv``
+   * - Y3
+     - Nothing checked the room-booking term. The proof harness leaves room
+       free and counts no intervals, and the home unit testbench ties room
+       high.
+     - verification gap
+     - A simulation counter in ``rl_home_issue`` counts, for each waiting
+       pass that books room, the interval open when it became ready or was
+       last kept back and each later fall of room, and checks them against
+       (N - 1) + (K + 1) + 1. The new unit testbench of the arbiter drives
+       the relaxed cycle, the hold after a back-invalidation pass and a held
+       urgent read.
+     - every simulation, ``unit/home_issue``
+   * - Y4
+     - The interface specification derived the 96 intervals from the room
+       bookings in a wait, which the change can raise above 95, and the
+       testbench's term said the same.
+     - derivation text
+     - Both count the intervals by the grants of the wait, with a relaxed
+       booking counted with the tracker grant before it.
+     - interface specification (FLUSH_DOMAIN)
+   * - Y5
+     - Row R5 said that no pass that issues while an urgent pass is held can
+       take what it needs in the next cycle. A relaxed booking can take the
+       last room, so once a pass is urgent, other domains' room bookings can
+       delay it by up to 52 cycles for each tracker grant of its own domain,
+       and whether they may go depends on whether its domain last issued a
+       tracker or a back-invalidation pass.
+     - minor (isolation)
+     - Accepted within the pass-issue terms and the limits of isolation
+       that the interface specification states. The microarchitecture
+       describes the exception.
+     - ``hold_turn_kept``, ``flush_request_storm``

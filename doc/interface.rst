@@ -1426,9 +1426,12 @@ exceptions.
    * - books room (fill, WRITEBACK's pass, RD_SHARED snoop data)
      - 229 + 96 x 52 = 5,221
      - and at most 96 intervals without write-queue room, one open when the
-       pass becomes ready and one after each of the 95 room bookings that
-       can be granted in the wait, each ended within 52 cycles by the write
-       queue's age limit of 32 cycles and its bubble
+       pass becomes ready and one after each of the 95 grants that the wait
+       allows, each ended within 52 cycles by the write queue's age limit
+       of 32 cycles and its bubble (a room booking of another domain that
+       issues while the pass is held after its own domain's tracker pass
+       counts with that grant, because it can issue only if that grant
+       left room, so the two open at most one interval)
 
 The term of a pass that books room assumes that the write-back buffer is not
 full. While it is, the pass also waits for memory's write responses, which

@@ -343,14 +343,15 @@ own domain, or when P books data-out cycles and the grant booked too. The
 count is taken a cycle late from the registered grant, the registered
 resource flag and the hold and ``booked_last`` of the next cycle, and it
 clears when the pass is fresh. After K overtakes P is urgent. An urgent pass
-keeps back, in every cycle, the younger passes of its own domain, the
-younger bookings if it books and the younger room bookings if it books room,
-so only an older pass can hold it. While it is neither held nor kept back,
+keeps back, in every cycle, the younger passes of its own domain and the
+younger bookings if it books, so only an older pass can hold it. It keeps
+back the younger room bookings if it books room, in every cycle but the one
+described below. While it is neither held nor kept back,
 and has room if it books room, it also blocks every younger pass. Its
 data-out credits are left out of that term to keep ``can_book`` off the
 path, so an urgent booking pass that waits for credits blocks every younger
-pass. While an urgent pass is held, younger passes of other domains that take
-none of its resources may issue, which keeps the slot in use. In a cycle after
+pass. While an urgent pass is held, younger passes of other domains that it
+does not keep back may issue, which keeps the slot in use. In a cycle after
 a tracker pass in which every urgent pass is held, the room bookings of other
 domains are not kept back either. Under random all-hit traffic the urgent pass
 is often a write-back that an older read of its own domain has just held, and

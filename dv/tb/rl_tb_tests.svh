@@ -1536,7 +1536,8 @@ function automatic int unsigned room_wait();
 endfunction
 
 // Pass-issue term of a pass that books room. Room can be low when the pass comes ready, and it
-// can go again at each of the at most N + K room bookings granted in the wait.
+// can go again after each of the at most N + K grants in the wait. A room booking that passes a
+// held urgent pass counts with the tracker grant of the held domain just before it.
 function automatic int unsigned room_issue_term();
   return pass_issue_term() + (issue_grant_bound() + 1) * room_wait();
 endfunction
