@@ -1840,6 +1840,17 @@ observation port.
        held a request credit at the end of any counted cycle, or if a
        WB_PULL's first beat waited while the data-in link was free. It
        prints the requests sent and the first lookups of each kind.
+   * - ``all_hit_random_shared``
+     - the traffic of ``all_hit_random_full_queue``, with each read chosen
+       at random as RD_SHARED or RD_UNIQUE. No other core holds a line, so
+       an RD_SHARED must be granted E. When a request next picks a line
+       that its core holds E, the core stores to it without a message and
+       sends WRITEBACK as for an M line. The test has the checks of
+       ``all_hit_random_full_queue``, 3,500 first lookups in each window
+       included. It also fails unless 45 % to 55 % of the reads sent in the
+       windows are RD_SHARED, unless every RD_SHARED granted in the windows
+       is granted E, and unless some lines were stored from E and written
+       back in the windows.
 
 The ports show neither the push of a back-invalidation entry nor a pass that
 is turned back. The push tests therefore count a round as turned back when

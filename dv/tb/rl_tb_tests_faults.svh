@@ -335,10 +335,24 @@ task automatic test_all_hit_random_windows();
   fault_hit_judge("all_hit_random", counts);
 endtask
 
+// Read mixes of the full-queue tests
+typedef enum {
+  FullReadsUnique,
+  FullReadsHalfShared
+} full_mix_e;
+
+// Requests that the full-queue top-up sent, and the silent stores of the shared mix
+typedef struct {
+  int unsigned unique_reads;
+  int unsigned shared_reads;
+  int unsigned writebacks;
+  int unsigned silent_stores;
+  int unsigned silent_writebacks;
+} full_sent_t;
+
 // Keep a request waiting at the mesh stop for each request credit it holds and one more, each
 // for a random line of a random core
-function automatic void fault_full_top_up(ref int unsigned queued_reads,
-                                          ref int unsigned queued_writebacks);
+function automatic void fault_full_top_up(full_mix_e mix, ref full_sent_t sent);
   int unsigned queued;
   int unsigned per_domain;
   queued = 0;
@@ -348,31 +362,66 @@ function automatic void fault_full_top_up(ref int unsigned queued_reads,
     int unsigned core;
     int unsigned index;
     line_addr_t addr;
+    bit stored;
     core  = traffic_rng.below(NumCores);
     index = core / 4 + per_domain * traffic_rng.below(64 / per_domain);
     addr  = fault_hit_line(core % 4 + 1, index);
+
+    // Store to an E line without a message, so that it goes back as a WRITEBACK like an M line
+    stored = 1'b0;
+    if (mix == FullReadsHalfShared && cores[core].state_of(addr) == MesiE) begin
+      stored = cores[core].store(addr);
+      if (stored) sent.silent_stores++;
+    end
+
     if (cores[core].state_of(addr) == MesiM && cores[core].can_issue(ReqWriteback, addr)) begin
       void'(cores[core].issue(ReqWriteback, addr));
-      queued_writebacks++;
+      sent.writebacks++;
+      if (stored) sent.silent_writebacks++;
       queued++;
     end else if (cores[core].holds(addr) == MesiI && cores[core].can_issue(ReqRdUnique, addr)) begin
-      void'(cores[core].issue(ReqRdUnique, addr));
-      queued_reads++;
+      // Draw the read's kind only in the shared mix, so that the RD_UNIQUE mix keeps its sequence
+      if (mix == FullReadsHalfShared && traffic_rng.chance(50)) begin
+        void'(cores[core].issue(ReqRdShared, addr));
+        sent.shared_reads++;
+      end else begin
+        void'(cores[core].issue(ReqRdUnique, addr));
+        sent.unique_reads++;
+      end
       queued++;
     end
   end
 endfunction
 
-// All-hit traffic with every request credit in use reaches 7 lookups in 8 cycles in every window
-task automatic test_all_hit_random_full_queue();
+// Count the RD_SHARED grants on the data-out link at their first beat, and those granted E
+function automatic void fault_full_count_shared(ref int unsigned grants, ref int unsigned exclusive);
+  int unsigned core;
+  int unsigned txn;
+  if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
+  core = int'(dout_flit_o.core);
+  txn  = int'(dout_flit_o.txn);
+  if (core >= cores.size() || !cores[core].txns.exists(txn)) return;
+  if (cores[core].txns[txn].op != ReqRdShared) return;
+  grants++;
+  if (dout_flit_o.state == MesiE) exclusive++;
+endfunction
+
+// All-hit traffic with every request credit in use, with the reads of the given mix
+task automatic fault_full_queue(full_mix_e mix, string name);
   int unsigned counts[4];
   int unsigned sent_reads[4];
+  int unsigned sent_shared[4];
   int unsigned sent_writebacks[4];
   int unsigned first_reads[4];
   int unsigned first_writebacks[4];
   int unsigned stretch;
-  int unsigned queued_reads;
-  int unsigned queued_writebacks;
+  full_sent_t queued;
+  int unsigned window_stores;
+  int unsigned window_store_writebacks;
+  int unsigned shared_grants;
+  int unsigned shared_exclusive;
+  int unsigned reads_sent;
+  int unsigned shared_sent;
   int unsigned unused_credit_cycles;
   int unsigned fewest_in_use;
   longint unsigned in_use_sum;
@@ -394,12 +443,11 @@ task automatic test_all_hit_random_full_queue();
   fault_hit_place();
 
   // Warm up with every request credit in use
-  reads = memory.reads;
-  queued_reads = 0;
-  queued_writebacks = 0;
+  reads  = memory.reads;
+  queued = '{default: 0};
   mesh.clear_din_loop();
   for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
-    fault_full_top_up(queued_reads, queued_writebacks);
+    fault_full_top_up(mix, queued);
     tick(1);
   end
   warm_reads = memory.reads - reads;
@@ -411,19 +459,24 @@ task automatic test_all_hit_random_full_queue();
   pulls_seen = 0;
   prompt_beats = 0;
   idle_link_pulls = 0;
+  shared_grants = 0;
+  shared_exclusive = 0;
+  window_stores = queued.silent_stores;
+  window_store_writebacks = queued.silent_writebacks;
   din_starved = mesh.din_starved;
   pulls = 0;
   foreach (cores[core]) pulls += cores[core].pulls;
   foreach (counts[window]) begin
     counts[window] = 0;
     sent_reads[window] = 0;
+    sent_shared[window] = 0;
     sent_writebacks[window] = 0;
     first_reads[window] = 0;
     first_writebacks[window] = 0;
     stretch = 0;
     for (int unsigned cycle = 0; cycle < 4000; cycle++) begin
       int unsigned pulls_now;
-      fault_full_top_up(queued_reads, queued_writebacks);
+      fault_full_top_up(mix, queued);
       tick(1);
       if (obs_o.issue_valid && obs_o.issue_first) begin
         counts[window]++;
@@ -434,11 +487,13 @@ task automatic test_all_hit_random_full_queue();
       if (mesh.req_valid) begin
         if (mesh.req_flit.op == ReqWriteback) sent_writebacks[window]++;
         else sent_reads[window]++;
+        if (mesh.req_flit.op == ReqRdShared) sent_shared[window]++;
       end
       if (mesh.req_credits > 0) unused_credit_cycles++;
       if (SpecReqCredits - mesh.req_credits < fewest_in_use)
         fewest_in_use = SpecReqCredits - mesh.req_credits;
       in_use_sum += SpecReqCredits - mesh.req_credits;
+      if (mix == FullReadsHalfShared) fault_full_count_shared(shared_grants, shared_exclusive);
 
       // Count the WB_PULLs whose beat 0 went out in the same step, and those that waited while
       // the data-in link was free
@@ -458,19 +513,33 @@ task automatic test_all_hit_random_full_queue();
         stretch = 0;
       end
     end
-    tb_info($sformatf(
-            "window %0d: %0d lookups in 4000 cycles (%0d reads, %0d write-backs), %0d RD_UNIQUE and %0d WRITEBACK sent",
-            window, counts[window], first_reads[window], first_writebacks[window],
-            sent_reads[window], sent_writebacks[window]));
+    if (mix == FullReadsHalfShared)
+      tb_info($sformatf(
+              "window %0d: %0d lookups in 4000 cycles (%0d reads, %0d write-backs), %0d RD_UNIQUE, %0d RD_SHARED and %0d WRITEBACK sent",
+              window, counts[window], first_reads[window], first_writebacks[window],
+              sent_reads[window] - sent_shared[window], sent_shared[window],
+              sent_writebacks[window]));
+    else
+      tb_info($sformatf(
+              "window %0d: %0d lookups in 4000 cycles (%0d reads, %0d write-backs), %0d RD_UNIQUE and %0d WRITEBACK sent",
+              window, counts[window], first_reads[window], first_writebacks[window],
+              sent_reads[window], sent_writebacks[window]));
   end
+  window_stores = queued.silent_stores - window_stores;
+  window_store_writebacks = queued.silent_writebacks - window_store_writebacks;
 
   // Report the stimulus as it ran
   tb_info($sformatf(
           "request credits in use: at least %0d of %0d, %0d.%02d on average, %0d of 16000 cycles with a credit held by the mesh stop",
           fewest_in_use, SpecReqCredits, in_use_sum / 16000, (in_use_sum % 16000) * 100 / 16000,
           unused_credit_cycles));
-  tb_info($sformatf("requests queued after the placement: %0d RD_UNIQUE, %0d WRITEBACK",
-                    queued_reads, queued_writebacks));
+  if (mix == FullReadsHalfShared)
+    tb_info($sformatf(
+            "requests queued after the placement: %0d RD_UNIQUE, %0d RD_SHARED, %0d WRITEBACK",
+            queued.unique_reads, queued.shared_reads, queued.writebacks));
+  else
+    tb_info($sformatf("requests queued after the placement: %0d RD_UNIQUE, %0d WRITEBACK",
+                      queued.unique_reads, queued.writebacks));
   tb_info($sformatf(
           "%0d of %0d WB_PULLs had beat 0 on the link in the next cycle, %0d waited with the link free",
           prompt_beats, pulls_seen, idle_link_pulls));
@@ -485,11 +554,47 @@ task automatic test_all_hit_random_full_queue();
   expect_true(mesh.din_returns > 0 && mesh.din_return_min == 2 && mesh.din_return_max == 2,
               $sformatf("data-in credits returned %0d to %0d cycles after their beats, expected 2",
                         mesh.din_return_min, mesh.din_return_max));
+
+  // Check that the shared mix sent what it should, and that no other core held its lines
+  if (mix == FullReadsHalfShared) begin
+    reads_sent  = 0;
+    shared_sent = 0;
+    foreach (counts[window]) begin
+      reads_sent  += sent_reads[window];
+      shared_sent += sent_shared[window];
+    end
+    tb_info($sformatf(
+            "windows: %0d of %0d reads sent were RD_SHARED, %0d RD_SHARED granted, %0d of them E",
+            shared_sent, reads_sent, shared_grants, shared_exclusive));
+    tb_info($sformatf("windows: %0d E lines stored without a message, %0d of them written back at once",
+                      window_stores, window_store_writebacks));
+    expect_true(reads_sent > 0 && shared_sent * 100 >= reads_sent * 45 &&
+                shared_sent * 100 <= reads_sent * 55, $sformatf(
+                "stimulus: %0d of %0d reads sent in the windows were RD_SHARED, expected 45%% to 55%%",
+                shared_sent, reads_sent));
+    expect_true(shared_grants > 0 && shared_exclusive == shared_grants, $sformatf(
+                "%0d of %0d RD_SHARED grants in the windows were E, expected every one",
+                shared_exclusive, shared_grants));
+    expect_true(window_stores > 0 && window_store_writebacks > 0, $sformatf(
+                "stimulus: %0d silent stores to E lines in the windows, %0d written back at once",
+                window_stores, window_store_writebacks));
+  end
+
   expect_true(memory.reads == reads, $sformatf(
               "no memory read after the placement (%0d in the warm-up, %0d in the windows)",
               warm_reads, memory.reads - reads - warm_reads));
   wait_idle(20000);
-  fault_hit_judge("all_hit_random_full_queue", counts);
+  fault_hit_judge(name, counts);
+endtask
+
+// All-hit traffic with every request credit in use reaches 7 lookups in 8 cycles in every window
+task automatic test_all_hit_random_full_queue();
+  fault_full_queue(FullReadsUnique, "all_hit_random_full_queue");
+endtask
+
+// The same with half the reads RD_SHARED, each granted E, stored to and written back
+task automatic test_all_hit_random_shared();
+  fault_full_queue(FullReadsHalfShared, "all_hit_random_shared");
 endtask
 
 // Wait until some cores hold a number of snoops back
@@ -818,6 +923,7 @@ task automatic run_fault_test(input string name, output bit found);
     "binv_second_entry": test_binv_second_entry();
     "all_hit_random_windows": test_all_hit_random_windows();
     "all_hit_random_full_queue": test_all_hit_random_full_queue();
+    "all_hit_random_shared": test_all_hit_random_shared();
     default: found = 1'b0;
   endcase
 endtask
