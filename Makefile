@@ -123,11 +123,11 @@ FORMAL_ISSUE_LIMIT ?= 3600
 
 # The issue arbiter against the one of FORMAL_EQUIV_COMMIT, which is read from the history at run
 # time, outside CI because a shallow clone may not hold that commit. The changes of each file in
-# FORMAL_EQUIV_RULE are applied to the earlier arbiter, so that a booking rule changed since that
-# commit is the same on both sides.
+# FORMAL_EQUIV_RULE are applied to the earlier arbiter, so that a rule changed since that commit
+# is the same on both sides.
 FORMAL_EQUIV_SBY    = $(sort $(wildcard dv/formal/issue_equiv_*.sby))
 FORMAL_EQUIV_COMMIT ?= 091cc33
-FORMAL_EQUIV_RULE   ?= dv/formal/prev_issue_reads_first.txt
+FORMAL_EQUIV_RULE   ?= dv/formal/prev_issue_reads_first.txt dv/formal/prev_issue_held_room.txt
 FORMAL_EQUIV_LIMIT  ?= 1800
 FORMAL_EQUIV_DIR     = $(abspath $(BUILD_DIR))/formal/equiv
 

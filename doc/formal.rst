@@ -18,7 +18,7 @@ reached every minute, and its result and time when it ends. Each job writes
 its folder and log to ``build/formal/`` and gets a wall-clock limit of
 ``FORMAL_LIMIT`` seconds (600 by default), after which it is stopped. The
 command above raises the limit to 3,600 seconds, as CI does, because the
-issue arbiter's slot proof takes about 25 minutes alone and longer beside the
+issue arbiter's slot proof has taken up to 25 minutes alone and longer beside the
 tests, and on a loaded machine the constant-window proof has taken 14 minutes
 43 seconds and the lookup-path proof 9 minutes. The
 target fails when any job ends in anything but a pass, so a failed, undecided
@@ -108,7 +108,7 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 23 s
+     - 16 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
@@ -120,7 +120,7 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 12 min 18 s
+     - 12 min 40 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -132,10 +132,15 @@ constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
 own figures. The three rows of the issue arbiter are from one run of
-``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs
-alone, at a load average of 7 to 19, which took 12 minutes 50 seconds. The slot
-proof took 6 minutes 31 seconds before the arbiter's pick was restructured and
-25 minutes 12 seconds after it, at a load average of 2 to 10, before its
+``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs,
+beside a run of ``issue_slots_t4``, at a load average of 7 to 16, which took
+13 minutes 7 seconds. Earlier runs of the same command on the same checker,
+one for the grant jobs and one for the slot job, took 7 s, 18 s and 9 minutes
+16 seconds, the slot job beside one other proof at a load average of 5 to 12.
+Before the held urgent passes let other domains' room bookings go, the slot
+proof took 12 minutes 18 seconds at a load average of 7 to 19. It took 6
+minutes 31 seconds before the arbiter's pick was restructured and 25 minutes
+12 seconds after it, at a load average of 2 to 10, before its
 harness took its own checks as given (see `Issue arbiter wait bound`_).
 Without the copy invariants below, it took 29 minutes 42 seconds at a higher
 load and 48 minutes 21 seconds at that one. A step is one clock cycle from
@@ -950,28 +955,37 @@ first asks until it is granted:
   not waiting on an older urgent pass, held slots included. The bound is
   2 (T + K + 1) + 1.
 
-A pass waits on an older urgent pass while that pass keeps it back (its own
-domain, or both book data-out cycles, or both book room) or, as a booking
-pass that is not held, blocks it, and that pass lacks its resources or waits
-itself. Those cycles count toward the urgent pass's own wait. A pass that is
-kept back by a held urgent pass counts the cycle as held.
+A pass waits on an older urgent pass while that pass keeps it back or, as a
+booking pass that is not held, blocks it, and that pass lacks its resources or
+waits itself. Those cycles count toward the urgent pass's own wait. A pass
+that is kept back by a held urgent pass counts the cycle as held.
+
+An urgent pass keeps back the younger passes of its own domain, the younger
+passes that book data-out cycles when it books them too, and the younger room
+bookings when it books room. There is one exception. In a cycle in which a
+tracker pass set the hold (the grant of the cycle before was not a
+back-invalidation pass) and every urgent pass is held, the urgent passes do
+not keep back the room bookings of other domains, and these can be granted in
+the held slot. For such a pass the cycle is neither held nor spent waiting on
+an urgent pass, so a grant in it counts against the pass. The checker tells
+the two kinds of hold apart from its own record of the grants.
 
 The reduced size leaves out the full tracker count (48) and K = 47, and
 domains above 2. The pass fields that the arbiter does not read (address,
 core, transaction and flags) are free. The harness reads the arbiter's ports
 and, through hierarchical names, its waiting, age, overtake, urgent, hold and
 registered pass-kind registers, the copies of its grant, hold and tracker
-domains, and its kept-back matrix (``keeps_q``). It assumes that a grant
-answers the request of the same cycle, so a registered request stage in the
-arbiter needs the harness's history registers moved by one cycle.
+domains, the flags that tell for each tracker whether every urgent pass is of
+its domain (``urgent_of_domain_q``), and its kept-back matrix (``keeps_q``). It assumes
+that a grant answers the request of the same cycle, so a registered request
+stage in the arbiter needs the harness's history registers moved by one cycle.
 
 The bounds are carried by invariants of the arbiter's state and of the
 checker's own counters. Each is asserted in the grant jobs, so each is proved
 there. The checker asserts its invariants in simulation as well. The arbiter
 copies are stated in the harness only, and in simulation the arbiter's own
-assertions compare the grant and hold copies with their registers, each
-asking pass's domain with its copy, and the kept passes with a serial
-reference.
+assertions compare the grant and hold copies with their registers, each asking pass's domain with its copy, and the kept passes with a
+serial reference.
 
 .. list-table::
    :header-rows: 1
@@ -988,8 +1002,10 @@ reference.
        passes match what its ports showed in the cycle before.
    * - Arbiter copies
      - The copies of the grant, the hold and each tracker's domain equal
-       their originals, and each bit of the kept-back matrix is the term
-       that the cycle before gave it (checked in ``rl_fv_issue``).
+       their originals, the granted tracker's ``urgent_of_domain_q`` flag
+       tells whether every urgent pass that asked in the cycle before was of
+       its domain, and each bit of the kept-back matrix is the term that the cycle before gave it
+       (checked in ``rl_fv_issue``).
    * - Back-invalidation age
      - While a back-invalidation pass waits, its age against each tracker
        pass is the checker's, and it agrees with the tracker passes' order.
@@ -1051,7 +1067,7 @@ bound therefore needs the model checker to find the rest.
      - 4
      - slot bound, as ``issue_slots_t3``
      - abc pdr
-     - undecided after 25 minutes, before the arbiter's restructure,
+     - undecided, stopped at the limit of 60 minutes at frame 10,
        outside CI
 
 The first three jobs run in ``make formal``. Their run times are in the
@@ -1113,11 +1129,22 @@ no tracker reaches 12 slots, with abc bmc3, reached step 15 in 3 minutes and
 was stopped, so the largest slot count that can be reached is not known.
 
 A run of ``issue_slots_t4`` by sby alone, on 1 core, reached frame 9 in 25
-minutes without a result and was stopped, so the slot bound at 4 trackers is
-not proved. The slot job at 4 trackers was not split or run again. The slot
-job at 5 trackers was not run. With the grant bound at 5 trackers, k-induction took 1 minute 45
-seconds alone, and that job is not in the project. A bounded check of the slot
-bound alone, run by sby at 2 trackers, passed 40 steps.
+minutes without a result and was stopped, before the arbiter's restructure.
+After the held-room rule, ``make formal-issue`` with ``FORMAL_JOBS=1`` and
+its default limit of 3,600 seconds stopped the job at frame 10, at a load
+average of 7 to 33. The slot bound at 4 trackers is therefore not proved,
+and its job was not split. The slot job at 5 trackers was not run. With the
+grant bound at 5 trackers, k-induction took 1 minute 45 seconds alone, and
+that job is not in the project. A bounded check of the slot bound alone, run
+by sby at 2 trackers, passed 40 steps.
+
+The checker counts grants and slots, but not the intervals without room that
+the interface specification (FLUSH_DOMAIN) counts for its room-booking term.
+The exception for held urgent passes is limited to holds set by a tracker
+pass because of that term, so these proofs do not show why the limit is
+needed. A copy of the arbiter that applied the exception after every hold,
+run in the build folder by sby alone, passed ``issue_grants_t3`` and
+``issue_slots_t3`` (the latter in 7 minutes 21 seconds of processor time).
 
 The bounds at 48 trackers rest on the derivation in the interface
 specification (FLUSH_DOMAIN) and on the concurrent assertions at the end of
@@ -1137,18 +1164,44 @@ included, that ``issue_gnt_o``, ``binv_op_ready_o``, ``op_valid_o``, ``op_o``
 and ``book_o`` are equal. ``op_o`` is compared in full, also in cycles in
 which no pass is valid.
 
-The arbiter of commit 091cc33 lets reads and write-backs take turns in a
-cycle that could book, where this tree gives every such cycle to a read. The
-target therefore applies the rule files that ``FORMAL_EQUIV_RULE`` names
-(``dv/formal/prev_issue_reads_first.txt`` by default) to the earlier arbiter,
-so that both take the same rule and the proof still shows that the restructure
-kept the behaviour. In a rule file, each change is a run of lines that begin
-with ``-``, the text to find, followed by lines that begin with ``+``, the text
-that replaces it. A blank line or a ``#`` line ends a change, and the rest of
-each marked line is taken exactly, indentation included. A change whose text
-is not found exactly once stops the target with an error. With
-``FORMAL_EQUIV_RULE`` empty, the earlier arbiter is compared as the commit
-holds it, and ``issue_equiv_t3`` then fails at step 3.
+Two rules have changed since commit 091cc33. Its arbiter lets reads and
+write-backs take turns in a cycle that could book, where this tree gives every
+such cycle to a read. Its urgent passes also keep back the room bookings of
+other domains after a tracker pass's hold when every urgent pass is held,
+which this tree no longer does
+(see `Issue arbiter wait bound`_). The target therefore applies the rule files
+that ``FORMAL_EQUIV_RULE`` names to the earlier arbiter, in order, so that both
+take the same rules and the proof still shows that the restructure kept the
+behaviour. By default these are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule file
+     - Change to the earlier arbiter
+   * - ``dv/formal/prev_issue_reads_first.txt``
+     - The write-backs' turn is taken out of ``read_turn``.
+   * - ``dv/formal/prev_issue_held_room.txt``
+     - ``keeps_room`` is cleared for a pass that is not held when the hold
+       was set by a tracker pass (``held_valid`` set and ``binv_gnt_q``
+       clear) and every urgent pass is held.
+
+In a rule file, each change is a run of lines that begin with ``-``, the text
+to find, followed by lines that begin with ``+``, the text that replaces it. A
+blank line or a ``#`` line ends a change, and the rest of each marked line is
+taken exactly, indentation included. A change whose text is not found exactly
+once stops the target with an error, before any job runs. A rule that is
+applied twice stops it in this way too.
+
+Without the rule files the proof must fail, because the behaviour changed.
+With ``FORMAL_EQUIV_RULE`` empty, the earlier arbiter is compared as the
+commit holds it, and ``issue_equiv_t3`` then fails at step 3. With only the
+reads-first file, ``issue_equiv_t3`` and ``issue_equiv_t4`` end undecided,
+because their base case of 4 steps finds no difference and their induction
+step fails, so the target fails. A bounded copy of ``issue_equiv_t3`` to 16
+steps, run by sby alone, fails at step 4 on ``op_valid_o`` and ``op_o``. In that trace tracker 0 is urgent, books room and
+is held after the grant of tracker 2, and tracker 1, which is urgent too,
+books room and is of another domain, is kept back by the earlier arbiter only.
 
 You run the proof with::
 
@@ -1193,8 +1246,9 @@ outputs.
        what the ports showed in the cycle before, and so do the registered
        kinds of the later arbiter's waiting passes.
    * - Later arbiter's copies
-     - The copies of the grant, the hold and each tracker's domain and the
-       kept-back matrix are as `Issue arbiter wait bound`_ states them.
+     - The copies of the grant, the hold and each tracker's domain, the
+       granted tracker's ``urgent_of_domain_q`` flag and the kept-back matrix
+       are as `Issue arbiter wait bound`_ states them.
    * - Shared registers
      - The hold, both age matrices, the registered kinds, ``counted_q``, the
        preference flags, ``booked_last``, ``binv_turn``, ``last_read`` and
@@ -1223,26 +1277,29 @@ in which the flag is set and the domain is read.
      - 3
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-     - 1 min 16 s
+     - 12 s
    * - ``issue_equiv_t4.sby``
      - 4
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-     - 4 min 15 s
+     - 1 min 1 s
    * - ``issue_equiv_cover.sby``
      - 3
      - smtbmc (yices), cover to depth 16
-     - all seven reached, at steps 1 to 4
-     - 5 s
+     - all eight reached, at steps 1 to 4
+     - 2 s
 
 The run times are from one ``make formal-equiv FORMAL_JOBS=1`` run at a
-load average of 72 on the shared machine of eight cores.
+load average of 6 to 8 on the shared machine of eight cores. Before the
+held-room rule, the same target took 1 minute 16 seconds and 4 minutes 15
+seconds for the two proofs at a load average of 72.
 
 The cover job shows that the comparison is not vacuous. It reaches a grant
 of an urgent pass, a booking, a back-invalidation grant ahead of an older
 waiting tracker pass, a fresh pass kept back beside a grant, a pass blocked
-by an urgent one beside a grant, and an allowed pass of each kind passed over
-by the domain preference.
+by an urgent one beside a grant, an allowed pass of each kind passed over
+by the domain preference, and a grant of a room booking that passes an older
+held urgent room booking after a tracker pass's hold.
 
 The harness was also run against four copies of the restructured arbiter
 with one planted fault each, bounded to 14 steps by sby alone, and it failed
@@ -1263,25 +1320,26 @@ on each. The faults and the first failures were:
      - ``op_o``, step 3
 
 The faults were applied to copies in the build folder and are not in the
-project.
+project. These runs were made before the held-room rule and have not been
+repeated.
 
 With the define ``RL_FV_EQUIV_ROOM_FREE`` the harness drops the room decode
 and keeps only the assumptions of the wait bound harness, under which a pass
 that is neither a read, an upgrade, a fill nor a write-back may book room or
 not. Copies of both jobs with that define on their read line, run by sby
-alone, passed too (1 minute 30 seconds at 3 trackers and 3 minutes 31
-seconds at 4).
+alone with both rule files, passed too (48 seconds at 3 trackers and 2
+minutes 10 seconds at 4, at a load average of 12 to 30).
 
-A copy of the job at 5 trackers, run by sby alone, passed in 7 minutes 43
-seconds, and that job is not in the project. The proof covers 3 and 4
+A copy of the job at 5 trackers, run by sby alone with both rule files,
+passed in 8 minutes 33 seconds at a load average of 27 to 33, and that job is
+not in the project. The proof covers 3 and 4
 trackers (and 5 in that run) with K = T - 1, every domain value and the small
 build's other sizes. It does not cover 48 trackers, and the earlier
 arbiter's per-tracker credits with bits that differ, which no tracker drives
 since the restructure. Because the outputs are equal in every reachable
 state, the bounds that `Issue arbiter wait bound`_ proves for the
-restructured arbiter hold for the earlier one at the same sizes, and what
-was proved of the earlier arbiter at these sizes holds for the restructured
-one.
+restructured arbiter hold for the earlier one with the rule files applied, at
+the same sizes, and the reverse holds too.
 
 The equivalence checker was also tried on the same pair at 3 trackers, with
 each arbiter in a wrapper that holds the free inputs to the same rules by

@@ -56,7 +56,7 @@ def main():
     parser.add_argument("--out", required=True, help="file to write")
     parser.add_argument("--rule", action="append", default=[],
                         help="rule file of text changes to apply to the earlier arbiter, so that "
-                             "it takes the booking rule of the current one (can be repeated)")
+                             "it takes a rule of the current one (can be repeated)")
     args = parser.parse_args()
 
     # Read the file as the commit holds it

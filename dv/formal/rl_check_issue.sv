@@ -50,19 +50,22 @@ module rl_check_issue
   logic       [T-1:0] waiting;
   logic               binv_waiting_q;
   logic               issued_q;
+  logic               tracker_issued_q;
   domain_id_t         issued_domain_q;
   logic       [T-1:0] read_q;
   logic       [T-1:0] room_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      waiting        <= '0;
-      binv_waiting_q <= 1'b0;
-      issued_q       <= 1'b0;
+      waiting          <= '0;
+      binv_waiting_q   <= 1'b0;
+      issued_q         <= 1'b0;
+      tracker_issued_q <= 1'b0;
     end else begin
-      waiting        <= issue_req_i & ~issue_gnt_i;
-      binv_waiting_q <= binv_op_valid_i && !binv_op_ready_i;
-      issued_q       <= op_valid_i && op_ready_i;
+      waiting          <= issue_req_i & ~issue_gnt_i;
+      binv_waiting_q   <= binv_op_valid_i && !binv_op_ready_i;
+      issued_q         <= op_valid_i && op_ready_i;
+      tracker_issued_q <= issue_gnt_i != '0;
     end
     issued_domain_q <= op_i.domain;
     for (int t = 0; t < T; t++) begin
@@ -96,17 +99,22 @@ module rl_check_issue
   always_ff @(posedge clk_i) binv_before_q <= binv_before;
 
   // Find the passes that wait on an older urgent pass. An urgent pass keeps back the younger
-  // passes of its own domain, and the younger bookings or room bookings when it books them, in
-  // every cycle, and an urgent booking pass that is not held blocks every younger pass while it
-  // waits for credits. While it lacks its resources those cycles count toward its own wait, and
-  // while it is held they count as held cycles of the passes that it keeps back. Row t of each
-  // relation lists the passes p that act on pass t, so that each step works on whole rows.
+  // passes of its own domain, and the younger bookings or room bookings when it books them, and
+  // an urgent booking pass that is not held blocks every younger pass while it waits for credits.
+  // While it lacks its resources those cycles count toward its own wait, and while it is held
+  // they count as held cycles of the passes that it keeps back. Row t of each relation lists the
+  // passes p that act on pass t, so that each step works on whole rows.
+  //
+  // When a tracker pass set the hold and every urgent pass is held, the urgent passes let the
+  // younger room bookings of other domains go, so those passes neither wait on them nor count
+  // their held cycles as their own. After a back-invalidation pass they keep them back as before.
   logic [T-1:0]        books_data;
   logic [T-1:0]        books_room;
   logic [T-1:0][T-1:0] older_than;
   logic [T-1:0][T-1:0] same_domain;
   logic [T-1:0][T-1:0] keeps;
   logic [T-1:0][T-1:0] blocks;
+  logic [T-1:0]        room_keepers;
   logic [T-1:0]        kept_back;
   logic [T-1:0]        held_behind;
 
@@ -121,10 +129,11 @@ module rl_check_issue
         same_domain[t][p] = issue_op_i[p].domain == issue_op_i[t].domain;
       end
     end
+    room_keepers = (tracker_issued_q && (urgent_i & ~held) == '0) ? books_room & ~held : books_room;
     for (int t = 0; t < T; t++) begin
       keeps[t] = urgent_i & older_than[t]
           & (same_domain[t] | (books_data[t] ? books_data : '0)
-             | (books_room[t] ? books_room : '0));
+             | (books_room[t] ? room_keepers : '0));
       blocks[t] = keeps[t] | (urgent_i & older_than[t] & books_data & ~held);
     end
     kept_back   = '0;

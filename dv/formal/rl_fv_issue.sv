@@ -164,7 +164,14 @@ module rl_fv_issue
         || dut.held_domain_copy_q != {ArbiterCopies{dut.held_domain}})
       copies_ok = 1'b0;
     for (int t = 0; t < T; t++) begin
+      logic of_domain;
       if (dut.domain_q[t] != op_q[t].domain) copies_ok = 1'b0;
+      of_domain = 1'b1;
+      for (int p = 0; p < T; p++) begin
+        if (dut.urgent_q[p] && asked_q[p] && op_q[p].domain != op_q[t].domain) of_domain = 1'b0;
+      end
+      // Only the granted tracker's flag is read, and no flag is set up before a grant
+      if (granted_q[t] && dut.urgent_of_domain_q[t] != of_domain) copies_ok = 1'b0;
       for (int p = 0; p < T; p++) begin
         logic same;
         logic related;

@@ -206,6 +206,16 @@ module rl_fv_issue_equiv
       assert (dut.held_valid_copy_q == {ArbiterCopies{dut.held_valid}});
       assert (dut.held_domain_copy_q == {ArbiterCopies{dut.held_domain}});
       for (int t = 0; t < T; t++) begin
+        logic of_domain;
+        of_domain = 1'b1;
+        for (int p = 0; p < T; p++) begin
+          if (dut.urgent_q[p] && (waiting_q[p] || granted_q[p])
+              && op_q[p].domain != op_q[t].domain)
+            of_domain = 1'b0;
+        end
+        if (granted_q[t]) assert (dut.urgent_of_domain_q[t] == of_domain);
+      end
+      for (int t = 0; t < T; t++) begin
         assert (dut.domain_q[t] == op_q[t].domain);
         for (int p = 0; p < T; p++) begin
           logic same;
@@ -245,6 +255,20 @@ module rl_fv_issue_equiv
     end
   end
 
+  // Find a grant that passes a held urgent room booking after a tracker pass's hold
+  logic passed_held;
+
+  always_comb begin
+    passed_held = 1'b0;
+    for (int t = 0; t < T; t++) begin
+      for (int p = 0; p < T; p++) begin
+        if (issue_gnt[t] && dut.urgent[p] && dut.issue_held[p] && dut.older[p][t]
+            && dut.books_room_q[p] && dut.books_room[t] && dut.urgent_all_held[0])
+          passed_held = 1'b1;
+      end
+    end
+  end
+
   // Reach the cases that set the restructured terms apart, so the comparison is not vacuous
   always_comb begin
     if (rst_ni) begin
@@ -255,6 +279,7 @@ module rl_fv_issue_equiv
       cover ((dut.candidate & ~dut.unblocked_case[room_i]) != '0 && issue_gnt != '0);
       cover ((dut.allowed & ~dut.is_read & ~dut.prefer_other) != '0 && issue_gnt != '0 && !book);
       cover ((dut.allowed & dut.is_read & ~dut.prefer_read) != '0 && book);
+      cover (passed_held);
     end
   end
 
