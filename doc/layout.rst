@@ -492,19 +492,19 @@ load and on the number of units laid out beside it.
      - 24.1
    * - ``rl_home``
      - small
-     - 4cda033
-     - 172,286
-     - 244.9
-     - 690.6
-     - 47.3
-     - 19.5
-     - 644.9
-     - 1,384.7
-     - 173.3
-     - 124.3
+     - 67ba4a5
+     - 174,161
+     - 175.2
+     - 649.2
+     - 49.2
+     - 19.6
+     - 739.0
+     - 1,371.5
+     - 276.4
+     - 175.4
      - 0
      - proved
-     - 5.9
+     - 17.3
    * - ``rl_data_array``
      - small
      - 1feca6b
@@ -612,19 +612,19 @@ load and on the number of units laid out beside it.
      - 34.3
    * - ``rl_home``
      - large
-     - 4cda033
-     - 187,405
-     - 254.9
-     - 680.3
-     - 34.3
-     - 20.0
-     - 750.2
-     - 1,413.3
-     - 162.6
-     - 123.8
+     - 67ba4a5
+     - 188,702
+     - 210.5
+     - 660.5
+     - 48.9
+     - 20.1
+     - 676.6
+     - 1,377.9
+     - 194.6
+     - 134.7
      - 0
      - proved
-     - 7.5
+     - 20.6
    * - ``rl_snoop_filter``
      - large
      - f83cd31

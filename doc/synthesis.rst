@@ -91,12 +91,14 @@ Results
 -------
 
 Both builds were synthesized with ``make -k synth-small synth-large
-SYNTH_THREADS=2`` on commit 4cda033, with the reset's release timed. The RTL
-that synthesis reads is the same on that commit as in this tree. Both builds
-meet the clock in both figures, with no failing endpoint, so ``make synth``
-passes.
+SYNTH_THREADS=2`` on commit 67ba4a5, with the reset's release timed. The RTL
+that synthesis reads is the same on that commit as in this tree, whose later
+RTL changes are in simulation-only code. Both builds meet the clock by the
+layout estimate, but the static report ends with negative slack on both, so
+``make synth`` fails (README, known issues). A run of the small build with
+the default thread count gave the same figures.
 
-.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit 4cda033
+.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit 67ba4a5
    :header-rows: 1
 
    * - Build
@@ -108,21 +110,28 @@ passes.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 411,413
-     - 62,908
-     - 315,233
+     - 416,072
+     - 62,956
+     - 315,509
      - 521
-     - 49
-     - 124.0
-     - 0
+     - 134
+     - -29.4
+     - 4
    * - large
-     - 526,163
-     - 79,066
-     - 1,048,137
+     - 550,316
+     - 79,117
+     - 1,049,451
      - 841
-     - 3
-     - 86.7
-     - 0
+     - 5
+     - -92.3
+     - 48
+
+The small build's failing endpoints are tracker phase registers of the home
+engine, reached from the issue arbiter's waiting flags and hold copies. The
+large build's are the trackers' ``books_room_q`` registers, reached from the
+home request queue. Both paths cross nets of 40 to 80 loads that the static
+report takes unbuffered. The layout of ``rl_home`` on the same commit meets
+setup at both corners (Layout guide).
 
 The area includes the macros, which take 256,233 um2 of the small build and
 972,552 um2 of the large one by their Liberty areas and the counts below.
@@ -295,7 +304,7 @@ synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
 ``smoke_mix``). Both checks pass on both builds with the netlists of commit
-4cda033 (``make netlist``). The runs are untimed, so they show the function
+67ba4a5 (``make netlist``). The runs are untimed, so they show the function
 and the reset of the netlist, not its timing.
 
 What was not run
