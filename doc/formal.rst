@@ -108,19 +108,19 @@ Proofs
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 16 s
+     - 33 s
    * - ``issue_grants_t3.sby``
      - issue arbiter grant bound and its invariants, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - smtbmc (yices), k-induction
      - proved unbounded
-     - 7 s
+     - 5 s
    * - ``issue_slots_t3.sby``
      - issue arbiter slot bound, 3 trackers
      - ``rl_fv_issue``, ``rl_check_issue``
      - abc pdr
      - proved unbounded, with the invariants of ``issue_grants_t3``
-     - 12 min 40 s
+     - 6 min 50 s
 
 Run times are wall-clock times from one ``make formal`` run with
 ``FORMAL_JOBS=3`` on a shared machine of eight cores at a load average of 40
@@ -131,13 +131,12 @@ run of those two jobs alone, ``make formal`` with ``FORMAL_JOBS=2`` and
 constant-window proof took 2 minutes 54 seconds in an earlier
 run and 14 minutes 43 seconds in this one, so at this load it passes only
 with the raised limit. The rows of the lookup-path and victim-pick proofs keep their
-own figures. The three rows of the issue arbiter are from one run of
-``dv/formal/run_formal.py`` with ``--jobs 1 --limit 3600`` on those jobs,
-beside a run of ``issue_slots_t4``, at a load average of 7 to 16, which took
-13 minutes 7 seconds. Earlier runs of the same command on the same checker,
-one for the grant jobs and one for the slot job, took 7 s, 18 s and 9 minutes
-16 seconds, the slot job beside one other proof at a load average of 5 to 12.
-Before the held urgent passes let other domains' room bookings go, the slot
+own figures. The three rows of the issue arbiter are from two runs of
+``dv/formal/run_formal.py``, one with ``--jobs 2`` for the grant jobs and one
+with ``--jobs 1 --limit 3600`` for the slot job, at a load average of 4 to 8.
+An earlier form of the held-room rule, which let the room bookings pass each
+held urgent pass, proved in 7 s, 18 s and 9 minutes 16 seconds. Before the
+held urgent passes let other domains' room bookings go, the slot
 proof took 12 minutes 18 seconds at a load average of 7 to 19. It took 6
 minutes 31 seconds before the arbiter's pick was restructured and 25 minutes
 12 seconds after it, at a load average of 2 to 10, before its
@@ -1130,9 +1129,10 @@ was stopped, so the largest slot count that can be reached is not known.
 
 A run of ``issue_slots_t4`` by sby alone, on 1 core, reached frame 9 in 25
 minutes without a result and was stopped, before the arbiter's restructure.
-After the held-room rule, ``make formal-issue`` with ``FORMAL_JOBS=1`` and
-its default limit of 3,600 seconds stopped the job at frame 10, at a load
-average of 7 to 33. The slot bound at 4 trackers is therefore not proved,
+On the earlier form of the held-room rule, ``make formal-issue`` with
+``FORMAL_JOBS=1`` and its default limit of 3,600 seconds stopped the job at
+frame 10, at a load average of 7 to 33. It was not run on this tree's
+arbiter. The slot bound at 4 trackers is therefore not proved,
 and its job was not split. The slot job at 5 trackers was not run. With the
 grant bound at 5 trackers, k-induction took 1 minute 45 seconds alone, and
 that job is not in the project. A bounded check of the slot bound alone, run
@@ -1142,8 +1142,8 @@ The checker counts grants and slots, but not the intervals without room that
 the interface specification (FLUSH_DOMAIN) counts for its room-booking term.
 The exception for held urgent passes is limited to holds set by a tracker
 pass because of that term, so these proofs do not show why the limit is
-needed. A copy of the arbiter that applied the exception after every hold,
-run in the build folder by sby alone, passed ``issue_grants_t3`` and
+needed. A copy of the earlier form of the arbiter that applied the exception
+after every hold, run by sby alone, passed ``issue_grants_t3`` and
 ``issue_slots_t3`` (the latter in 7 minutes 21 seconds of processor time).
 
 The bounds at 48 trackers rest on the derivation in the interface
@@ -1196,12 +1196,9 @@ applied twice stops it in this way too.
 Without the rule files the proof must fail, because the behaviour changed.
 With ``FORMAL_EQUIV_RULE`` empty, the earlier arbiter is compared as the
 commit holds it, and ``issue_equiv_t3`` then fails at step 3. With only the
-reads-first file, ``issue_equiv_t3`` and ``issue_equiv_t4`` end undecided,
-because their base case of 4 steps finds no difference and their induction
-step fails, so the target fails. A bounded copy of ``issue_equiv_t3`` to 16
-steps, run by sby alone, fails at step 4 on ``op_valid_o`` and ``op_o``. In that trace tracker 0 is urgent, books room and
-is held after the grant of tracker 2, and tracker 1, which is urgent too,
-books room and is of another domain, is kept back by the earlier arbiter only.
+reads-first file, ``issue_equiv_t3`` ends undecided after 14 s, because its
+base case of 4 steps finds no difference and its induction step fails, so the
+target fails.
 
 You run the proof with::
 
@@ -1277,12 +1274,12 @@ in which the flag is set and the domain is read.
      - 3
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-     - 12 s
+     - 20 s
    * - ``issue_equiv_t4.sby``
      - 4
      - smtbmc (yices), k-induction of depth 4
      - proved unbounded
-     - 1 min 1 s
+     - 2 min 4 s
    * - ``issue_equiv_cover.sby``
      - 3
      - smtbmc (yices), cover to depth 16
@@ -1290,7 +1287,7 @@ in which the flag is set and the domain is read.
      - 2 s
 
 The run times are from one ``make formal-equiv FORMAL_JOBS=1`` run at a
-load average of 6 to 8 on the shared machine of eight cores. Before the
+load average of 4 to 8 on the shared machine of eight cores. Before the
 held-room rule, the same target took 1 minute 16 seconds and 4 minutes 15
 seconds for the two proofs at a load average of 72.
 
