@@ -1585,9 +1585,11 @@ Room bookings beside a held urgent pass
 With every cycle that could book given to a read, write-back passes are
 overtaken by reads far more often than when the two kinds took turns, and
 under random all-hit traffic they now turn urgent. Random all-hit traffic
-with every request credit in use (``all_hit_random_full_queue``) still lost a
-lookup in some 4,000-cycle windows: 3,499 or 3,498 instead of 3,500 at a few
-seeds of each build. Prints in the issue arbiter showed one picture at every
+with every request credit in use still lost a lookup in some 4,000-cycle
+windows. A sweep of seeds 1 to 192 in Verilator, on both builds, with all
+reads RD_UNIQUE (``all_hit_random_full_queue``) and with half of them
+RD_SHARED (``all_hit_random_shared``), counted 3,499 in one window in 15 of
+768 runs. Prints in the issue arbiter showed one picture at every
 empty slot outside the migration slot. A read of domain D issued in cycle n.
 In cycle n + 1 an urgent write-back pass of D was held, and it kept back every
 younger room booking, so the 21 waiting write-backs of the three other

@@ -209,7 +209,7 @@ protocol-model rows come from earlier commits, as each row says.
 | Read-only hits per cycle (bound 0.5) | reported beside it | 0.471 large, 0.405 small | `make test` (`all_hit_mix`) |
 | All-hit lookups per cycle with two domains, same mix | reported, no target | 0.875 large, 0.875 small | `make test` (`all_hit_mix_two_domains`) |
 | All-hit lookups per cycle from one domain alone | at most 0.5 (issue hold), at least the test plan's floor of 0.5 | 0.500 | `make test` (`hold_single_domain`) |
-| All-hit lookups with random lines and every request credit in use, reads all RD_UNIQUE (`all_hit_random_full_queue`) or half RD_SHARED (`all_hit_random_shared`) | 3,500 in every 4,000-cycle window | RANDOM_FIGURE | `make test` (`all_hit_random_full_queue`, `all_hit_random_shared`) |
+| All-hit lookups with random lines and every request credit in use, reads all RD_UNIQUE (`all_hit_random_full_queue`) or half RD_SHARED (`all_hit_random_shared`) | 3,500 in every 4,000-cycle window | 3,500 in every window of the 18 listed runs (both builds) in both simulators. 12 of them are seeds at which the arbiter without the held-room rule counted 3,499 in one window, 15 of 768 runs at seeds 1 to 192 in Verilator | `make test` (`all_hit_random_full_queue`, `all_hit_random_shared`) |
 | Clean read misses per cycle, 80-cycle memory | at least 0.4 | 0.416 on both builds | `make test` (`miss_rate`) |
 | All-hit lookups per cycle with the slowest data-in credit loop that the specification allows (4 cycles) | 7 per 8 (0.875) | 0.875 on both builds | `make test` (`all_hit_mix_din_loop`) |
 | FLUSH_DOMAIN time with the domain's cores sending at full rate | within the bound derived in the test plan | 4,800 of 14,160 cycles large, 4,185 of 11,972 small | `make test` (`flush_request_storm`) |
