@@ -1675,3 +1675,10 @@ the slot can still stay empty in that case.
        that the interface specification states. The microarchitecture
        describes the exception.
      - ``hold_turn_kept``, ``flush_request_storm``
+
+On the rule as built, ``make test`` in the simulator (every unit testbench and
+top-level test on both builds) passed, the listed rows of both random all-hit
+tests passed in both simulators, ``issue_grants_t3``, ``issue_grants_t4`` and
+``issue_slots_t3`` proved, ``make formal-equiv`` proved with the new rule file
+and failed without it, and the mutant rows m48 and m49 were killed by
+``unit/home_issue``. ``issue_slots_t4`` was not run on it.
