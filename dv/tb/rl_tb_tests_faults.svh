@@ -394,7 +394,8 @@ function automatic void fault_full_top_up(full_mix_e mix, ref full_sent_t sent);
 endfunction
 
 // Count the RD_SHARED grants on the data-out link at their first beat, and those granted E
-function automatic void fault_full_count_shared(ref int unsigned grants, ref int unsigned exclusive);
+function automatic void fault_full_count_shared(ref int unsigned grants,
+                                               ref int unsigned exclusive);
   int unsigned core;
   int unsigned txn;
   if (!dout_valid_o || dout_flit_o.beat != 1'b0) return;
@@ -566,8 +567,9 @@ task automatic fault_full_queue(full_mix_e mix, string name);
     tb_info($sformatf(
             "windows: %0d of %0d reads sent were RD_SHARED, %0d RD_SHARED granted, %0d of them E",
             shared_sent, reads_sent, shared_grants, shared_exclusive));
-    tb_info($sformatf("windows: %0d E lines stored without a message, %0d of them written back at once",
-                      window_stores, window_store_writebacks));
+    tb_info($sformatf(
+            "windows: %0d E lines stored without a message, %0d of them written back at once",
+            window_stores, window_store_writebacks));
     expect_true(reads_sent > 0 && shared_sent * 100 >= reads_sent * 45 &&
                 shared_sent * 100 <= reads_sent * 55, $sformatf(
                 "stimulus: %0d of %0d reads sent in the windows were RD_SHARED, expected 45%% to 55%%",
