@@ -194,9 +194,13 @@ in `tools/`.
 
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. `.ci/run` on a clean clone of commit
-0fd7555, whose RTL and testbench are those of this tree, with an empty home
-folder passed with 579 checks and no failure in 2,546 s, and the `make test`,
-`make mutants` and `make coverage` figures below come from its log. The
+7828974, whose RTL and testbench are those of this tree, with an empty home
+folder passed with 605 checks and no failure in 3,127 s, on a machine that ran
+a seed sweep beside it. The coverage and mutant figures and the rows of
+`all_hit_mix`, `miss_rate`, `flush_request_storm`, `hold_turn_kept`,
+`reservation_hold` and the random all-hit tests were checked against its log.
+The other `make test` figures come from the log of the same command on commit
+0fd7555, before the issue arbiter's held-room rule. The
 synthesis, netlist and layout rows name their commits. The macro-model and
 protocol-model rows come from earlier commits, as each row says.
 
@@ -228,9 +232,9 @@ protocol-model rows come from earlier commits, as each row says.
 | Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | not met on commit 67ba4a5, whose synthesized RTL is that of this tree: small -29.4 ps in the static report (4 failing endpoints) and 134 ps in the layout estimate, large -92.3 ps (48 failing endpoints) and 5 ps. The failing paths end at tracker registers of the home engine (known issues, and see Synthesis) | `make synth` |
 | Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 67ba4a5 | `make netlist` |
 | Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home` ran on commit 67ba4a5, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` on commit f83cd31, `rl_mesh_port` and `rl_regs` on commit 2182522 and the others on commit 1feca6b, each with the synthesized RTL of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.5% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit 0fd7555 | `make coverage`, from the data of `make test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.5% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit 7828974 | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of `all_hit_random_windows`, then a listed known failure, failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
-| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 37 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 41 live rows, 6 more retired as line-gone, in `.ci/run` on commit 0fd7555 | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 39 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 43 live rows, 6 more retired as line-gone, in `.ci/run` on commit 7828974 | `make mutants` |
 | Formal proofs at the proof size | proved, a bounded proof with its depth | constant window, victim-pick non-interference and the owner-write check proved unbounded. Tag pipeline non-interference bounded to 9 steps from any state of domain A. Ownership bounded to 15 steps from any state that meets the invariants, and proved unbounded by k-induction outside CI. Line and entry conservation in LLC and filter windows bounded to 45 steps. Covers reach each kind of commit, a release and a flush end. The issue arbiter's grant bound is proved unbounded at 3 and 4 trackers and its slot bound at 3 trackers. The slot bound at 4 trackers is undecided and runs outside CI (known issue) | `make formal` |
 | Protocol models (seven runs of two models, four mutants of the pipeline model) | no error, deadlock or invariant failure, each under five minutes | clean, the longest run 31 s at a load average near 15, and the mutants without the fill booking, the scrub margin, the issue hold and the carried-row forward each end with their error, on commit 99ec6e9; not run on this tree, whose models are unchanged | `make model` |
 
