@@ -941,14 +941,10 @@ Current result
 ~~~~~~~~~~~~~~
 
 The table holds 49 rows: 43 live ones and six retired as ``line-gone`` (m06,
-m12, m13, m14, m16 and m25). Every row belongs to a CI unit.
-``make mutants`` with ``JOBS=3`` ended with ``PASS: every CI row was killed or
-waived``. It killed 30 live rows, proved m19, m39 and m40 equivalent, showed
-m35 as waived and skipped the retired rows, in 8 min 34 s of wall-clock time
-on a shared machine. That run was made on commit e6575e3, before the
-restructure of the issue arbiter and the later changes to the trackers, the
-decode and the back-invalidation buffer, and ``make mutants`` has not run on
-this tree, with or without m41 to m47. Every live row's line is still found in
+m12, m13, m14, m16 and m25). Every row belongs to a CI unit. ``make mutants``
+in ``.ci/run`` on commit 7828974, whose RTL is that of this tree, ended with
+``PASS: every CI row was killed or waived``: 39 rows killed, m19, m39 and m40
+proved equivalent and m35 waived. Every live row's line is still found in
 this tree, by its text where its line number has moved. The chosen rows of CI
 units (m41 to m46) add six runs of ``unit/home``, about 68 s of simulator time
 in all at the times above, and no baseline, because ``unit/home`` is already a
