@@ -80,8 +80,11 @@ if {[info exists ::env(SYNTH_KEEP_UNITS)] && [string trim $::env(SYNTH_KEEP_UNIT
   set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_UNITS)
 }
 
-# Buffer wide macro data and enable nets here, so the reports show them driven
-set_layout_estimate -figures {pin_trees 16}
+# Buffer wide macro data and enable nets here, so the reports show them driven. Aim at nine
+# tenths of the period: the layout estimate counts the wide nets that it leaves to layout as
+# buffered, while the static report times them unbuffered, so a build that spends all its
+# spare time on the estimate misses in the static report wherever such nets lie.
+set_layout_estimate -figures {pin_trees 16 aim 0.9}
 set_thread_count [need_env SYNTH_THREADS]
 read_sdc $sdc_file
 
