@@ -79,8 +79,8 @@ from the logical chunk into the tag. The following change with the set count:
   change moves only the wires around the macros.
 
 The data array uses no field that differs between the two layout
-configurations, so its RTL is the same in both and it is laid out once, on
-the small build's row.
+configurations, so its RTL is the same in both. It is still laid out on a row
+of each build.
 
 Constraints
 -----------
@@ -206,8 +206,12 @@ or a subset by a regular expression on the ``unit build`` pair::
    make pnr BUILD_DIR=build PNR_ONLY='^rl_regs small$'
 
 The units run one after another, each with ``PNR_CORES`` cores (3 by
-default). Separate ``make pnr`` calls with different ``PNR_ONLY`` patterns
-can run side by side, because each unit has its own folder.
+default), and the whole list takes about one and a half hours on a machine
+with 8 cores. Separate ``make pnr`` calls with different ``PNR_ONLY`` patterns
+can run side by side, because each unit has its own folder. Note that a unit
+keeps every database of its flow, about 9 GB for a tag pipeline and about
+50 GB for the whole list, so leave that much free disk space. A flow step
+that runs out of space fails the unit.
 
 A row of ``syn/pnr_units.txt`` gives the unit's top module, its build, the
 core utilization in percent (40 if left out) and the ``rl_pkg``
@@ -306,7 +310,16 @@ The flow settings
 and ``make pnr`` sets ``RL_UNIT``, ``RL_BUILD``, ``RL_SYNTH`` and
 ``RL_MACROS`` for each unit. A unit's macros are the ones that its
 synthesized netlist instantiates. A unit die is sized by
-``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure. Pins
+``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure.
+The small build's tag pipeline is laid out at 38 %. At 40 % the global router
+found no route past two filter macros at the die edge. At 30 %, 33 % and
+35 % the routing finished, but the data array's paths from a macro through
+one gate to its read-hold registers ended 26.4, 28.4 and 6.7 ps short of hold
+at the slow corner. The macros have a single timing corner, so at the slow
+corner their output comes no later while the clock tree to the registers
+grows slower. In the 35 % run the hold repair after global routing ended
+with 14.1 ps on them, short of its 20 ps margin, and detailed routing took
+the rest. Pins
 may take every track (``PLACE_PINS_ARGS``), because the 256-bit channels give
 ``rl_mesh_port`` more than 2,000 pins, more than a die of its cell area has
 positions for at every second track.
@@ -372,10 +385,10 @@ is when all of the following hold:
 * the routed netlist is proved equal to the unit's RTL, with the macros
   compared at their pins.
 
-Every unit of ``syn/pnr_units.txt`` passes. The table gives the record of
-each unit and build, with the commit that ``make pnr`` ran on. The RTL of each
-unit at that commit is that of this tree, apart from assertions that
-synthesis does not read. The tag pipeline, the filter and the data array are
+Every unit of ``syn/pnr_units.txt`` passes in one run of ``make pnr`` (no
+options) on a clean clone of commit a31de1d, whose RTL, constraints, flow
+settings and synthesis script are those of this tree. The table gives the
+record of each unit and build. The tag pipeline, the filter and the data array are
 laid out at their layout configuration. Cells are those of the routed design
 without fill and tap cells, which includes the clock tree, the reset tree,
 the hold buffers and the repair. Slack is given in ps, and the run time in
@@ -402,259 +415,304 @@ load and on the number of units laid out beside it.
      - Minutes
    * - ``rl_profile``
      - small
-     - 1feca6b
-     - 5,070
-     - 764.9
-     - 1,016.1
-     - 60.0
+     - a31de1d
+     - 5,091
+     - 789.2
+     - 985.2
+     - 54.5
      - 20.1
-     - 1,727.8
-     - 1,887.2
-     - 68.9
-     - 77.1
+     - 1,737.2
+     - 1,888.6
+     - 62.3
+     - 73.2
+     - 0
+     - proved
+     - 1.7
+   * - ``rl_mesh_port``
+     - small
+     - a31de1d
+     - 7,129
+     - 864.0
+     - 1,003.5
+     - 64.8
+     - 19.4
+     - 1,658.2
+     - 1,849.9
+     - 112.7
+     - 95.1
+     - 0
+     - proved
+     - 1.5
+   * - ``rl_regs``
+     - small
+     - a31de1d
+     - 14,502
+     - 1,034.5
+     - 1,087.5
+     - 61.3
+     - 19.3
+     - 1,561.2
+     - 1,810.6
+     - 128.5
+     - 104.9
+     - 0
+     - proved
+     - 3.0
+   * - ``rl_mem_if``
+     - small
+     - a31de1d
+     - 24,409
+     - 658.2
+     - 899.2
+     - 38.6
+     - 20.3
+     - 1,648.5
+     - 1,845.2
+     - 95.2
+     - 90.0
+     - 0
+     - proved
+     - 4.4
+   * - ``rl_migrate``
+     - small
+     - a31de1d
+     - 33,668
+     - 521.3
+     - 837.7
+     - 33.5
+     - 19.6
+     - 1,046.8
+     - 1,552.5
+     - 163.6
+     - 120.7
+     - 0
+     - proved
+     - 4.9
+   * - ``rl_binv_buf``
+     - small
+     - a31de1d
+     - 59,112
+     - 332.1
+     - 756.3
+     - 39.9
+     - 20.1
+     - 1,231.0
+     - 1,637.9
+     - 93.6
+     - 94.7
+     - 0
+     - proved
+     - 7.1
+   * - ``rl_home``
+     - small
+     - a31de1d
+     - 170,320
+     - 241.7
+     - 682.9
+     - 51.8
+     - 19.4
+     - 760.8
+     - 1,416.4
+     - 220.8
+     - 147.6
+     - 0
+     - proved
+     - 25.4
+   * - ``rl_data_array``
+     - small
+     - a31de1d
+     - 104,347
+     - 575.4
+     - 1,283.4
+     - 21.4
+     - 19.3
+     - 1,828.7
+     - 1,933.5
+     - 40.7
+     - 52.5
+     - 0
+     - proved
+     - 19.9
+   * - ``rl_snoop_filter``
+     - small
+     - a31de1d
+     - 89,646
+     - 152.5
+     - 676.7
+     - 52.7
+     - 18.3
+     - 1,434.6
+     - 1,713.1
+     - 73.3
+     - 79.7
+     - 0
+     - proved
+     - 8.3
+   * - ``rl_tag_pipe``
+     - small
+     - a31de1d
+     - 256,155
+     - 336.3
+     - 831.6
+     - 9.6
+     - 16.4
+     - 661.4
+     - 1,327.5
+     - 106.2
+     - 89.0
+     - 0
+     - proved
+     - 14.6
+   * - ``rl_profile``
+     - large
+     - a31de1d
+     - 5,565
+     - 786.3
+     - 1,017.1
+     - 58.1
+     - 21.0
+     - 1,823.6
+     - 1,940.0
+     - 133.1
+     - 99.6
      - 0
      - proved
      - 1.3
    * - ``rl_mesh_port``
-     - small
-     - 2182522
-     - 7,133
-     - 930.2
-     - 1,036.8
-     - 62.6
-     - 19.7
-     - 1,797.2
-     - 1,919.1
-     - 125.8
-     - 98.8
+     - large
+     - a31de1d
+     - 7,129
+     - 864.0
+     - 1,003.5
+     - 64.8
+     - 19.4
+     - 1,658.2
+     - 1,849.9
+     - 112.7
+     - 95.1
      - 0
      - proved
-     - 1.0
+     - 1.1
    * - ``rl_regs``
-     - small
-     - 2182522
-     - 14,758
-     - 989.6
-     - 1,064.8
-     - 62.0
-     - 20.0
-     - 1,414.1
-     - 1,740.6
-     - 147.9
-     - 115.8
+     - large
+     - a31de1d
+     - 19,965
+     - 991.3
+     - 1,062.5
+     - 51.9
+     - 19.0
+     - 1,298.2
+     - 1,678.7
+     - 106.2
+     - 92.7
      - 0
      - proved
-     - 1.4
+     - 1.9
    * - ``rl_mem_if``
-     - small
-     - 1feca6b
-     - 24,454
-     - 621.1
-     - 879.9
-     - 46.5
-     - 20.5
-     - 1,530.6
-     - 1,795.8
-     - 125.9
-     - 98.2
-     - 0
-     - proved
-     - 2.3
-   * - ``rl_migrate``
-     - small
-     - 1feca6b
-     - 34,299
-     - 408.0
-     - 788.0
-     - 66.3
-     - 20.0
-     - 1,279.2
-     - 1,664.0
-     - 157.6
-     - 118.5
-     - 0
-     - proved
-     - 1.5
-   * - ``rl_binv_buf``
-     - small
-     - f83cd31
-     - 57,913
-     - 337.5
-     - 752.8
-     - 32.3
-     - 20.2
-     - 1,457.3
-     - 1,756.2
-     - 177.3
-     - 122.9
-     - 0
-     - proved
-     - 24.1
-   * - ``rl_home``
-     - small
-     - 67ba4a5
-     - 174,161
-     - 175.2
-     - 649.2
-     - 49.2
-     - 19.6
-     - 739.0
-     - 1,371.5
-     - 276.4
-     - 175.4
-     - 0
-     - proved
-     - 17.3
-   * - ``rl_data_array``
-     - small
-     - 1feca6b
-     - 99,005
-     - 525.7
-     - 1,271.3
-     - 21.6
-     - 19.3
-     - 1,811.0
-     - 1,920.7
-     - 92.9
-     - 74.5
-     - 0
-     - proved
-     - 3.9
-   * - ``rl_snoop_filter``
-     - small
-     - f83cd31
-     - 94,552
-     - 155.2
-     - 671.5
-     - 53.4
-     - 19.6
-     - 1,219.5
-     - 1,653.6
-     - 156.2
-     - 114.1
-     - 0
-     - proved
-     - 8.0
-   * - ``rl_tag_pipe``
-     - small
-     - f83cd31
-     - 251,013
-     - 471.3
-     - 818.0
-     - 23.7
-     - 16.4
-     - 893.4
-     - 1,482.7
-     - 204.5
-     - 126.2
-     - 0
-     - proved
-     - 17.3
-   * - ``rl_profile``
      - large
-     - 1feca6b
-     - 5,561
-     - 747.1
-     - 1,023.4
-     - 55.6
-     - 21.1
-     - 1,808.3
-     - 1,918.7
-     - 55.6
-     - 68.1
+     - a31de1d
+     - 24,409
+     - 658.2
+     - 899.2
+     - 38.6
+     - 20.3
+     - 1,648.5
+     - 1,845.2
+     - 95.2
+     - 90.0
      - 0
      - proved
-     - 0.8
-   * - ``rl_regs``
-     - large
-     - 2182522
-     - 20,292
-     - 1,032.7
-     - 1,083.2
-     - 53.1
-     - 20.0
-     - 1,275.7
-     - 1,662.9
-     - 141.7
-     - 109.0
-     - 0
-     - proved
-     - 1.7
+     - 2.1
    * - ``rl_migrate``
      - large
-     - 1feca6b
-     - 34,656
-     - 457.9
-     - 807.2
-     - 45.8
+     - a31de1d
+     - 34,340
+     - 486.0
+     - 826.7
+     - 46.9
      - 19.8
-     - 1,418.2
-     - 1,738.5
-     - 155.8
-     - 113.5
+     - 1,224.6
+     - 1,654.1
+     - 135.9
+     - 111.4
      - 0
      - proved
-     - 2.2
+     - 2.4
    * - ``rl_binv_buf``
      - large
-     - f83cd31
-     - 77,214
-     - 381.6
-     - 777.6
-     - 48.9
-     - 20.1
-     - 1,065.7
-     - 1,572.0
-     - 96.0
-     - 91.4
+     - a31de1d
+     - 76,390
+     - 361.3
+     - 770.5
+     - 35.5
+     - 19.6
+     - 933.1
+     - 1,504.5
+     - 112.2
+     - 98.3
      - 0
      - proved
-     - 34.3
+     - 5.0
    * - ``rl_home``
      - large
-     - 67ba4a5
-     - 188,702
-     - 210.5
-     - 660.5
-     - 48.9
-     - 20.1
-     - 676.6
-     - 1,377.9
-     - 194.6
-     - 134.7
+     - a31de1d
+     - 189,851
+     - 182.3
+     - 659.5
+     - 46.1
+     - 20.0
+     - 803.9
+     - 1,424.8
+     - 88.7
+     - 85.0
      - 0
      - proved
-     - 20.6
+     - 13.2
+   * - ``rl_data_array``
+     - large
+     - a31de1d
+     - 104,347
+     - 575.4
+     - 1,283.4
+     - 21.4
+     - 19.3
+     - 1,828.7
+     - 1,933.5
+     - 40.7
+     - 52.5
+     - 0
+     - proved
+     - 7.2
    * - ``rl_snoop_filter``
      - large
-     - f83cd31
-     - 110,404
-     - 147.5
-     - 656.3
-     - 40.8
-     - 18.7
-     - 1,206.1
-     - 1,592.3
-     - 83.5
-     - 90.5
+     - a31de1d
+     - 108,612
+     - 157.8
+     - 662.4
+     - 38.8
+     - 19.4
+     - 712.0
+     - 1,393.7
+     - 93.8
+     - 91.8
      - 0
      - proved
-     - 15.5
+     - 6.5
    * - ``rl_tag_pipe``
      - large
-     - f83cd31
-     - 270,653
-     - 464.4
-     - 846.4
-     - 21.9
-     - 16.6
-     - 879.5
-     - 1,478.5
-     - 277.6
-     - 162.3
+     - a31de1d
+     - 281,737
+     - 403.2
+     - 792.6
+     - 21.1
+     - 14.3
+     - 477.7
+     - 1,254.0
+     - 492.2
+     - 287.8
      - 0
      - proved
-     - 20.5
+     - 14.7
 
 The tag pipeline contains the filter and the data array, so these two pass
 inside it as well. They are also laid out alone to give their own figures.
@@ -662,12 +720,9 @@ inside it as well. They are also laid out alone to give their own figures.
 What was not run
 ----------------
 
-* The glue logic of ``rl_llc_top`` between the units is not laid out.
-* The RTL of ``rl_mesh_port`` takes only ``ReqQueueDepth`` from the
-  configuration and that of ``rl_mem_if`` only ``NumTrackers`` and
-  ``WbEntries``, which both builds share, so these two units are laid out for
-  the small build only. The data array is laid out once for the same reason
-  (see `Layout configurations`_).
+* The glue logic of ``rl_llc_top`` between the units (the line-buffer
+  select, the error gather and the observation registers) is not laid out.
+  It is timed by ``make synth`` only.
 * The GDS of each unit is written by the flow with empty macros, and no DRC
   beyond the router's own has been run on it.
 * Every unit takes the block's port delays at its own ports rather than

@@ -90,15 +90,12 @@ guide, The reset tree).
 Results
 -------
 
-Both builds were synthesized with ``make -k synth-small synth-large
-SYNTH_THREADS=2`` on commit 67ba4a5, with the reset's release timed. The RTL
-that synthesis reads is the same on that commit as in this tree, whose later
-RTL changes are in simulation-only code. Both builds meet the clock by the
-layout estimate, but the static report ends with negative slack on both, so
-``make synth`` fails (README, known issues). A run of the small build with
-the default thread count gave the same figures.
+Both builds were synthesized with ``make synth`` (default thread count) on a
+clean clone of commit 857c0b1, with the reset's release timed. Both meet the
+clock by the layout estimate and in the static report, with no failing
+endpoint.
 
-.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit 67ba4a5
+.. list-table:: Synthesis at the slow corner, measured by ``make synth`` on commit 857c0b1
    :header-rows: 1
 
    * - Build
@@ -110,28 +107,21 @@ the default thread count gave the same figures.
      - Worst slack, static report (ps)
      - Failing endpoints
    * - small
-     - 416,072
+     - 416,719
      - 62,956
-     - 315,509
+     - 315,577
      - 521
-     - 134
-     - -29.4
-     - 4
+     - 356
+     - 179.0
+     - 0
    * - large
-     - 550,316
-     - 79,117
-     - 1,049,451
+     - 523,525
+     - 79,118
+     - 1,048,130
      - 841
-     - 5
-     - -92.3
-     - 48
-
-The small build's failing endpoints are tracker phase registers of the home
-engine, reached from the issue arbiter's waiting flags and hold copies. The
-large build's are the trackers' ``books_room_q`` registers, reached from the
-home request queue. Both paths cross nets of 40 to 80 loads that the static
-report takes unbuffered. The layout of ``rl_home`` on the same commit meets
-setup at both corners (Layout guide).
+     - 357
+     - 284.3
+     - 0
 
 The area includes the macros, which take 256,233 um2 of the small build and
 972,552 um2 of the large one by their Liberty areas and the counts below.
@@ -161,24 +151,41 @@ The area includes the macros, which take 256,233 um2 of the small build and
      - 26
      - 12
 
+Synthesis margin
+----------------
+
+The synthesis tool spends any time to spare on area, by its layout estimate.
+That estimate counts the wide nets that it leaves to the router as buffered,
+while the static report times them unbuffered and by fan-out. A build aimed at
+the full period therefore met the clock by its estimate and still missed it
+in the static report wherever a near-critical path crossed such a net: on the
+tree before this margin, by 29.4 ps (small) and 92.3 ps (large), from the
+issue arbiter and the home request queue through nets of 40 to 80 loads to
+the trackers. Synthesis therefore aims at 90 % of the period (2.7 ns), which
+gives the estimate a margin of about 300 ps for the difference. The
+constraints are unchanged, and both reports time the full 3.0 ns. The
+setting is described in ``tools/README.rst``. The unit layouts of ``make pnr``
+are synthesized with the same margin.
+
 Critical paths
 --------------
 
 In the static report the small build's latest paths run from the issue
-arbiter's copies of the issue hold (``held_domain_copy_q``) through its pick
-into a tracker's ``phase``. The large build's latest path runs from the
-request queue to the mesh port's request credits (``owed``), and the next one
-from the arbiter's waiting flags into its ``last_read`` register.
+arbiter's registered grant (``gnt_copy_q``) into the trackers' ``phase``
+registers, and the next ones from its issue hold copies
+(``held_domain_copy_q``) into its ``last_read`` and ``binv_after_read``
+registers. The large build's latest paths run from the home request queue
+into the trackers' ``books_room_q`` and ``books_data_q`` registers, which a
+tracker loads with its request.
 
-By the layout estimate the latest path runs from the tag pipeline's P7 data
-into the memory interface's ``note_id_q`` on the small build, and from the tag
-pipeline's ``dout_valid_o`` into the priority mask of the home engine's output
-arbiter on the large build.
+By the layout estimate the latest path of both builds runs from the issue
+arbiter's waiting flags through its pick, on the small build into
+``last_read`` and on the large build into the issue hold
+(``held_domain_copy_q``). Each has about 56 ps to spare against the aim of
+2.7 ns.
 
 The latest path from ``rst_ni`` ends at a set pin in the home engine's output
 arbiter, with 1,820.4 ps to spare on both builds.
-
-The large build's layout estimate (3 ps) is the smallest margin.
 
 Paths shortened in the RTL
 --------------------------
@@ -304,7 +311,7 @@ synth`` first. Synthesis writes the netlist even when it fails on slack, and
 the target fails if a netlist is missing. The test plan (Netlist runs)
 describes the two checks (reset from unknown values and the test
 ``smoke_mix``). Both checks pass on both builds with the netlists of commit
-67ba4a5 (``make netlist``). The runs are untimed, so they show the function
+857c0b1 (``make netlist``). The runs are untimed, so they show the function
 and the reset of the netlist, not its timing.
 
 What was not run

@@ -22,11 +22,10 @@ first pass until its completion has left on the link, sleeps for a filter way
 or a free back-invalidation entry included, and a first pass whose line got a
 migration entry after the tracker's buffer check is turned back to the check.
 The command registers keep only their fields, and the release of the reset is
-timed in synthesis and in every unit layout. Every unit layout passes, and
-`rl_home`, whose issue arbiter changed last, was laid out again on this
-tree's RTL. `make synth` meets the 3.0 ns clock on both builds by its layout
-estimate but not in its static report (known issues). Every data loss and hang that a test has shown
-was mended or its change taken back (design review), and no test is listed
+timed in synthesis and in every unit layout. `make synth` meets the 3.0 ns
+clock on both builds, by its layout estimate and in its static report, with
+synthesis aimed at 90 % of the period, and `make pnr` passes every unit of
+both builds. Every data loss and hang that a test has shown was mended or its change taken back (design review), and no test is listed
 as a known failure. A line or sharer list whose entry
 has an uncorrectable error can be lost when its block is released or flushed,
 which is the error's own loss and is logged, and each wait that the known
@@ -194,11 +193,14 @@ in `tools/`.
 
 Each figure below was printed by the make target named beside it, on both
 builds unless the row says otherwise. `.ci/run` on a clean clone of commit
-7828974, whose RTL and testbench are those of this tree, with an empty home
-folder passed with 605 checks and no failure in 3,127 s, on a machine that ran
-a seed sweep beside it. The coverage and mutant figures and the rows of
-`all_hit_mix`, `miss_rate`, `flush_request_storm`, `hold_turn_kept`,
-`reservation_hold` and the random all-hit tests were checked against its log.
+a31de1d, whose RTL and testbench are those of this tree, with an empty home
+folder passed with 605 checks and no failure in 4,155 s, on a machine that ran
+`make pnr` beside it, with the same coverage (98.5 % lines, 97.5 % branches,
+147 of 147 bins), 39 mutants killed and all 11 proofs. The coverage and
+mutant rows and the rows of `all_hit_mix`, `miss_rate`, `flush_request_storm`,
+`hold_turn_kept`, `reservation_hold` and the random all-hit tests were checked
+against the log of the same command on commit 7828974, whose RTL and
+testbench are the same.
 The other `make test` figures come from the log of the same command on commit
 0fd7555, before the issue arbiter's held-room rule. The
 synthesis, netlist and layout rows name their commits. The macro-model and
@@ -229,9 +231,9 @@ protocol-model rows come from earlier commits, as each row says.
 | Profile counts over back-to-back intervals at the all-hit rate | the reference model's counts, summed over 14 intervals | equal on both builds | `make test` (`prof_interval`) |
 | Write-queue races of protocol cases 11 and 12, rounds in which the raced data was still queued when its way was read | at least one round in each count, every line reads back | `window_takes_queued_write` 3 of 16 on both builds, `allocation_busy_way` 8 and 5 on the large build and 8 and 6 on the small one | `make test` (`window_takes_queued_write`, `allocation_busy_way`) |
 | A domain's misses while every other core sends read hits | each request completes within the bound derived in the test plan, 1,452 cycles for a read and 11,535 large or 11,103 small for a WRITEBACK | met at seeds 90 and 5, the longest read 187 cycles large and 191 small, the longest WRITEBACK 146 and 100 | `make test` (`miss_under_hit_stream`) |
-| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | not met on commit 67ba4a5, whose synthesized RTL is that of this tree: small -29.4 ps in the static report (4 failing endpoints) and 134 ps in the layout estimate, large -92.3 ps (48 failing endpoints) and 5 ps. The failing paths end at tracker registers of the home engine (known issues, and see Synthesis) | `make synth` |
-| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 67ba4a5 | `make netlist` |
-| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 17 units of both builds, every routed netlist proved equal. `rl_home` ran on commit 67ba4a5, `rl_binv_buf`, `rl_tag_pipe` and `rl_snoop_filter` on commit f83cd31, `rl_mesh_port` and `rl_regs` on commit 2182522 and the others on commit 1feca6b, each with the synthesized RTL of this tree. The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit, its commit and its figures | `make pnr` |
+| Worst setup slack at the slow corner, 3.0 ns, with the reset's release timed | no negative slack | met on commit 857c0b1, whose RTL is that of this tree: small 179.0 ps in the static report and 356 ps by the layout estimate, large 284.3 ps and 357 ps, no failing endpoint (synthesis aimed at 2.7 ns, see Synthesis) | `make synth` |
+| Synthesized netlist in the simulator on the macro models, reset from unknown values and `smoke_mix` (a read miss, a hit, a write-back and an LLC window) | every control output known from reset through the initialization sweep, the test passes | 4 of 4 checks passed on both builds with the netlists of commit 857c0b1 | `make netlist` |
+| Unit layouts at 3.0 ns, WC and BC corners, 60 ps setup and 20 ps hold uncertainty, with the reset's release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, routed netlist equal to the RTL | met by all 20 units of both builds (the eight units of `rl_llc_top` and the filter and data array alone, on each build) in one run of `make pnr` on a clean clone of commit a31de1d, every routed netlist proved equal. Least setup slack 152.5 ps (small `rl_snoop_filter`), least hold slack 9.6 ps (small `rl_tag_pipe` at the slow corner). The port delays are counted from a register of median clock latency in each unit after the clock tree, and the tag pipeline and its levels are laid out at 256 sets. The Layout guide lists each unit and its figures | `make pnr` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% of lines and branches, every cover point | 98.5% of lines and 97.5% of branches, 147 of 147 cover-point bins, one written exclusion (simulation-only code), on commit 7828974 | `make coverage`, from the data of `make test` |
 | Top-level tests with the RAM wrappers tiled from the macro models | every test passes | 246 of 252 runs passed in the simulator on commit 9a6096d, and the 6 runs of `all_hit_random_windows`, then a listed known failure, failed as listed. The push sweeps merged after that commit were not run on the macro models | `make test-macros` |
 | Mutants of the units in CI (deliberate test bugs) | each killed, at most two waived | 39 killed, 1 waived (m35) and 3 proved equivalent (m19, m39, m40) of 43 live rows, 6 more retired as line-gone, in `.ci/run` on commit 7828974 | `make mutants` |
@@ -250,12 +252,12 @@ of time, still fails CI. No test is listed there on this tree.
 | Write-backs wait behind reads | A cycle that could book goes to a read whenever one is allowed, so while reads and write-backs both wait, write-backs get 6 of every 16 cycles and wait longer than reads, within the wait bound. One domain alone issues its waiting reads before its write-backs, which wait until they turn urgent after 47 overtakes (the unit bench's one-domain backlog issues 8 reads and no write-back in 16 cycles). In `window_takes_queued_write` the target's write-back pass comes 22 to 43 cycles after its release instead of 19 or 20, which the test's aim follows less closely, so it reaches its race in 3 of 16 rounds on each build at seed 63 (design review, row X3). |
 | Flush bound with kept-back passes | The FLUSH_DOMAIN bound counts each pass-issue term from the pass's readiness. A pass kept back by an older overtaken pass, which can be another domain's, also waits for that pass, and the bound's W now names that wait in words without a figure. The proof of the slot bound found one more kind of idle slot that the derivation leaves out (see Issue wait bound proved at a reduced size only). `hold_turn_kept`, `reservation_hold` and `miss_under_hit_stream` apply the terms from readiness. |
 | Issue wait bound proved at a reduced size only | The grant bound (T - 1) + (K + 1) is proved unbounded at 3 and 4 trackers with K = T - 1, and the slot bound 2 (T + K + 1) + 1 at 3 trackers only (`make formal`). At 4 trackers the slot bound's job `issue_slots_t4` (`make formal-issue`, outside CI) was undecided after 25 minutes of abc pdr on the arbiter before its restructure, and after 60 minutes (frame 10) on an earlier form of this tree's rule for held urgent passes, and it has not been run on this tree's arbiter. The proof found a kind of idle slot that the derivation in the interface specification (FLUSH_DOMAIN) leaves out: the slot after a younger pass's grant that the arbiter does not count as an overtake, in which an older pass turns urgent and keeps the waiting pass back. No slot count above the bound was found. The slot proofs assume the invariants that the grant proofs of the same size prove. At 48 trackers both bounds rest on the derivation and on the concurrent assertions in `rl_home_issue` and `rl_check_issue`, which every top-level simulation runs. The restructured arbiter is proved to grant exactly as the one before it at 3 and 4 trackers only (`make formal-equiv`), with this tree's booking-cycle and held-room rules applied to the earlier one by rule files. The proofs count grants and slots, not the intervals without room of the room-booking term, which a simulation counter in `rl_home_issue` checks instead. See Formal proofs. |
-| Synthesis static report misses the clock | `make synth` on commit 67ba4a5 meets the clock by its layout estimate (134 ps small, 5 ps large) but ends at -29.4 ps (small) and -92.3 ps (large) in its static report, which takes unbuffered wires by fan-out. The failing paths run from the issue arbiter's registers (small) and the home request queue (large) through nets of 40 to 80 loads to tracker registers. The layout of `rl_home` on the same commit meets setup by 175.2 ps (small) and 210.5 ps (large) at the slow corner. Five forms of the change were synthesized, and the static figure moved by up to 200 ps between them on paths that they did not touch, among them the memory interface's read note (from the eviction buffer and the back-invalidation buffer) and the address translation's owner table. The release's figures were 124.0 ps and 86.7 ps. |
 | Held urgent passes of two domains | The room bookings of other domains pass the urgent passes only when every urgent pass is held. When urgent passes of two domains wait and one of them is held, it still keeps back the younger room bookings, and the slot can stay empty. No run of the random all-hit tests showed it. |
 | Issue slot proof's run time varies with load | `issue_slots_t3` took 12 minutes 18 seconds at a load average of 7 to 19, against CI's limit of 3,600 s, with its harness taking its own checks (port history, age order, arbiter copies) as given, as the grant proofs prove them. Before that change it took 25 minutes 12 seconds on a quiet machine. With the checks assumed, one run at a load average of 75 to 85 was stopped undecided after 23 minutes, so the run time still varies widely with load. In `.ci/run` on commit f83cd31, before that change, it passed in 18 minutes 56 seconds beside the tests. The slot bound is not k-inductive with the present invariants, so it still needs the model checker. See Formal proofs. |
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
 | Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers. See Layout. |
+| Small tag pipeline's hold margin | The small build's tag pipeline is laid out at 38 % utilization and meets hold at the slow corner by 9.6 ps, on the data array's paths from a macro through one gate to its read-hold registers. At 40 % it did not route, and at 30 %, 33 % and 35 % those paths ended 26.4, 28.4 and 6.7 ps short of hold at the slow corner, so a small change of the netlist can make this layout fail (Layout guide, The flow settings). |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
@@ -265,4 +267,4 @@ of time, still fails CI. No test is listed there on this tree.
 | Migration of uncorrectable entries | An uncorrectable entry is never moved. It stays in the source block, or with a release or a flush it is invalidated and its line or sharer list is lost. The row read that finds it logs the loss and sets the domain's uncorrectable mark for that array and chunk offset, so the domain's requests there complete with ERROR until FLUSH_DOMAIN clears it (interface specification). The loss comes from the uncorrectable error itself and is reported, not silent. |
 | One mutant waiver used | m35 is waived as equivalent by reading (reason in `dv/mutants/waivers.txt`), and one more survivor may be waived with its reason. The waiver depends on a snoop filter assertion (a pass at P5 never covers a corrected or broken way of the P4 lookup), which is checked in simulation only and covered by no proof. |
 | Checks that reach less than they seem | Line coverage counts the arms of a `?:` in a continuous assignment but not an assignment without one, and the macro tiling module is covered only by its unit testbench, because the macro-model runs collect no coverage (test plan, section Coverage). No test returns data-out credits later than the cycle after a beat, and the premise on which the data-out gap search dropped its rule for a pending second beat (no forward is offered in the cycle after one starts) is checked by a simulation assertion in `rl_mesh_port` only (design review, row G4). The reference model counts a fill's placement at its first pass, so a pass that a closed block turns back is counted up to a window before the line is placed. The finish without a filter entry of a later pass at a filter-marked miss is checked by the home unit testbench and by assertions, with no directed top-level test (design review, rows O1 to O3). The wait of a second back-invalidation entry of a line has one directed top-level test, `binv_second_entry`. |
-| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree's RTL `make synth`, `make netlist`, `make formal-equiv` and `make pnr` of `rl_home` were run, and `make test-macros`, `make model` and `make formal-issue` were not (see Measured results). |
+| Checks outside CI | `make pnr`, `make synth`, `make netlist`, `make model` and `make test-macros` run outside CI to keep CI within its time, and `make formal-issue` runs outside it because its proof has not been decided. `make formal-equiv` runs outside CI because it needs the commit of the earlier issue arbiter in the clone. On this tree `make synth`, `make netlist` and `make pnr` were run, and `make formal-equiv` on its RTL. `make test-macros`, `make model` and `make formal-issue` were not (see Measured results). |
