@@ -310,7 +310,11 @@ The flow settings
 and ``make pnr`` sets ``RL_UNIT``, ``RL_BUILD``, ``RL_SYNTH`` and
 ``RL_MACROS`` for each unit. A unit's macros are the ones that its
 synthesized netlist instantiates. A unit die is sized by
-``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure.
+``CORE_UTILIZATION``, 40 % unless the unit's row gives another figure. Pins
+may take every track (``PLACE_PINS_ARGS``), because the 256-bit channels give
+``rl_mesh_port`` more than 2,000 pins, more than a die of its cell area has
+positions for at every second track.
+
 The small build's tag pipeline is laid out at 38 %. At 40 % the global router
 found no route past two filter macros at the die edge. At 30 %, 33 % and
 35 % the routing finished, but the data array's paths from a macro through
@@ -319,10 +323,7 @@ at the slow corner. The macros have a single timing corner, so at the slow
 corner their output comes no later while the clock tree to the registers
 grows slower. In the 35 % run the hold repair after global routing ended
 with 14.1 ps on them, short of its 20 ps margin, and detailed routing took
-the rest. Pins
-may take every track (``PLACE_PINS_ARGS``), because the 256-bit channels give
-``rl_mesh_port`` more than 2,000 pins, more than a die of its cell area has
-positions for at every second track.
+the rest.
 
 Macros are placed by the flow's macro placer with a halo of 2 um
 (``MACRO_PLACE_HALO``). The platform's default power grid gives every macro
@@ -388,8 +389,8 @@ is when all of the following hold:
 Every unit of ``syn/pnr_units.txt`` passes in one run of ``make pnr`` (no
 options) on a clean clone of commit a31de1d, whose RTL, constraints, flow
 settings and synthesis script are those of this tree. The table gives the
-record of each unit and build. The tag pipeline, the filter and the data array are
-laid out at their layout configuration. Cells are those of the routed design
+record of each unit and build. The tag pipeline, the filter and the data
+array are laid out at their layout configuration. Cells are those of the routed design
 without fill and tap cells, which includes the clock tree, the reset tree,
 the hold buffers and the repair. Slack is given in ps, and the run time in
 minutes for all steps of the unit. The run time depends on the machine's
@@ -400,7 +401,6 @@ load and on the number of units laid out beside it.
 
    * - Unit
      - Build
-     - Commit
      - Cells
      - Setup WC
      - Setup BC
@@ -415,7 +415,6 @@ load and on the number of units laid out beside it.
      - Minutes
    * - ``rl_profile``
      - small
-     - a31de1d
      - 5,091
      - 789.2
      - 985.2
@@ -430,7 +429,6 @@ load and on the number of units laid out beside it.
      - 1.7
    * - ``rl_mesh_port``
      - small
-     - a31de1d
      - 7,129
      - 864.0
      - 1,003.5
@@ -445,7 +443,6 @@ load and on the number of units laid out beside it.
      - 1.5
    * - ``rl_regs``
      - small
-     - a31de1d
      - 14,502
      - 1,034.5
      - 1,087.5
@@ -460,7 +457,6 @@ load and on the number of units laid out beside it.
      - 3.0
    * - ``rl_mem_if``
      - small
-     - a31de1d
      - 24,409
      - 658.2
      - 899.2
@@ -475,7 +471,6 @@ load and on the number of units laid out beside it.
      - 4.4
    * - ``rl_migrate``
      - small
-     - a31de1d
      - 33,668
      - 521.3
      - 837.7
@@ -490,7 +485,6 @@ load and on the number of units laid out beside it.
      - 4.9
    * - ``rl_binv_buf``
      - small
-     - a31de1d
      - 59,112
      - 332.1
      - 756.3
@@ -505,7 +499,6 @@ load and on the number of units laid out beside it.
      - 7.1
    * - ``rl_home``
      - small
-     - a31de1d
      - 170,320
      - 241.7
      - 682.9
@@ -520,7 +513,6 @@ load and on the number of units laid out beside it.
      - 25.4
    * - ``rl_data_array``
      - small
-     - a31de1d
      - 104,347
      - 575.4
      - 1,283.4
@@ -535,7 +527,6 @@ load and on the number of units laid out beside it.
      - 19.9
    * - ``rl_snoop_filter``
      - small
-     - a31de1d
      - 89,646
      - 152.5
      - 676.7
@@ -550,7 +541,6 @@ load and on the number of units laid out beside it.
      - 8.3
    * - ``rl_tag_pipe``
      - small
-     - a31de1d
      - 256,155
      - 336.3
      - 831.6
@@ -565,7 +555,6 @@ load and on the number of units laid out beside it.
      - 14.6
    * - ``rl_profile``
      - large
-     - a31de1d
      - 5,565
      - 786.3
      - 1,017.1
@@ -580,7 +569,6 @@ load and on the number of units laid out beside it.
      - 1.3
    * - ``rl_mesh_port``
      - large
-     - a31de1d
      - 7,129
      - 864.0
      - 1,003.5
@@ -595,7 +583,6 @@ load and on the number of units laid out beside it.
      - 1.1
    * - ``rl_regs``
      - large
-     - a31de1d
      - 19,965
      - 991.3
      - 1,062.5
@@ -610,7 +597,6 @@ load and on the number of units laid out beside it.
      - 1.9
    * - ``rl_mem_if``
      - large
-     - a31de1d
      - 24,409
      - 658.2
      - 899.2
@@ -625,7 +611,6 @@ load and on the number of units laid out beside it.
      - 2.1
    * - ``rl_migrate``
      - large
-     - a31de1d
      - 34,340
      - 486.0
      - 826.7
@@ -640,7 +625,6 @@ load and on the number of units laid out beside it.
      - 2.4
    * - ``rl_binv_buf``
      - large
-     - a31de1d
      - 76,390
      - 361.3
      - 770.5
@@ -655,7 +639,6 @@ load and on the number of units laid out beside it.
      - 5.0
    * - ``rl_home``
      - large
-     - a31de1d
      - 189,851
      - 182.3
      - 659.5
@@ -670,7 +653,6 @@ load and on the number of units laid out beside it.
      - 13.2
    * - ``rl_data_array``
      - large
-     - a31de1d
      - 104,347
      - 575.4
      - 1,283.4
@@ -685,7 +667,6 @@ load and on the number of units laid out beside it.
      - 7.2
    * - ``rl_snoop_filter``
      - large
-     - a31de1d
      - 108,612
      - 157.8
      - 662.4
@@ -700,7 +681,6 @@ load and on the number of units laid out beside it.
      - 6.5
    * - ``rl_tag_pipe``
      - large
-     - a31de1d
      - 281,737
      - 403.2
      - 792.6

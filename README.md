@@ -25,9 +25,9 @@ The command registers keep only their fields, and the release of the reset is
 timed in synthesis and in every unit layout. `make synth` meets the 3.0 ns
 clock on both builds, by its layout estimate and in its static report, with
 synthesis aimed at 90 % of the period, and `make pnr` passes every unit of
-both builds. Every data loss and hang that a test has shown was mended or its change taken back (design review), and no test is listed
-as a known failure. A line or sharer list whose entry
-has an uncorrectable error can be lost when its block is released or flushed,
+both builds. Every data loss and hang that a test has shown was mended or
+its change taken back (design review), and no test is listed as a known
+failure. A line or sharer list whose entry has an uncorrectable error can be lost when its block is released or flushed,
 which is the error's own loss and is logged, and each wait that the known
 issues name ends once the domain or the cores that it waits for act as the
 interface specification requires.
@@ -257,7 +257,7 @@ of time, still fails CI. No test is listed there on this tree.
 | Long wait term for passes that book room | A fill, write-back or RD_SHARED snoop-data pass may wait 229 + 96 x 52 = 5,221 cycles, because each interval without write-queue room ends only at the age-limit bubble. The term assumes a write-back buffer that is not full, since that buffer's room depends on memory's write responses. The flush bounds grow to 14,160 cycles (large) and 11,972 (small). |
 | Arbiter mutant proved at a reduced size | Of the four rows drawn from `rl_home_issue` on their own (m37 to m40), m37 and m38 are killed and m39 and m40 are proved equivalent. The m40 proof runs at four trackers, not at the builds' 48, because at 48 the synthesis self-check of its copy leaves 2 of 1,529 word steps only simulated. m39 is equivalent only because each tracker drives the four copies of its fresh flag equal, which its proof ties through a wrapper. See Mutation check, section Issue arbiter. |
 | Unit layouts | `make pnr` lays out the block unit by unit, and the tag pipeline with its levels at 256 sets, whose full-size timing is that of `make synth`. Each unit counts the block's port delays from a register of median clock latency inside it, which assumes that the neighbouring units' registers see about the same clock latency. The delays are not budgets from the neighbours, the glue logic of `rl_llc_top` is not laid out, and a path straight from an input port to an output port loses the reference pin's early-to-late spread (up to about 40 ps). Each unit's reset tree is timed from its own `rst_ni` port, so the tree from the block's one port to every register is not timed, and `repair_design` builds it as a chain of buffers. See Layout. |
-| Small tag pipeline's hold margin | The small build's tag pipeline is laid out at 38 % utilization and meets hold at the slow corner by 9.6 ps, on the data array's paths from a macro through one gate to its read-hold registers. At 40 % it did not route, and at 30 %, 33 % and 35 % those paths ended 26.4, 28.4 and 6.7 ps short of hold at the slow corner, so a small change of the netlist can make this layout fail (Layout guide, The flow settings). |
+| Small tag pipeline's hold margin | The small build's tag pipeline is laid out at 38 % utilization and meets hold at the slow corner by 9.6 ps, on the data array's paths from a macro through one gate to its read-hold registers. At 40 % it did not route, and at three lower figures those paths missed hold at the slow corner, so a small change of the netlist can make this layout fail (Layout guide, The flow settings). |
 | Netlist checks untimed and narrow | `make netlist` runs one test (`smoke_mix`) and the reset check on each build's netlist, without timing. |
 | Formal proofs partly bounded | Non-interference of the tag pipeline (both arrays, B's table writes and migrations, the write queue and write-back buffer free in copy 1) starts both copies from one free state of domain A with no pass in flight and is bounded to 9 steps in CI, which take in A's first pass (a hit, a fill or an eviction of a valid line in either array) and the next. It is not proved unbounded. Three k-induction attempts of depth 10 passed their base case and were undecided: two ended in induction counterexamples that no run reaches (a row in flight, then the harness's setup phase), and the third, with proved assertions that tie the rows carried through the pipeline to the stored rows, was stopped after 62 minutes. The start state has two-bit tags, stored entries that are clean or marked uncorrectable, and empty stages, which the harness sets by naming internal registers of the tag pipeline. The data array is cut from the proof, and the trackers and back-invalidation answers are assumed equal for A in both copies. Ownership is bounded to 15 steps in CI from any state that meets its invariants. Its k-induction task proves it unbounded in about 6 minutes but runs outside CI, and the base case (the invariants hold after reset) is argued in the Formal proofs guide, not checked by a tool. Ownership assumes software rules that the block does not check. A slot is made resident only with its maps restored for the domain since the slot last held another domain and since the domain's last flush and no owner change takes away a mapped chunk's last column. Conservation in LLC and filter windows is bounded to 45 steps, which holds one window of each kind, and its unbounded attempts by k-induction and pdr were undecided. See Formal proofs. |
 | Protocol models cut down | The message model has a one-entry write-back buffer in the home, and the pipeline model no longer checks three lines with the filter, or a write-back meeting a back-invalidation push as a window closes or opens. The fill booking and the scrub margin are shown to be needed only with a one-entry write queue, at which no corrected write-back is queued. Another domain's passes are modelled one at a time and without a migration, and the forward from a slot-7 operation at P5 to the next pass's lookup cannot fail in the model, which has no flush. See Protocol models. |
